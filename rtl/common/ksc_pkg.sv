@@ -62,6 +62,10 @@ package ksc_pkg;
   localparam int unsigned KSC_POINTER_W = 10;
   localparam logic [KSC_POINTER_W-1:0] KSC_POINTER_NONE = '1;
 
+  localparam int unsigned KSC_RESTART_BLOCKS = 8;
+  localparam int unsigned KSC_STATUS_INTERVAL = 4096;
+  // Header search after a header-check failure accepts numbers up to this far ahead of E
+  localparam int unsigned KSC_SEARCH_AHEAD = 16;
   localparam int unsigned KSC_LANE_BAD_MARKERS_DEFAULT = 3;
   localparam int unsigned KSC_LANE_GOOD_MARKERS_DEFAULT = 2;
   localparam int unsigned KSC_LANE_INVALID_CYCLES_DEFAULT = 64;
@@ -439,6 +443,20 @@ package ksc_pkg;
   typedef ksc_map_entry_t [KSC_MAX_PATCHES-1:0] ksc_link_map_t;
 
   typedef struct packed {
+    logic [KSC_PERIOD_W-1:0]  period;
+    logic [KSC_LATENCY_W-1:0] latency;
+  } ksc_rx_timing_t;
+
+  // Two committed versions; data of round r uses the new one from the switch round on
+  typedef struct packed {
+    logic                   old_valid;
+    logic                   new_valid;
+    logic [KSC_ROUND_W-1:0] switch_round;
+    ksc_rx_timing_t         timing_old;
+    ksc_rx_timing_t         timing_new;
+  } ksc_rx_version_t;
+
+  typedef struct packed {
     logic                     enable;
     logic [KSC_PERIOD_W-1:0]  period;
     logic [KSC_LATENCY_W-1:0] latency;
@@ -477,6 +495,12 @@ package ksc_pkg;
   localparam logic [KSC_APB_ADDR_W-1:0] KSC_REG_PORT_CNT_BASE = 12'hC00;
 
   localparam int unsigned KSC_FWD_STRIDE = 16;
+  localparam int unsigned KSC_FWD_TIMEOUT_DEFAULT = 4096;
+  localparam int unsigned KSC_FWD_RETRIES_DEFAULT = 3;
+  localparam int unsigned KSC_PERIOD_DEFAULT = 360;
+  localparam int unsigned KSC_LATENCY_DEFAULT = 1024;
+  localparam int unsigned KSC_RETRY_BUDGET_DEFAULT = 512;
+  localparam int unsigned KSC_SEND_DEADLINE_DEFAULT = 1024;
   localparam int unsigned KSC_LINK_CNT_STRIDE = 64;
   localparam int unsigned KSC_PORT_CNT_STRIDE = 32;
 
@@ -597,6 +621,14 @@ package ksc_pkg;
       4'd12: return 7'd78;
       default: return 7'd0;
     endcase
+  endfunction
+
+  // True when round r falls at or after the switch round, modulo 2^16
+  function automatic logic ksc_round_at_or_after(input logic [KSC_ROUND_W-1:0] round,
+                                                 input logic [KSC_ROUND_W-1:0] switch_round);
+    logic [KSC_ROUND_W-1:0] diff;
+    diff = round - switch_round;
+    return !diff[KSC_ROUND_W-1];
   endfunction
 
   function automatic logic ksc_distance_valid(input logic [KSC_DIST_W-1:0] code);

@@ -1,0 +1,820 @@
+Kagu-SCL interface specification
+================================
+
+Kagu-SCL carries the detection events of up to 16 surface-code patches from a cryogenic transmit build (``ksc_tx_top``) to a room-temperature receive build (``ksc_rx_top``). The transmit build turns measurement results into detection events, codes each patch round as one segment and sends it over one or two 8-bit lanes. The receive build terminates up to 8 such links, checks and rebuilds every segment, switches the defects through a crossbar and releases each patch round on its decoder port at a fixed cycle. This document fixes what is seen at the ports, on the link and in the registers. Field layouts are also written down in ``rtl/common/ksc_pkg.sv``, and the names used here are the names used there. The replay rules are in the companion document *Kagu-SCL replay protocol* (``doc/replay.rst``).
+
+All multi-byte fields on the link are sent in the order given in their tables. Bit 0 is the least significant bit. A "cycle" is one cycle of the build's clock, the PHY word clock (360 MHz nominal).
+
+Clocks and resets
+-----------------
+
+Each build has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``) whose release is synchronized inside the build. The two builds never share a clock or a reset, and each can be reset alone.
+
+While a build is in reset and during the two cycles of its reset synchronizer, none of its ports accepts or offers a transfer: ``s_axis_tready_o``, ``pready_o`` and every ``m_axis_tvalid_o`` are low, and lane outputs carry idle bytes (``0xFF``). In the first cycle after the synchronized release every port works normally, and a transfer offered in that cycle is taken.
+
+What a reset of one build alone does is described in `Reset of one build`_.
+
+Transmit build ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - PHY word clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``round_strobe_i``
+     - in
+     - 1
+     - one-cycle pulse at the start of every round, from the common timing system
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``
+     - in, out
+     - 1, 1
+     - measurement stream handshake (AXI4-Stream)
+   * - ``s_axis_tdata_i``
+     - in
+     - 64
+     - 64 measurement results, bit j is stabilizer 64b + j of beat b
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - last beat of a patch round
+   * - ``s_axis_tuser_i``
+     - in
+     - 21
+     - ``ksc_ingest_user_t``: readout erasure flag [20], patch [19:16], round tag [15:0]
+   * - ``phy_tx_data_o``
+     - out
+     - 2 x 8
+     - one word per lane per cycle, lane 0 in [7:0]
+   * - ``ret_rx_data_i``
+     - in
+     - 8
+     - return-lane word
+   * - ``ret_rx_valid_i``
+     - in
+     - 1
+     - return-lane PHY valid (clock and data recovery locked)
+
+Receive build ports
+-------------------
+
+``ksc_rx_top`` has the parameters ``NUM_LINKS`` and ``NUM_PORTS`` (8 and 8 at full size).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``, ``rst_ni``, ``round_strobe_i``
+     - in
+     - 1 each
+     - as for the transmit build
+   * - ``phy_rx_data_i``
+     - in
+     - NUM_LINKS x 2 x 8
+     - one word per lane per cycle, ``[link][lane]``
+   * - ``phy_rx_valid_i``
+     - in
+     - NUM_LINKS x 2
+     - PHY valid per lane
+   * - ``ret_tx_data_o``
+     - out
+     - NUM_LINKS x 8
+     - return-lane word per link
+   * - ``paddr_i``, ``psel_i``, ``penable_i``, ``pwrite_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 requester signals
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - APB4 completer signals
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - NUM_PORTS each
+     - decoder port handshake (AXI4-Stream)
+   * - ``m_axis_tdata_o``
+     - out
+     - NUM_PORTS x 64
+     - beat data
+   * - ``m_axis_tuser_o``
+     - out
+     - NUM_PORTS x 19
+     - ``ksc_port_user_t``: beat kind [18:16], full round number [15:0]
+   * - ``m_axis_tlast_o``
+     - out
+     - NUM_PORTS
+     - last beat of a release word, a patch group or a late beat
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, the OR of enabled ``IRQ_STATUS`` bits
+
+Patches and detection events
+----------------------------
+
+A patch of distance d (odd, 3 to 25) has n = d² − 1 stabilizers. The distance is carried as the code c = (d − 1) / 2, from 1 (d = 3) to 12 (d = 25). Index i below n/2 is an X stabilizer (type 0) and the rest are Z (type 1). Within a type, j = i mod (n/2) gives the row y = j / W and the column x = j mod W, with W = (d + 1) / 2 and d − 1 rows. For example, at d = 5 (n = 24, W = 3), index 16 is a Z stabilizer with j = 4, so x = 1 and y = 1.
+
+.. list-table:: Sizes by distance
+   :header-rows: 1
+
+   * - d
+     - code
+     - n
+     - beats
+     - RAW bytes
+     - index bits
+   * - 3
+     - 1
+     - 8
+     - 1
+     - 1
+     - 3
+   * - 5
+     - 2
+     - 24
+     - 1
+     - 3
+     - 5
+   * - 7
+     - 3
+     - 48
+     - 1
+     - 6
+     - 6
+   * - 9
+     - 4
+     - 80
+     - 2
+     - 10
+     - 7
+   * - 11
+     - 5
+     - 120
+     - 2
+     - 15
+     - 7
+   * - 13
+     - 6
+     - 168
+     - 3
+     - 21
+     - 8
+   * - 15
+     - 7
+     - 224
+     - 4
+     - 28
+     - 8
+   * - 17
+     - 8
+     - 288
+     - 5
+     - 36
+     - 9
+   * - 19
+     - 9
+     - 360
+     - 6
+     - 45
+     - 9
+   * - 21
+     - 10
+     - 440
+     - 7
+     - 55
+     - 9
+   * - 23
+     - 11
+     - 528
+     - 9
+     - 66
+     - 10
+   * - 25
+     - 12
+     - 624
+     - 10
+     - 78
+     - 10
+
+The detection event of stabilizer i in round r is its result in round r XOR its result in round r − 1 of the same patch. After a history reset the previous results are taken as zero, so the events are the results themselves.
+
+Measurement stream
+------------------
+
+Each patch round arrives as ceil(n/64) beats in index order. Beat b carries stabilizers 64b to 64b + 63 in bits 0 to 63. Bits at or above n in the last beat are ignored. ``TLAST`` is set on the last beat. ``TUSER`` carries the patch number, the readout's round tag (the same on every beat of a patch round) and a readout erasure flag, which may be set on any beat. One patch round is sent at a time. The stream accepts one beat per cycle unless the transmit buffer is full.
+
+The round tags number the rounds. The deadline reference of a patch round is the last ``round_strobe_i`` pulse at or before its first beat.
+
+Each patch keeps a history state: *reset* (the next round is XORed against zero), *valid* or *invalid*. Every patch is in *reset* after a transmit reset. The outcome of a patch round is decided in this order:
+
+1. A beat for a patch that is disabled in the configuration version of its round tag is discarded and counted. Nothing is sent.
+2. The round is *incomplete* if ``TLAST`` comes before beat ceil(n/64) − 1, if the expected last beat comes without ``TLAST``, if a beat of another patch or another round tag arrives before the round ends, or if ``round_strobe_i`` pulses while the round is open. An incomplete round is sent as an ERASURE segment with cause INCOMPLETE and leaves the history *invalid*. After a missing ``TLAST``, further beats of the same patch and tag up to and including ``TLAST`` are discarded.
+3. If the history was *invalid*, or the round tag is not the previous tag of the patch plus one (modulo 2^16) while the history is *valid*, the round is sent as an ERASURE with cause HISTORY. Its results are written to the history, which becomes *valid*.
+4. If any beat carried the readout erasure flag, the round is sent as an ERASURE with cause READOUT. Its results are written to the history, which becomes *invalid*, so the next round of the patch is an ERASURE with cause HISTORY. The results of a flagged round can't be trusted, and without this rule the next round would be delivered as data computed from them.
+5. Otherwise the round is sent as DATA. If the history was *reset* the segment carries the reset flag. The results are written and the history becomes *valid*.
+
+A history reset named in a configuration commit, or a change of the patch's distance, puts the patch in *reset* for its first round whose tag is at or after the commit's switch round.
+
+Link byte stream
+----------------
+
+The link is a stream of logical bytes carried by one or two lanes. Every 256 words each lane starts a block with a 4-byte marker in its words 0 to 3, on all lanes in the same cycle, active or not. The other 252 words of a block carry logical bytes. In two-lane mode logical byte i of a block goes to lane i mod 2, lane 0 first, so one cycle carries two bytes. In one-lane mode every logical byte goes to the active lane, and the inactive lane carries idle bytes. The active-lane mask in a block's markers applies to that whole block, and it can change only at a block start.
+
+Logical bytes are segments and idle fill. The idle byte is ``0xFF``, which can never start a segment header. Segments may follow each other without idle bytes.
+
+.. list-table:: Marker (4 bytes, byte 0 first)
+   :header-rows: 1
+
+   * - byte
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - sync, ``0xF6``
+   * - 1
+     - 7
+     - restart: set in the first 8 blocks after a reset of the sending build
+   * - 1
+     - 6:5
+     - active-lane mask of this block (bit 0 lane 0)
+   * - 1
+     - 4
+     - lane number
+   * - 1
+     - 3:2
+     - reserved, 0
+   * - 1, 2
+     - 1:0, 7:0
+     - pointer [9:8], [7:0]
+   * - 3
+     - 7:0
+     - check, CRC-8 of bytes 0 to 2
+
+The pointer counts logical bytes from the first logical byte of the block. It points to the first byte after the segment in flight at the block start, which is a header or an idle byte. If no segment is in flight the pointer is 0. If the segment in flight does not end within the block, the pointer is ``0x3FF``. A receiver that lost its place uses the pointer to find the next header. For example, if 40 bytes of a 60-byte segment were sent before the block starts, the pointer is 20.
+
+The CRC-8 has the polynomial x⁸ + x² + x + 1, initial value 0, no reflection and no final XOR, and takes bytes most significant bit first. For example, the marker of lane 0 in a two-lane block with no segment in flight is ``F6 60 00 E4``.
+
+The receiver finds markers at any of the 8 bit offsets within a word. Bits are counted least significant first within a word, so a stream shifted by s bits is ``{w[t][7-s:0], w[t-1][7:8-s]}``. A lane is *up* after ``M`` good markers in a row at 256-word spacing and *down* after ``K`` bad or missing markers in a row, or after ``phy_rx_valid_i`` has been low for the set number of cycles (``LANE_CFG``). Deskew between the two lanes of a link covers up to 16 words.
+
+Lane modes
+~~~~~~~~~~
+
+The receiver wants the lanes that are up and allowed by ``LANE_ALLOW``. While the mask in the received markers differs from the wanted mask, it sends a LANE message in every return-lane block. The transmitter applies a LANE message's mask from its next block start. A transmitter leaves reset in two-lane mode. A lane lost in mid-segment corrupts the segments in flight, which then end as NAKs or erasures.
+
+Segments
+--------
+
+A segment is one patch round: a 5-byte header, a payload of at most 78 bytes and a CRC-32.
+
+.. list-table:: Segment header (40 bits, most significant byte first)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 39:38
+     - kind
+     - 0 DATA, 1 ERASURE, 2 DROP, 3 CONTROL
+   * - 37:35
+     - coding
+     - DATA: 0 RAW, 1 SPARSE, 2 to 6 RICE k = 2 to 6. ERASURE: cause, 0 READOUT, 1 INCOMPLETE, 2 HISTORY. DROP: 0. CONTROL: type, 0 STATUS, 1 WRITE_ACK
+   * - 34
+     - replay
+     - set on a retransmission
+   * - 33
+     - reset
+     - first round after a history reset
+   * - 32:29
+     - patch
+     - patch number (CONTROL: 0)
+   * - 28:25
+     - distance
+     - distance code, 1 to 12 (CONTROL: 0)
+   * - 24:21
+     - round
+     - low 4 bits of the round tag (CONTROL: 0)
+   * - 20:14
+     - sequence
+     - sequence number (CONTROL: the next number the transmitter will assign)
+   * - 13:7
+     - length
+     - payload bytes
+   * - 6:0
+     - check
+     - CRC-7 of bits 39:7
+
+The header check is a CRC-7 with the polynomial x⁷ + x³ + 1, initial value 0, no reflection and no final XOR, over the 33 field bits from bit 39 down to bit 7. A header is valid only if its check matches, its coding is defined for its kind, and its length is the one its kind allows: ERASURE and DROP 0, CONTROL 8 (STATUS) or 4 (WRITE_ACK), DATA RAW exactly the RAW bytes of its distance, DATA SPARSE and RICE at most the RAW bytes. A DATA, ERASURE or DROP header needs a distance code from 1 to 12.
+
+The CRC-32 is the IEEE 802.3 CRC as zlib's ``crc32`` computes it, over the header and payload bytes in link order. It follows the payload, least significant byte first.
+
+Example: patch 3, d = 3, round tag 10, sequence 5, RAW coding with defects at indices 2 and 5 is the 10-byte segment ``00 63 41 40 C5 24 7C D9 EC B6``.
+
+Payload codings
+~~~~~~~~~~~~~~~
+
+A payload is a bit stream. Stream bit k is bit k mod 8 of payload byte k / 8. Every field is written least significant bit first.
+
+RAW
+   The n event bits in index order, padded with zeros to a byte. Payload word w is bits 64w to 64w + 63 of the events.
+SPARSE
+   The indices of the defects in strictly ascending order, each in ceil(log2 n) bits, padded with zeros to a byte. A decoder reads fields while a whole field remains and stops at the first field that is not greater than the one before it. Zero padding can therefore never add an index, even at d = 3 where the padding can hold two whole fields.
+RICE k
+   For each defect, the gap g (the number of quiet stabilizers since the previous defect, or since index 0 for the first) as a Rice code: g >> k ones, a zero, then the k low bits of g. The stream is padded with ones to a byte. A decoder stops when the stream ends inside a unary run.
+
+The coder sizes all seven codings of a DATA round and sends the shortest payload in bytes. Ties go to the lowest coding number, so RAW wins over SPARSE and SPARSE over every RICE k. A round with no defects is therefore SPARSE with length 0. The per-patch compression mode can force a coding: RAW sends RAW, SPARSE sends SPARSE and RICE sends the shortest RICE k (ties to the smaller k), but a forced SPARSE or RICE longer than RAW is sent as RAW.
+
+.. list-table:: Worked examples
+   :header-rows: 1
+
+   * - case
+     - coding
+     - bytes
+     - payload
+   * - d = 3, defects 2 and 5
+     - RAW
+     - 1
+     - ``24``
+   * -
+     - SPARSE
+     - 1
+     - ``2A``
+   * -
+     - RICE2, RICE3
+     - 1, 1
+     - ``E4``, ``44``
+   * -
+     - sent
+     - 1
+     - RAW (tie, lowest coding number)
+   * - d = 25, defects 0, 311, 312, 623
+     - RAW
+     - 78
+     - ``01 00`` ... (bits 0, 311, 312, 623 set)
+   * -
+     - SPARSE
+     - 5
+     - ``00 DC 84 D3 9B``
+   * -
+     - RICE4, RICE5, RICE6
+     - 8, 6, 5
+     - ``E0 FF FF 0C FC FF 9F FD``, ``C0 7F 16 F8 CF FE``, ``80 67 03 9E FD``
+   * -
+     - sent
+     - 5
+     - SPARSE (tie with RICE6)
+
+Segment kinds
+~~~~~~~~~~~~~
+
+DATA carries a patch round. ERASURE reports a round that can't be trusted, with its cause in the coding field. DROP replaces a segment that could no longer finish before its send deadline, with the same sequence number. CONTROL carries a status or a write acknowledgement and consumes no sequence number.
+
+.. list-table:: CONTROL payloads (little-endian fields)
+   :header-rows: 1
+
+   * - type
+     - bytes
+     - content
+   * - STATUS
+     - 8
+     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored. Bytes 6 and 7: retransmissions sent. Counters are 16 bits and wrap.
+   * - WRITE_ACK
+     - 4
+     - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused), byte 3: 0
+
+The transmitter sends a STATUS segment whenever its queue of new segments empties after a new segment was sent, and at least once every 4,096 cycles. Its sequence field lets the receiver notice a lost last segment of a round within the round, in time for a retry.
+
+Transmitter order and deadlines
+-------------------------------
+
+The transmitter numbers DATA, ERASURE and DROP segments in the order it builds them, from 0 after reset, modulo 128. On the lanes it sends, in this priority: retransmissions answering NAKs, new segments, proactive copies, write acknowledgements, status, idle.
+
+A new segment starts on the lanes only if it can end before its deadline reference plus ``SEND_DEADLINE`` cycles. Otherwise a DROP notice with the same sequence number is sent in its place. A segment that ends after its deadline reference plus ``RETRY_HORIZON`` is sent a second time with the replay flag set, as a proactive copy, in cycles that nothing else needs. NAK handling is in the replay protocol document.
+
+Return lane
+-----------
+
+The return lane carries one byte per cycle from the receiver to the transmitter of a link, with the same block and marker format on one lane (lane 0, mask ``01``). Its restart flag is set in the first 8 blocks after a receiver reset. Between messages it carries idle bytes (``0xFF``). Each message ends with the CRC-8 of its earlier bytes.
+
+.. list-table:: Return-lane messages
+   :header-rows: 1
+
+   * - message
+     - bytes
+     - layout
+   * - NAK
+     - 3
+     - ``01``, sequence, check
+   * - WRITE
+     - 8
+     - ``02``, tag, address, data [7:0], [15:8], [23:16], [31:24], check
+   * - LANE
+     - 3
+     - ``03``, wanted lane mask, check
+
+A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+
+Transmit registers
+------------------
+
+The transmitter has no host bus. Its registers are written by WRITE messages that software sends through the receiver's forwarding registers. A write is applied and then acknowledged by a WRITE_ACK segment. Writes are idempotent, so a repeated write (same tag) is applied and acknowledged again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - fields
+     - reset
+   * - ``0x00``
+     - CTRL
+     - [0] enable. While clear, the ingest stream is accepted and discarded.
+     - 0
+   * - ``0x01``
+     - SEND_DEADLINE
+     - [15:0] cycles after the deadline reference
+     - 1024
+   * - ``0x02``
+     - RETRY_HORIZON
+     - [15:0] cycles after the deadline reference
+     - 0xFFFF
+   * - ``0x04``
+     - COMMIT
+     - [15:0] switch round R. The staged patch configuration applies to rounds with tags at or after R.
+     - 0
+   * - ``0x10`` + p
+     - PATCH_CFG p
+     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset. Staged.
+     - 0
+
+Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
+
+Timebase and release
+--------------------
+
+The receiver counts ``round_strobe_i`` in a 16-bit round counter. After reset it holds ``0xFFFF``, so the first strobe starts round 0. Software sets it through ``ROUND``: the written number is given to the next strobe. The receiver also keeps a free-running 24-bit cycle counter and the strobe cycle ts(r) of the last four rounds.
+
+A segment's 4-bit round is extended to the latest round r at or below the current round whose low bits match. If r is more than 3 rounds old the segment is discarded and counted (``LCNT_WINDOW``). A segment whose round tag matches none of the current round and the three before it but one of the next three is a numbering error: it arrived before its strobe, so it is discarded, counted (``LCNT_NUMBERING``) and raises ``IRQ_NUMBERING``.
+
+Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
+
+Port beats
+~~~~~~~~~~
+
+At exactly T(r) a port that has at least one used slot in the version of round r presents its release word. No other beat is presented in that cycle. The release word holds one 4-bit record per slot, slot s in bits [4s+3:4s].
+
+.. list-table:: Release records
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - UNUSED
+     - no patch is mapped to the slot
+   * - 1
+     - DATA
+     - the patch round follows
+   * - 2
+     - DATA_RESET
+     - the patch round follows, and it is the first after a history reset
+   * - 3
+     - MISSING
+     - nothing arrived for the patch round
+   * - 4
+     - CORRUPTED
+     - only a copy with a bad CRC-32 arrived
+   * - 5
+     - DROPPED
+     - the transmitter sent a DROP notice
+   * - 6
+     - READOUT
+     - ERASURE, readout erasure flag
+   * - 7
+     - INCOMPLETE
+     - ERASURE, incomplete round
+   * - 8
+     - OVERFLOW
+     - the receiver had no room for it, or the port has no time to send it before the next release word
+   * - 9
+     - LATE
+     - its cells started to arrive but its final cell missed the cut-off
+   * - 10
+     - HISTORY
+     - ERASURE, previous round unusable or round tag out of order
+
+After the release word, in every cycle that carries no release word, the port sends the DATA slots of round r in ascending slot order. Each slot sends one patch beat and then ceil(count/2) defect beats, or ceil(n/64) bitmap beats if the patch is mapped in bitmap mode. ``TLAST`` marks the last beat of each slot's group (the patch beat itself when the count is 0 in record mode) and every release word and late beat. ``TUSER`` carries the beat kind (0 release word, 1 patch, 2 defect, 3 bitmap, 4 late) and the full round number.
+
+.. list-table:: Patch beat (``ksc_patch_beat_t``)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:61
+     - link
+   * - 60:57
+     - patch
+   * - 56:41
+     - round
+   * - 40:37
+     - distance code
+   * - 36:33
+     - slot
+   * - 32
+     - reset flag
+   * - 31
+     - bitmap mode
+   * - 30:21
+     - defect count
+   * - 20:0
+     - 0
+
+A defect beat holds two 32-bit records, the first in bits [31:0]. A record is valid [31], type [30], patch [29:26], round [25:10], y [9:5], x [4:0]. Records are in ascending stabilizer index. In an odd count the second record of the last beat is all zero. A bitmap beat holds 64 event bits in the RAW layout, zero above n.
+
+A port can send at most P − 1 beats between two release words. At the cut-off, the release unit adds up the beats of the DATA slots in slot order. A slot whose beats would not end before the next release word is announced as OVERFLOW, and its data is freed and counted (``PCNT_BUDGET``). At the 4% design point a round needs about 225 beats, so this happens only in bursts.
+
+Data that reaches the release store after its cut-off is freed, and a late beat (``ksc_late_beat_t``: link [63:61], patch [60:57], round [56:41], slot [40:37], status [36:33]) is sent in the next cycle that carries no release word and no data beat.
+
+Decoder stalls
+~~~~~~~~~~~~~~
+
+A decoder must accept every beat when it comes. When it holds ``TREADY`` low, the port keeps the beat it presents (AXI4-Stream rules), counts fault cycles (``PCNT_FAULT_CYCLES``) and raises ``IRQ_DECODER_FAULT``. A release word that falls due during a stall is presented as soon as the held beat is taken. When round r + 1's release word is presented, every patch round of round r that has not been sent is dropped, freed and counted (``PCNT_STALL_DROPS``). Round r's data is freed by T(r) + P at the latest, so a stalled decoder never holds a round slot or backs up the crossbar, and the other ports keep their exact cycles.
+
+Receive datapath rules
+----------------------
+
+The segment checker forwards only segments that passed both checks. The window rules decide which segments are delivered (see the replay protocol document). A segment that passes is looked up by (link, patch) in the map version of its round. If the entry is disabled the segment is discarded and counted (``LCNT_DISABLED``).
+
+Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded, only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent, the segment is counted (``LCNT_OVERFLOW``), and the release shows MISSING.
+
+Status that reaches the release store for one patch round is combined: DATA or DATA_RESET overrides every erasure cause, and among erasure causes the latest one wins.
+
+Receive registers
+-----------------
+
+The APB4 completer has no wait states (``pready_o`` is high outside reset). Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+     - reset
+   * - ``0x000``
+     - ID
+     - RO
+     - ``0x4B534331``
+     - 
+   * - ``0x004``
+     - CTRL
+     - RW
+     - [0] enable. While clear, arriving segments are discarded and no release words are sent.
+     - 0
+   * - ``0x008``
+     - PERIOD
+     - RW
+     - [12:0] round period P in cycles, staged
+     - 360
+   * - ``0x00C``
+     - LATENCY
+     - RW
+     - [13:0] release latency L in cycles, staged
+     - 1024
+   * - ``0x010``
+     - ROUND
+     - RW
+     - write [15:0]: number of the next strobe's round. Read: [15:0] current round, [16] a set is pending.
+     - 0xFFFF
+   * - ``0x014``
+     - RETRY_BUDGET
+     - RW
+     - [15:0] cycles a NAK retry needs; a CRC failure is NAKed only if now + RETRY_BUDGET <= T(r) − C
+     - 512
+   * - ``0x018``
+     - LANE_CFG
+     - RW
+     - [3:0] K bad markers, [7:4] M good markers, [15:8] PHY-invalid cycles
+     - K 3, M 2, 64
+   * - ``0x01C``
+     - LANE_ALLOW
+     - RW
+     - [2l+1:2l] lanes allowed on link l
+     - all ones
+   * - ``0x020``
+     - VOQ_CAP
+     - RW
+     - [8:0] cells per VOQ
+     - 256
+   * - ``0x024``
+     - IRQ_STATUS
+     - W1C
+     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error
+     - 0
+   * - ``0x028``
+     - IRQ_ENABLE
+     - RW
+     - same bits
+     - 0
+   * - ``0x02C``
+     - COMMIT
+     - RW
+     - write [15:0]: switch round R of the staged map, PERIOD and LATENCY. Read: [15:0] switch round, [16] pending, [17] refused, [18] a version is active.
+     - 0
+   * - ``0x030``
+     - LANE_STATUS
+     - RO
+     - [2l+1:2l] lanes up on link l
+     - 0
+   * - ``0x034``
+     - CYCLE
+     - RO
+     - [23:0] free-running cycle counter
+     - 0
+   * - ``0x038``
+     - FWD_CFG
+     - RW
+     - [15:0] acknowledgement timeout in cycles, [19:16] retry limit
+     - 4096, 3
+
+.. list-table:: Patch map, staged, at ``0x100`` + 4 x (16 x link + patch)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - enable
+   * - 1
+     - bitmap mode
+   * - 5:2
+     - slot on the port
+   * - 8:6
+     - port
+
+A read returns the staged value.
+
+Commits
+~~~~~~~
+
+A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. It is refused if two enabled patches share a slot on one port, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
+
+Forwarding to the transmitter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each link has a one-deep forwarding queue at ``0x400`` + 16 x link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - ``0x0``
+     - FWD_DATA
+     - RW
+     - [31:0] data of the next write
+   * - ``0x4``
+     - FWD_ADDR
+     - RW
+     - write [7:0]: send FWD_DATA to this transmit register. Read: last address.
+   * - ``0x8``
+     - FWD_STATUS
+     - RO
+     - [0] busy, [1] acknowledged, [2] failed, [3] refused by the transmitter, [15:8] tag of the last write, [19:16] attempts
+   * - ``0xC``
+     - TX_STATUS
+     - RO
+     - bytes 0, 2 and 3 of the link's last STATUS payload in [7:0], [31:16]
+
+A write to FWD_ADDR takes a new tag and sends a WRITE message. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and saturate. A write of any value clears a counter. If a clear and an increment meet in one cycle, the clear wins. Link l's counters are at ``0x800`` + 64 x l + 4 x index and port o's at ``0xC00`` + 32 x o + 4 x index.
+
+.. list-table:: Link counters
+   :header-rows: 1
+
+   * - index
+     - name
+     - counts
+   * - 0
+     - SEGMENTS
+     - segments that passed both checks
+   * - 1
+     - HEADER_BAD
+     - header-check failures (each search restart)
+   * - 2
+     - CRC_BAD
+     - CRC-32 failures after a good header
+   * - 3
+     - MISSING
+     - numbers marked missing by the gap rule
+   * - 4
+     - DUPLICATE
+     - duplicates discarded
+   * - 5
+     - NAK_SENT
+     - NAKs sent
+   * - 6
+     - REPLAY_OK
+     - replays delivered
+   * - 7
+     - NUMBERING
+     - segments before their strobe
+   * - 8
+     - WINDOW
+     - segments of rounds outside the window
+   * - 9
+     - OVERFLOW
+     - segments that failed VOQ admission
+   * - 10
+     - LANE_DOWN
+     - lane-down events
+   * - 11
+     - RESTART
+     - restart flags seen (one per transmitter reset)
+   * - 12
+     - BUFFER
+     - segments lost because the segment buffer was full
+   * - 13
+     - DISABLED
+     - segments of patches not enabled in the map
+
+.. list-table:: Port counters
+   :header-rows: 1
+
+   * - index
+     - name
+     - counts
+   * - 0
+     - FAULT_CYCLES
+     - cycles with a beat presented and ``TREADY`` low
+   * - 1
+     - STALL_DROPS
+     - patch rounds dropped because a stall passed their turn
+   * - 2
+     - LATE
+     - late beats
+   * - 3
+     - ERASURES
+     - release records other than UNUSED, DATA and DATA_RESET
+   * - 4
+     - DELIVERED
+     - patch rounds sent as data
+   * - 5
+     - BUDGET
+     - patch rounds announced OVERFLOW for lack of port cycles
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - APB clear and hardware increment of one counter in a cycle
+     - the clear wins
+   * - APB write to IRQ_STATUS and a new event on the same bit in a cycle
+     - the bit stays set
+   * - ``ROUND`` write and a strobe in one cycle
+     - the strobe takes the old counter rule, and the written number goes to the next strobe
+   * - ``COMMIT`` write while a commit is pending
+     - refused with ``pslverr_o``
+   * - two forwarded writes to one link
+     - the second is refused with ``pslverr_o`` while the first is busy; writes to different links proceed independently
+   * - NAK replay, new segment, proactive copy, acknowledgement and status ready in one cycle
+     - taken in that priority order
+   * - two NAKs for one sequence number
+     - the first queues one retransmission; the second is ignored and counted
+   * - release word and a data or late beat due in one cycle
+     - the release word goes out; the other waits
+   * - cells of two links for one port in one cycle
+     - the crossbar passes one; the other waits, and every waiting pair is served at least once every N cycles while the port has credit
+   * - two patch rounds on one port
+     - sent in slot order, whatever their arrival order
+   * - staged map write and a commit in one cycle
+     - the write is taken into the staged map before the commit copies it
+
+Reset of one build
+------------------
+
+A reset of the transmitter alone looks to the receiver like a lane loss. The receiver's open rounds of that link end as erasures, its lanes relock, and it sees the restart flag in the markers. It then takes the next original segment's number as its new expected number, with no NAKs, counts ``LCNT_RESTART`` and raises ``IRQ_RESTART``, so software can rewrite the transmit registers, which reset to their defaults.
+
+A reset of the receiver alone leaves the transmitter sending. The transmitter sees its return lane drop and sends no retransmissions until it relocks. The receiver's registers return to their reset values, so software must configure and commit again. Until the first commit no release words are sent.
