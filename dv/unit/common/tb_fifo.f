@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/common/ksc_rst_sync.sv
+rtl/common/ksc_fifo.sv
+dv/unit/common/tb_ksc_fifo.sv
