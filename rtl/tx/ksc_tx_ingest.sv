@@ -1,0 +1,640 @@
+// Measurement ingest and detection events. Each accepted beat is XORed with
+// the same beat of the patch's previous round from the history RAM, and the
+// round-level outcome (incomplete, history, readout erasure, data) is decided
+// in the stage that tracks the open round. The history is read and rewritten
+// in the same cycle at the same address, so the RAM returns the old results
+// without any forwarding. Event words wait in a small queue in front of the coder.
+`include "ksc_assert.svh"
+
+module ksc_tx_ingest
+  import ksc_pkg::*;
+(
+    input  logic                                 clk_i,
+    // The synchronized reset also gates TREADY, see the input stage.
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                 rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                 round_strobe_i,
+    input  logic                                 s_axis_tvalid_i,
+    output logic                                 s_axis_tready_o,
+    input  logic             [   KSC_WORD_W-1:0] s_axis_tdata_i,
+    input  logic                                 s_axis_tlast_i,
+    input  ksc_ingest_user_t                     s_axis_tuser_i,
+    input  ksc_tx_cfg_t                          cfg_i,
+    input  logic             [KSC_TX_TIME_W-1:0] time_i,
+    output logic                                 evt_valid_o,
+    input  logic                                 evt_ready_i,
+    output ksc_event_beat_t                      evt_o,
+    output logic                                 discard_o
+);
+
+  localparam int unsigned HistAddrWidth = $clog2(KSC_HISTORY_DEPTH);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueCountWidth = QueuePtrWidth + 1;
+  // Words one pipeline slot can push: a closing word and a beat word
+  localparam int unsigned WordsPerSlot = 2;
+  // Room kept for a strobe that closes a round while the stream is stalled
+  localparam int unsigned StrobeReserve = 1;
+
+  typedef enum logic [1:0] {
+    HIST_RESET   = 2'd0,
+    HIST_VALID   = 2'd1,
+    HIST_INVALID = 2'd2
+  } hist_state_e;
+
+  // Events of the last beat above n are cleared; bits used in that beat
+  function automatic logic [6:0] last_beat_bits(input logic [KSC_DIST_W-1:0] code);
+    logic [5:0] remainder;
+    remainder = 6'(ksc_stabilizers(code));
+    return (remainder == 6'd0) ? 7'd64 : {1'b0, remainder};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+
+  logic                                 accept;
+  logic                                 stall_q;
+  logic                                 in_beat_q;
+  logic                                 in_strobe_q;
+  logic             [   KSC_WORD_W-1:0] in_data_q;
+  logic                                 in_last_q;
+  ksc_ingest_user_t                     in_user_q;
+  logic             [KSC_TX_TIME_W-1:0] in_time_q;
+
+  // The synchronized reset gates TREADY so that a beat offered in the first
+  // cycle after release is taken.
+  assign s_axis_tready_o = rst_ni && !stall_q;
+  assign accept = s_axis_tvalid_i && s_axis_tready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_beat_q   <= 1'b0;
+      in_strobe_q <= 1'b0;
+      in_last_q   <= 1'b0;
+      in_user_q   <= '0;
+      in_time_q   <= '0;
+    end else begin
+      in_beat_q   <= accept;
+      in_strobe_q <= round_strobe_i;
+      in_time_q   <= time_i;
+      if (accept) begin
+        in_last_q <= s_axis_tlast_i;
+        in_user_q <= s_axis_tuser_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      in_data_q <= s_axis_tdata_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration version of the round tag
+  // ---------------------------------------------------------------------------
+
+  logic              use_new;
+  ksc_tx_patch_cfg_t cfg_old;
+  ksc_tx_patch_cfg_t cfg_new;
+  ksc_tx_patch_cfg_t cfg_round;
+  logic              cfg_reset;
+
+  assign use_new = cfg_i.switch_valid && ksc_round_at_or_after(in_user_q.round, cfg_i.switch_round);
+  assign cfg_old = cfg_i.patch_old[in_user_q.patch];
+  assign cfg_new = cfg_i.patch_new[in_user_q.patch];
+  assign cfg_round = use_new ? cfg_new : cfg_old;
+  assign cfg_reset = use_new && (cfg_new.history_reset || (cfg_new.distance != cfg_old.distance));
+
+  // Fields used by other units
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.send_deadline, cfg_i.retry_horizon, cfg_round.history_reset};
+
+  // ---------------------------------------------------------------------------
+  // Decision stage registers
+  // ---------------------------------------------------------------------------
+
+  logic                                 dec_beat_q;
+  logic                                 dec_strobe_q;
+  logic             [   KSC_WORD_W-1:0] dec_data_q;
+  logic                                 dec_last_q;
+  ksc_ingest_user_t                     dec_user_q;
+  logic             [  KSC_ROUND_W-1:0] dec_tag_next_q;
+  logic             [KSC_TX_TIME_W-1:0] dec_time_q;
+  logic                                 dec_ctrl_enable_q;
+  logic                                 dec_patch_enable_q;
+  logic             [   KSC_DIST_W-1:0] dec_distance_q;
+  ksc_comp_mode_e                       dec_comp_mode_q;
+  logic                                 dec_use_new_q;
+  logic                                 dec_cfg_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_beat_q         <= 1'b0;
+      dec_strobe_q       <= 1'b0;
+      dec_last_q         <= 1'b0;
+      dec_user_q         <= '0;
+      dec_tag_next_q     <= '0;
+      dec_time_q         <= '0;
+      dec_ctrl_enable_q  <= 1'b0;
+      dec_patch_enable_q <= 1'b0;
+      dec_distance_q     <= '0;
+      dec_comp_mode_q    <= COMP_AUTO;
+      dec_use_new_q      <= 1'b0;
+      dec_cfg_reset_q    <= 1'b0;
+    end else begin
+      dec_beat_q   <= in_beat_q;
+      dec_strobe_q <= in_strobe_q;
+      dec_time_q   <= in_time_q;
+      if (in_beat_q) begin
+        dec_last_q         <= in_last_q;
+        dec_user_q         <= in_user_q;
+        dec_tag_next_q     <= in_user_q.round + 1'b1;
+        dec_ctrl_enable_q  <= cfg_i.enable;
+        dec_patch_enable_q <= cfg_round.enable && ksc_distance_valid(cfg_round.distance);
+        dec_distance_q     <= cfg_round.distance;
+        dec_comp_mode_q    <= cfg_round.comp_mode;
+        dec_use_new_q      <= use_new;
+        dec_cfg_reset_q    <= cfg_reset;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_beat_q) begin
+      dec_data_q <= in_data_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round and history state
+  // ---------------------------------------------------------------------------
+
+  logic                                                   open_q;
+  logic                                                   open_d;
+  logic            [    KSC_PATCH_W-1:0]                  open_patch_q;
+  logic            [    KSC_PATCH_W-1:0]                  open_patch_d;
+  logic            [    KSC_ROUND_W-1:0]                  open_tag_q;
+  logic            [    KSC_ROUND_W-1:0]                  open_tag_d;
+  logic            [     KSC_BEAT_W-1:0]                  open_beat_q;
+  logic            [     KSC_BEAT_W-1:0]                  open_beat_d;
+  logic            [     KSC_DIST_W-1:0]                  open_distance_q;
+  logic            [     KSC_DIST_W-1:0]                  open_distance_d;
+  ksc_comp_mode_e                                         open_comp_mode_q;
+  ksc_comp_mode_e                                         open_comp_mode_d;
+  logic            [  KSC_TX_TIME_W-1:0]                  open_time_q;
+  logic            [  KSC_TX_TIME_W-1:0]                  open_time_d;
+  logic                                                   open_erasure_q;
+  logic                                                   open_erasure_d;
+  logic                                                   open_zero_q;
+  logic                                                   open_zero_d;
+  logic                                                   open_hist_bad_q;
+  logic                                                   open_hist_bad_d;
+
+  logic                                                   skip_q;
+  logic                                                   skip_d;
+  logic            [    KSC_PATCH_W-1:0]                  skip_patch_q;
+  logic            [    KSC_PATCH_W-1:0]                  skip_patch_d;
+  logic            [    KSC_ROUND_W-1:0]                  skip_tag_q;
+  logic            [    KSC_ROUND_W-1:0]                  skip_tag_d;
+
+  logic            [  KSC_TX_TIME_W-1:0]                  strobe_time_q;
+  logic            [  KSC_TX_TIME_W-1:0]                  strobe_time_d;
+
+  hist_state_e     [KSC_MAX_PATCHES-1:0]                  hist_state_q;
+  hist_state_e     [KSC_MAX_PATCHES-1:0]                  hist_state_d;
+  logic            [KSC_MAX_PATCHES-1:0][KSC_ROUND_W-1:0] next_tag_q;
+  logic            [KSC_MAX_PATCHES-1:0][KSC_ROUND_W-1:0] next_tag_d;
+  logic            [KSC_MAX_PATCHES-1:0]                  applied_q;
+  logic            [KSC_MAX_PATCHES-1:0]                  applied_d;
+  logic                                                   commit_valid_q;
+  logic            [    KSC_ROUND_W-1:0]                  commit_round_q;
+  logic                                                   commit_change;
+
+  // Per-beat results of the decision
+  logic                                                   close_valid;
+  ksc_event_beat_t                                        close_word;
+  logic                                                   word_valid;
+  ksc_event_beat_t                                        word_meta;
+  logic                                                   word_zero;
+  logic                                                   word_mask;
+  logic            [                6:0]                  word_mask_bits;
+  logic                                                   discard;
+  logic            [  HistAddrWidth-1:0]                  hist_addr;
+
+  // Working values
+  logic                                                   still_open;
+  logic                                                   skip_open;
+  logic                                                   continues;
+  logic            [     KSC_BEAT_W-1:0]                  beat_index;
+  logic            [     KSC_BEAT_W-1:0]                  round_beats;
+  logic            [     KSC_DIST_W-1:0]                  round_distance;
+  logic                                                   round_erasure;
+  logic                                                   round_zero;
+  logic                                                   round_hist_bad;
+  logic            [  KSC_TX_TIME_W-1:0]                  round_time;
+  logic                                                   expect_last;
+  logic                                                   round_ends;
+  hist_state_e                                            patch_state;
+  logic                                                   reset_pending;
+
+  assign commit_change = (cfg_i.switch_valid != commit_valid_q) ||
+                         (cfg_i.switch_round != commit_round_q);
+
+  always_comb begin
+    open_d                 = open_q;
+    open_patch_d           = open_patch_q;
+    open_tag_d             = open_tag_q;
+    open_beat_d            = open_beat_q;
+    open_distance_d        = open_distance_q;
+    open_comp_mode_d       = open_comp_mode_q;
+    open_time_d            = open_time_q;
+    open_erasure_d         = open_erasure_q;
+    open_zero_d            = open_zero_q;
+    open_hist_bad_d        = open_hist_bad_q;
+    skip_d                 = skip_q;
+    skip_patch_d           = skip_patch_q;
+    skip_tag_d             = skip_tag_q;
+    strobe_time_d          = strobe_time_q;
+    hist_state_d           = hist_state_q;
+    next_tag_d             = next_tag_q;
+    applied_d              = applied_q;
+
+    close_valid            = 1'b0;
+    close_word             = '0;
+    word_valid             = 1'b0;
+    word_meta              = '0;
+    word_zero              = 1'b0;
+    word_mask              = 1'b0;
+    word_mask_bits         = 7'd64;
+    discard                = 1'b0;
+    hist_addr              = '0;
+
+    continues              = 1'b0;
+    beat_index             = '0;
+    round_beats            = '0;
+    round_distance         = '0;
+    round_erasure          = 1'b0;
+    round_zero             = 1'b0;
+    round_hist_bad         = 1'b0;
+    round_time             = dec_strobe_q ? dec_time_q : strobe_time_q;
+    expect_last            = 1'b0;
+    round_ends             = 1'b0;
+    patch_state            = hist_state_q[dec_user_q.patch];
+    reset_pending          = 1'b0;
+
+    // Closing word of the open round, filled in if the round ends without a beat
+    close_word.patch       = open_patch_q;
+    close_word.round       = open_tag_q;
+    close_word.distance    = open_distance_q;
+    close_word.comp_mode   = open_comp_mode_q;
+    close_word.beat        = open_beat_q;
+    close_word.last        = 1'b1;
+    close_word.status      = ROUND_INCOMPLETE;
+    close_word.strobe_time = open_time_q;
+
+    // Strobe while a round is open
+    still_open             = open_q;
+    skip_open              = skip_q;
+    if (dec_strobe_q) begin
+      strobe_time_d = dec_time_q;
+      if (open_q) begin
+        close_valid                = 1'b1;
+        hist_state_d[open_patch_q] = HIST_INVALID;
+        still_open                 = 1'b0;
+        skip_open                  = 1'b1;
+        skip_d                     = 1'b1;
+        skip_patch_d               = open_patch_q;
+        skip_tag_d                 = open_tag_q;
+      end
+    end
+    open_d = still_open;
+
+    if (dec_beat_q) begin
+      if (!dec_ctrl_enable_q) begin
+        discard = 1'b1;
+      end else if (skip_open && (dec_user_q.patch == skip_patch_d) &&
+                   (dec_user_q.round == skip_tag_d)) begin
+        // Rest of a round that already ended, up to its TLAST
+        discard = 1'b1;
+        if (dec_last_q) begin
+          skip_d = 1'b0;
+        end
+      end else begin
+        skip_d = 1'b0;
+        if (!dec_patch_enable_q) begin
+          discard = 1'b1;
+        end else begin
+          continues = still_open && (dec_user_q.patch == open_patch_q) &&
+                      (dec_user_q.round == open_tag_q);
+
+          // Interleaved patch or tag
+          if (still_open && !continues) begin
+            close_valid                = 1'b1;
+            hist_state_d[open_patch_q] = HIST_INVALID;
+          end
+
+          if (continues) begin
+            beat_index          = open_beat_q;
+            round_distance      = open_distance_q;
+            round_erasure       = open_erasure_q || dec_user_q.erasure;
+            round_zero          = open_zero_q;
+            round_hist_bad      = open_hist_bad_q;
+            round_time          = open_time_q;
+            word_meta.comp_mode = open_comp_mode_q;
+          end else begin
+            // First beat: history state after any close in this cycle
+            if (close_valid && (open_patch_q == dec_user_q.patch)) begin
+              patch_state = HIST_INVALID;
+            end
+            reset_pending = dec_use_new_q && dec_cfg_reset_q && !applied_q[dec_user_q.patch];
+            if (dec_use_new_q) begin
+              applied_d[dec_user_q.patch] = 1'b1;
+            end
+            beat_index = '0;
+            round_distance = dec_distance_q;
+            round_erasure = dec_user_q.erasure;
+            round_zero = reset_pending || (patch_state == HIST_RESET);
+            round_hist_bad = !round_zero && ((patch_state == HIST_INVALID) ||
+                             (next_tag_q[dec_user_q.patch] != dec_user_q.round));
+            word_meta.comp_mode = dec_comp_mode_q;
+          end
+
+          round_beats = ksc_beats(round_distance);
+          expect_last = (beat_index == round_beats - 1'b1);
+          round_ends = dec_last_q || expect_last;
+
+          // Event word and history access
+          word_valid = 1'b1;
+          word_zero = round_zero;
+          word_mask = expect_last;
+          word_mask_bits = last_beat_bits(round_distance);
+          hist_addr             = HistAddrWidth'(dec_user_q.patch) * HistAddrWidth'(KSC_MAX_BEATS)
+                                  + HistAddrWidth'(beat_index);
+          word_meta.patch = dec_user_q.patch;
+          word_meta.round = dec_user_q.round;
+          word_meta.distance = round_distance;
+          word_meta.beat = beat_index;
+          word_meta.first = !continues;
+          word_meta.last = round_ends;
+          word_meta.has_events = 1'b1;
+          word_meta.strobe_time = round_time;
+
+          if (round_ends) begin
+            open_d = 1'b0;
+            next_tag_d[dec_user_q.patch] = dec_tag_next_q;
+            if (dec_last_q != expect_last) begin
+              word_meta.status = ROUND_INCOMPLETE;
+              hist_state_d[dec_user_q.patch] = HIST_INVALID;
+              if (!dec_last_q) begin
+                skip_d       = 1'b1;
+                skip_patch_d = dec_user_q.patch;
+                skip_tag_d   = dec_user_q.round;
+              end
+            end else if (round_hist_bad) begin
+              word_meta.status = ROUND_HISTORY;
+              hist_state_d[dec_user_q.patch] = HIST_VALID;
+            end else if (round_erasure) begin
+              word_meta.status = ROUND_READOUT;
+              hist_state_d[dec_user_q.patch] = HIST_INVALID;
+            end else begin
+              word_meta.status = ROUND_OK;
+              word_meta.reset = round_zero;
+              hist_state_d[dec_user_q.patch] = HIST_VALID;
+            end
+          end else begin
+            open_d           = 1'b1;
+            open_patch_d     = dec_user_q.patch;
+            open_tag_d       = dec_user_q.round;
+            open_beat_d      = beat_index + 1'b1;
+            open_distance_d  = round_distance;
+            open_comp_mode_d = word_meta.comp_mode;
+            open_time_d      = round_time;
+            open_erasure_d   = round_erasure;
+            open_zero_d      = round_zero;
+            open_hist_bad_d  = round_hist_bad;
+          end
+        end
+      end
+    end
+
+    if (commit_change) begin
+      applied_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q           <= 1'b0;
+      open_patch_q     <= '0;
+      open_tag_q       <= '0;
+      open_beat_q      <= '0;
+      open_distance_q  <= '0;
+      open_comp_mode_q <= COMP_AUTO;
+      open_time_q      <= '0;
+      open_erasure_q   <= 1'b0;
+      open_zero_q      <= 1'b0;
+      open_hist_bad_q  <= 1'b0;
+      skip_q           <= 1'b0;
+      skip_patch_q     <= '0;
+      skip_tag_q       <= '0;
+      strobe_time_q    <= '0;
+      hist_state_q     <= {KSC_MAX_PATCHES{HIST_RESET}};
+      next_tag_q       <= '0;
+      applied_q        <= '0;
+      commit_valid_q   <= 1'b0;
+      commit_round_q   <= '0;
+    end else begin
+      open_q           <= open_d;
+      open_patch_q     <= open_patch_d;
+      open_tag_q       <= open_tag_d;
+      open_beat_q      <= open_beat_d;
+      open_distance_q  <= open_distance_d;
+      open_comp_mode_q <= open_comp_mode_d;
+      open_time_q      <= open_time_d;
+      open_erasure_q   <= open_erasure_d;
+      open_zero_q      <= open_zero_d;
+      open_hist_bad_q  <= open_hist_bad_d;
+      skip_q           <= skip_d;
+      skip_patch_q     <= skip_patch_d;
+      skip_tag_q       <= skip_tag_d;
+      strobe_time_q    <= strobe_time_d;
+      hist_state_q     <= hist_state_d;
+      next_tag_q       <= next_tag_d;
+      applied_q        <= applied_d;
+      commit_valid_q   <= cfg_i.switch_valid;
+      commit_round_q   <= cfg_i.switch_round;
+    end
+  end
+
+  assign discard_o = discard;
+
+  // ---------------------------------------------------------------------------
+  // History RAM
+  // ---------------------------------------------------------------------------
+
+  logic [KSC_WORD_W-1:0] hist_rdata;
+
+  // Read and write share the address; the RAM returns the previous round.
+  ksc_ram_1r1w #(
+      .DEPTH(KSC_HISTORY_DEPTH),
+      .WIDTH(KSC_WORD_W)
+  ) u_history (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (word_valid),
+      .waddr_i(hist_addr),
+      .wdata_i(dec_data_q),
+      .re_i   (word_valid),
+      .raddr_i(hist_addr),
+      .rdata_o(hist_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Event stage
+  // ---------------------------------------------------------------------------
+
+  logic                             out_close_q;
+  ksc_event_beat_t                  out_close_word_q;
+  logic                             out_word_q;
+  ksc_event_beat_t                  out_word_meta_q;
+  logic            [KSC_WORD_W-1:0] out_data_q;
+  logic                             out_zero_q;
+  logic                             out_mask_q;
+  logic            [           6:0] out_mask_bits_q;
+  logic            [KSC_WORD_W-1:0] out_keep;
+  ksc_event_beat_t                  out_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_close_q      <= 1'b0;
+      out_close_word_q <= '0;
+      out_word_q       <= 1'b0;
+      out_word_meta_q  <= '0;
+      out_zero_q       <= 1'b0;
+      out_mask_q       <= 1'b0;
+      out_mask_bits_q  <= 7'd64;
+    end else begin
+      out_close_q <= close_valid;
+      out_word_q  <= word_valid;
+      if (close_valid) begin
+        out_close_word_q <= close_word;
+      end
+      if (word_valid) begin
+        out_word_meta_q <= word_meta;
+        out_zero_q      <= word_zero;
+        out_mask_q      <= word_mask;
+        out_mask_bits_q <= word_mask_bits;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid) begin
+      out_data_q <= dec_data_q;
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < KSC_WORD_W; bit_index++) begin
+      out_keep[bit_index] = !out_mask_q || (7'(bit_index) < out_mask_bits_q);
+    end
+    out_word = out_word_meta_q;
+    out_word.events = (out_data_q ^ (out_zero_q ? '0 : hist_rdata)) & out_keep;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue, up to two pushes per cycle
+  // ---------------------------------------------------------------------------
+
+  ksc_event_beat_t                       queue_q       [QueueDepth];
+  logic            [  QueuePtrWidth-1:0] queue_wptr_q;
+  logic            [  QueuePtrWidth-1:0] queue_rptr_q;
+  logic            [QueueCountWidth-1:0] queue_count_q;
+  logic            [QueueCountWidth-1:0] queue_count_d;
+  logic            [                1:0] push_count;
+  logic                                  pop;
+  logic            [QueueCountWidth+1:0] queue_need;
+  logic            [                1:0] slots_pending;
+
+  assign push_count = {1'b0, out_close_q} + {1'b0, out_word_q};
+  assign pop = evt_valid_o && evt_ready_i;
+  assign queue_count_d = queue_count_q + QueueCountWidth'(push_count) - QueueCountWidth'(pop);
+
+  // Keep TREADY high only while every slot in flight, one more beat and a
+  // closing strobe still fit.
+  assign slots_pending = {1'b0, in_beat_q || in_strobe_q} + {1'b0, accept || round_strobe_i};
+  assign queue_need = (QueueCountWidth + 2)'(queue_count_d) +
+                      (QueueCountWidth + 2)'(WordsPerSlot * slots_pending) +
+                      (QueueCountWidth + 2)'(WordsPerSlot + StrobeReserve);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wptr_q  <= '0;
+      queue_rptr_q  <= '0;
+      queue_count_q <= '0;
+      stall_q       <= 1'b0;
+    end else begin
+      queue_wptr_q  <= queue_wptr_q + QueuePtrWidth'(push_count);
+      queue_rptr_q  <= queue_rptr_q + QueuePtrWidth'(pop);
+      queue_count_q <= queue_count_d;
+      stall_q       <= queue_need > (QueueCountWidth + 2)'(QueueDepth);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_close_q) begin
+      queue_q[queue_wptr_q] <= out_close_word_q;
+    end
+    if (out_word_q) begin
+      queue_q[queue_wptr_q+QueuePtrWidth'(out_close_q)] <= out_word;
+    end
+  end
+
+  assign evt_valid_o = (queue_count_q != '0);
+  assign evt_o = queue_q[queue_rptr_q];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KSC_ASSERT_KNOWN(InputsKnown, {s_axis_tvalid_i, round_strobe_i, evt_ready_i})
+  `KSC_ASSERT_KNOWN(OutputsKnown, {s_axis_tready_o, evt_valid_o, discard_o})
+  `KSC_ASSERT(EventHeld, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
+  `KSC_ASSERT(EventKnown, evt_valid_o |-> !$isunknown(evt_o))
+  `KSC_ASSERT(QueueNoOverflow,
+              queue_count_q + QueueCountWidth'(push_count) <= QueueCountWidth'(QueueDepth))
+  `KSC_ASSERT(BeatInRound, word_valid |-> word_meta.beat < ksc_beats(word_meta.distance))
+  `KSC_ASSERT(ContinueNeedsOpen, word_valid && !word_meta.first |-> open_q)
+  `KSC_ASSERT(CloseNeedsOpen, close_valid |-> open_q)
+  `KSC_ASSERT(OpenBeatBound, open_q |-> open_beat_q < ksc_beats(open_distance_q))
+  `KSC_ASSERT(OpenDistanceValid, open_q |-> ksc_distance_valid(open_distance_q))
+
+`ifndef SYNTHESIS
+  // Output words form whole rounds: first opens, last closes, nothing between rounds
+  logic                   mon_open_q;
+  logic [KSC_PATCH_W-1:0] mon_patch_q;
+  logic [KSC_ROUND_W-1:0] mon_round_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_open_q  <= 1'b0;
+      mon_patch_q <= '0;
+      mon_round_q <= '0;
+    end else if (pop) begin
+      mon_open_q  <= !evt_o.last;
+      mon_patch_q <= evt_o.patch;
+      mon_round_q <= evt_o.round;
+    end
+  end
+
+  `KSC_ASSERT(WordOpensRound, pop && !mon_open_q |-> evt_o.first && evt_o.has_events)
+  logic mon_same_round;
+  assign mon_same_round = (evt_o.patch == mon_patch_q) && (evt_o.round == mon_round_q);
+
+  `KSC_ASSERT(WordInOpenRound, pop && mon_open_q |-> !evt_o.first && mon_same_round)
+`endif
+
+endmodule
