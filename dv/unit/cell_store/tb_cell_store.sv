@@ -179,6 +179,7 @@ module tb_cell_store;
 
       @(negedge clk);
       check_outputs();
+      if (errors > 20) $fatal(1, "tb_cell_store: stopped after %0d errors", errors);
 
       // New phase: fill, drain, churn or free-heavy
       if (cycle % PhaseCycles == 0) begin
@@ -314,7 +315,7 @@ module tb_cell_store;
     if (errors != 0) begin
       $fatal(1, "tb_cell_store: FAIL, %0d errors", errors);
     end
-    $display("tb_cell_store: PASS");
+    $display("TEST PASSED");
     $finish;
   end
 
