@@ -1,0 +1,36 @@
+# Tool commands for the project's make targets and test runner.
+# Everything that names a particular tool, or holds its options, lives here.
+
+# Lint on a build: $(call LINT_VERILATOR_CMD,FILELIST,TOP,PARAMETERS)
+LINT_VERILATOR_CMD = verilator --lint-only -Wall --timing dv/lint/verilator.vlt -f $(1) --top-module $(2) $(3)
+LINT_SLANG_CMD = slang --quiet -Werror -f dv/lint/slang.f -f $(1) --top $(2) $(3)
+
+# Synthesis front end: no latches, loops, undriven or multiply driven nets
+ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches -f $(1) $(3)
+
+# Protocol models: $(call MODEL_GEN_CMD,MODEL,C_FILE) and so on
+MODEL_GEN_CMD = rumur --output $(2) $(1)
+MODEL_CC_CMD = gcc -std=gnu11 -O2 -mcx16 -o $(2) $(1) -lpthread
+MODEL_TIMEOUT = 300
+
+# Test runs. The runner fills the fields in braces: {filelist} {top} {seed}
+# {dir} (the test's own build folder), {compile_args} (+define+, +incdir+,
+# -G), {run_args} (plusargs) and the random start state fragments.
+SIM ?= main
+
+# Main simulator: compiles and runs in one step, four-state
+TEST_main_BUILD_CMD =
+TEST_main_RUN_CMD = poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --seed {seed} \
+  {random_init_compile} {compile_args} {run_args}
+TEST_main_RANDOM_INIT_COMPILE = --two-state=random:{seed} --two-state-module {module}
+TEST_main_RANDOM_INIT_RUN =
+
+# Verilator: the same testbenches as a binary, also used for line and branch coverage
+VERILATOR_EXTRA ?=
+TEST_verilator_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps -j 2 -Mdir {dir}/obj -o sim -f {filelist} --top-module {top} \
+  {random_init_compile} {compile_args} $(VERILATOR_EXTRA)
+TEST_verilator_RUN_CMD = {dir}/obj/sim +verilator+seed+{seed} \
+  +verilator+coverage+file+{dir}/coverage.dat {random_init_run} {run_args}
+TEST_verilator_RANDOM_INIT_COMPILE = --x-initial unique --x-assign unique
+TEST_verilator_RANDOM_INIT_RUN = +verilator+rand+reset+2
