@@ -9,6 +9,7 @@ module tb_ksc_crc;
 
   logic clk;
   logic rst_n;
+  bit reset_done;
   int unsigned errors;
   int unsigned lanes_done;
 
@@ -158,7 +159,7 @@ module tb_ksc_crc;
       start = 1'b0;
       valid = '0;
       data  = '0;
-      wait (rst_n === 1'b1);
+      wait (reset_done);
 
       for (int m = 0; m < Messages; m++) begin
         byte unsigned message[$];
@@ -191,11 +192,15 @@ module tb_ksc_crc;
   initial begin
     errors = 0;
     lanes_done = 0;
+    // A falling edge, so that a random start state is reset at once
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     check_fixed_vectors();
     check_random_functions();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    reset_done = 1'b1;
 
     wait (lanes_done == Lanes);
     @(negedge clk);

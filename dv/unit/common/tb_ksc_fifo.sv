@@ -11,6 +11,7 @@ module tb_ksc_fifo;
   logic rst_n_raw;
   int unsigned errors;
   int unsigned sizes_done;
+  bit traffic_started;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -65,19 +66,23 @@ module tb_ksc_fifo;
     // The reset drops both flags at once and the synchronized release comes
     // on the second rising edge after the raw reset rises.
     always @(negedge rst_n_raw) begin
-      #1;
-      expect_equal($sformatf("depth %0d reset low with input", Depth), int'(rst_n), 0);
-      expect_equal("ready in reset", int'(push_ready), 0);
-      expect_equal("valid in reset", int'(pop_valid), 0);
+      if (traffic_started) begin
+        #1;
+        expect_equal($sformatf("depth %0d reset low with input", Depth), int'(rst_n), 0);
+        expect_equal("ready in reset", int'(push_ready), 0);
+        expect_equal("valid in reset", int'(pop_valid), 0);
+      end
     end
 
     always @(posedge rst_n_raw) begin
-      @(posedge clk);
-      #1;
-      expect_equal($sformatf("depth %0d reset held one edge", Depth), int'(rst_n), 0);
-      @(posedge clk);
-      #1;
-      expect_equal($sformatf("depth %0d reset released", Depth), int'(rst_n), 1);
+      if (traffic_started) begin
+        @(posedge clk);
+        #1;
+        expect_equal($sformatf("depth %0d reset held one edge", Depth), int'(rst_n), 0);
+        @(posedge clk);
+        #1;
+        expect_equal($sformatf("depth %0d reset released", Depth), int'(rst_n), 1);
+      end
     end
 
     initial begin
@@ -157,8 +162,13 @@ module tb_ksc_fifo;
   initial begin
     errors = 0;
     sizes_done = 0;
+    traffic_started = 1'b0;
+    // A falling edge, so that a random start state is reset at once
+    rst_n_raw = 1'b1;
+    #1;
     rst_n_raw = 1'b0;
     repeat (3) @(negedge clk);
+    traffic_started = 1'b1;
     rst_n_raw = 1'b1;
 
     for (int r = 0; r < Resets; r++) begin

@@ -12,6 +12,7 @@ module tb_ksc_ram;
 
   logic clk;
   logic rst_n;
+  bit reset_done;
   int unsigned errors;
   int unsigned shapes_done;
 
@@ -77,7 +78,7 @@ module tb_ksc_ram;
       reads = 0;
       signature = '0;
       foreach (written[i]) written[i] = 1'b0;
-      wait (rst_n === 1'b1);
+      wait (reset_done);
       if (kind_seen != KindWanted) begin
         errors++;
         $error("%0dx%0d: tile kind %0d, expected %0d", Depth, Width, kind_seen, KindWanted);
@@ -129,9 +130,13 @@ module tb_ksc_ram;
   initial begin
     errors = 0;
     shapes_done = 0;
+    // A falling edge, so that a random start state is reset at once
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    reset_done = 1'b1;
 
     wait (shapes_done == Shapes);
     @(negedge clk);

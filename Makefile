@@ -1,0 +1,77 @@
+# Kagu-SCL checks. Every target prints one PASS or FAIL line per check and
+# writes only under $(BUILD).
+
+include tools/tools.mk
+
+# Run every requested target even when an earlier one fails
+MAKEFLAGS += --keep-going
+
+BUILD ?= build
+CHECK_TIMEOUT ?= 600
+TESTS ?=
+TEST_JOBS ?= $(shell nproc)
+
+# Shipped builds: file list, top and parameters
+BUILDS := tx rx
+tx_FILES := rtl/tx.f
+tx_TOP := ksc_tx_top
+tx_PARAMS :=
+rx_FILES := rtl/rx.f
+rx_TOP := ksc_rx_top
+rx_PARAMS := -GNUM_LINKS=8 -GNUM_PORTS=8
+
+MODELS := $(sort $(wildcard dv/murphi/*.m))
+
+# $(call check,NAME,LOG,COMMAND) runs one check under a time limit
+define check
+mkdir -p $(dir $(2)); \
+if timeout $(CHECK_TIMEOUT) $(3) > $(2) 2>&1; then \
+  echo "PASS $(1)"; \
+else \
+  status=$$?; failed=1; \
+  if [ $$status -eq 124 ]; then reason="timed out"; else reason="exit status $$status"; fi; \
+  echo "FAIL $(1) ($$reason; log: $(2))"; \
+fi;
+endef
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+lint:
+	@failed=0; \
+	$(foreach b,$(BUILDS), \
+	  $(call check,lint:verilator:$(b),$(BUILD)/lint/verilator-$(b).log, \
+	    $(call LINT_VERILATOR_CMD,$($(b)_FILES),$($(b)_TOP),$($(b)_PARAMS))) \
+	  $(call check,lint:slang:$(b),$(BUILD)/lint/slang-$(b).log, \
+	    $(call LINT_SLANG_CMD,$($(b)_FILES),$($(b)_TOP),$($(b)_PARAMS)))) \
+	exit $$failed
+
+elab:
+	@failed=0; \
+	$(foreach b,$(BUILDS), \
+	  $(call check,elab:$(b),$(BUILD)/elab/$(b).log, \
+	    $(call ELAB_CMD,$($(b)_FILES),$($(b)_TOP),$($(b)_PARAMS)))) \
+	exit $$failed
+
+test:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
+	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
+	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) \
+	  $(if $(TESTS),--only '$(TESTS)')
+
+# Protocol models run outside CI; a missing model checker is a failure
+model:
+	@failed=0; \
+	$(if $(MODELS),,echo "FAIL model:setup (no dv/murphi/*.m files)"; failed=1;) \
+	$(foreach m,$(MODELS), \
+	  $(call check,model:$(basename $(notdir $(m))),$(BUILD)/model/$(basename $(notdir $(m))).log, \
+	    sh -c '$(call MODEL_GEN_CMD,$(m),$(BUILD)/model/$(basename $(notdir $(m))).c) && \
+	    $(call MODEL_CC_CMD,$(BUILD)/model/$(basename $(notdir $(m))).c,$(BUILD)/model/$(basename $(notdir $(m)))) && \
+	    timeout $(MODEL_TIMEOUT) $(BUILD)/model/$(basename $(notdir $(m)))')) \
+	exit $$failed
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+// Lint waivers for the build lint, each with its reason (none so far)

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Runs the tests of dv/**/*.tests: one per line, NAME FILELIST TOP SEED TIMEOUT_S [ARGS...], '#' comments."""
+
+import argparse
+import fnmatch
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+CLOSING_LINE = "TEST PASSED"
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
+COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+
+
+class Test:
+    def __init__(self, source, fields):
+        self.source = source
+        self.name, self.filelist, self.top, seed, timeout = fields[:5]
+        self.seed = int(seed)
+        self.timeout = int(timeout)
+        self.compile_args = []
+        self.run_args = []
+        self.random_init = None
+        for arg in fields[5:]:
+            if arg.startswith("random_init="):
+                self.random_init = arg.split("=", 1)[1]
+            elif arg.startswith(COMPILE_PREFIXES):
+                self.compile_args.append(arg)
+            elif arg.startswith("+"):
+                self.run_args.append(arg)
+            else:
+                raise ValueError(f"unknown argument {arg!r}")
+        if not NAME_PATTERN.match(self.name):
+            raise ValueError(f"bad test name {self.name!r}")
+        if self.timeout <= 0:
+            raise ValueError("timeout must be positive")
+
+
+def read_tests(root):
+    tests = []
+    problems = []
+    fragments = sorted((root / "dv").rglob("*.tests"))
+    for fragment in fragments:
+        for number, line in enumerate(fragment.read_text().splitlines(), start=1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            where = f"{fragment.relative_to(root)}:{number}"
+            try:
+                fields = shlex.split(text)
+                if len(fields) < 5:
+                    raise ValueError("fewer than five fields")
+                tests.append(Test(where, fields))
+            except ValueError as error:
+                problems.append(f"{where}: {error}")
+    seen = {}
+    for test in tests:
+        if test.name in seen:
+            problems.append(f"{test.source}: test {test.name} also defined at {seen[test.name]}")
+        seen[test.name] = test.source
+    return fragments, tests, problems
+
+
+def fill_text(template, fields):
+    for key, value in fields.items():
+        template = template.replace("{" + key + "}", value)
+    return template
+
+
+def fill(template, fields):
+    return shlex.split(fill_text(template, fields))
+
+
+def run_step(command, log_path, timeout, root):
+    """Runs one command into a log; returns None on exit 0, or the reason it failed."""
+    started = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            return f"cannot start {command[0]}: {error.strerror}"
+        try:
+            code = process.wait(timeout=max(1.0, timeout - (time.monotonic() - started)))
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return f"timed out after {timeout} s"
+    if code < 0:
+        return f"killed by signal {-code}"
+    if code != 0:
+        return f"exit status {code}"
+    return None
+
+
+def run_test(test, root, build_root, templates):
+    folder = build_root / test.name
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    if not (root / test.filelist).is_file():
+        return test, f"file list {test.filelist} missing", folder
+
+    fields = {
+        "filelist": test.filelist,
+        "top": test.top,
+        "seed": str(test.seed),
+        "dir": str(folder),
+        "compile_args": " ".join(shlex.quote(arg) for arg in test.compile_args),
+        "run_args": " ".join(shlex.quote(arg) for arg in test.run_args),
+        "module": test.random_init or "",
+    }
+    for stage in ("compile", "run"):
+        fragment = templates[f"random_init_{stage}"] if test.random_init else ""
+        fields[f"random_init_{stage}"] = fill_text(fragment, fields)
+
+    deadline = time.monotonic() + test.timeout
+    if templates["build"].strip():
+        reason = run_step(fill(templates["build"], fields), folder / "build.log", test.timeout, root)
+        if reason:
+            return test, f"build: {reason}", folder
+    remaining = int(deadline - time.monotonic())
+    if remaining <= 0:
+        return test, f"timed out after {test.timeout} s", folder
+    log_path = folder / "run.log"
+    reason = run_step(fill(templates["run"], fields), log_path, remaining, root)
+    if reason:
+        return test, reason, folder
+    lines = [line.strip() for line in log_path.read_text(errors="replace").splitlines()]
+    if CLOSING_LINE not in lines:
+        return test, f"no '{CLOSING_LINE}' line", folder
+    return test, None, folder
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/test", help="build folder for all tests")
+    parser.add_argument("--only", default="", help="run only tests whose names match this glob")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    arguments = parser.parse_args()
+
+    root = Path(__file__).resolve().parent.parent
+    templates = {}
+    for key, variable in (("build", "TEST_BUILD_CMD"), ("run", "TEST_RUN_CMD"),
+                          ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
+                          ("random_init_run", "TEST_RANDOM_INIT_RUN")):
+        templates[key] = os.environ.get(variable, "")
+    if not templates["run"].strip():
+        print("FAIL test:setup (TEST_RUN_CMD is not set; run the tests through make test)")
+        print("test: 0 passed, 1 failed")
+        return 1
+
+    fragments, tests, problems = read_tests(root)
+    failed = 0
+    for problem in problems:
+        print(f"FAIL test:parse ({problem})")
+        failed += 1
+    if not fragments:
+        print("FAIL test:setup (no dv/**/*.tests files)")
+        failed += 1
+    if arguments.only:
+        tests = [test for test in tests if fnmatch.fnmatch(test.name, arguments.only)]
+        if not tests:
+            print(f"FAIL test:setup (no test matches {arguments.only})")
+            failed += 1
+
+    build_root = Path(arguments.build)
+    if not build_root.is_absolute():
+        build_root = root / build_root
+    passed = 0
+    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        jobs = [pool.submit(run_test, test, root, build_root, templates) for test in tests]
+        for job in as_completed(jobs):
+            test, reason, folder = job.result()
+            if reason is None:
+                print(f"PASS test:{test.name}", flush=True)
+                passed += 1
+            else:
+                log = os.path.relpath(folder, root)
+                print(f"FAIL test:{test.name} ({reason}; logs in {log})", flush=True)
+                failed += 1
+
+    print(f"test: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+// Receive build, top ksc_rx_top
+-f rtl/common.f

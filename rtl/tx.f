@@ -1,0 +1,2 @@
+// Transmit build, top ksc_tx_top
+-f rtl/common.f
