@@ -1,0 +1,430 @@
+// Sequence window, round extension and NAK decision of one link. Each segment
+// end from the framing stage is decided in one cycle: the window (E and the
+// 64 entries below it, received, pending or missing) is read and written in
+// that same cycle, and segment ends are at least four cycles apart, so no
+// bypass is needed. Numbers marked missing queue a NAK request each; the
+// requests leave one per handshake, oldest number first, through an output
+// register that is loaded only when it is empty or taken.
+`include "ksc_assert.svh"
+
+module ksc_rx_segment_window
+  import ksc_pkg::*;
+(
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      enable_i,
+    input  logic                                                      restart_i,
+    // Segment ends
+    input  logic                                                      end_valid_i,
+    input  ksc_seg_header_t                                           end_header_i,
+    input  logic                                                      end_crc_ok_i,
+    input  logic                                                      end_search_i,
+    input  logic                                                      end_fits_i,
+    input  logic             [                  3:0]                  end_words_i,
+    input  logic             [      KSC_COUNT_W-1:0]                  end_raw_count_i,
+    input  logic             [       KSC_WORD_W-1:0]                  end_payload_i,
+    // Timebase
+    input  logic             [      KSC_ROUND_W-1:0]                  round_i,
+    input  logic                                                      round_valid_i,
+    input  logic             [  KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
+    input  logic             [  KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
+    input  logic             [      KSC_CYCLE_W-1:0]                  cycle_i,
+    input  logic             [                 15:0]                  retry_budget_i,
+    // Window state for the header search
+    output logic             [        KSC_SEQ_W-1:0]                  expected_o,
+    // Descriptors to the segment buffer
+    output logic                                                      push_valid_o,
+    output logic                                                      push_deliver_o,
+    output ksc_rx_seg_desc_t                                          push_desc_o,
+    output logic             [                  3:0]                  push_words_o,
+    // NAKs
+    output logic                                                      nak_valid_o,
+    input  logic                                                      nak_ready_i,
+    output logic             [        KSC_SEQ_W-1:0]                  nak_seq_o,
+    // CONTROL payloads
+    output logic                                                      ack_valid_o,
+    output logic             [        KSC_TAG_W-1:0]                  ack_tag_o,
+    output logic             [                  7:0]                  ack_status_o,
+    output logic                                                      txstat_valid_o,
+    output logic             [       KSC_WORD_W-1:0]                  txstat_o,
+    // Events
+    output logic             [KSC_LINK_COUNTERS-1:0]                  count_o,
+    output logic                                                      numbering_o
+);
+
+  localparam int unsigned Window = KSC_SEQ_WINDOW;
+  localparam int unsigned SlotW = $clog2(Window);
+  localparam logic [KSC_CYCLE_W-1:0] Cutoff = KSC_CYCLE_W'(KSC_CUTOFF_CYCLES);
+
+  typedef enum logic [1:0] {
+    EntryReceived = 2'd0,
+    EntryPending  = 2'd1,
+    EntryMissing  = 2'd2
+  } entry_state_e;
+
+  entry_state_e [Window-1:0] entry_q;
+  entry_state_e [Window-1:0] entry_d;
+  logic [Window-1:0] nak_request_q;
+  logic [Window-1:0] nak_request_d;
+  logic [KSC_SEQ_W-1:0] expected_q;
+  logic [KSC_SEQ_W-1:0] expected_d;
+  logic restart_pending_q;
+  logic restart_pending_d;
+
+  // ---------------------------------------------------------------------------
+  // Segment classification
+  // ---------------------------------------------------------------------------
+
+  ksc_seg_header_t header;
+  logic [KSC_SEQ_W-1:0] distance;
+  logic ahead;
+  logic [SlotW-1:0] slot;
+  entry_state_e slot_entry;
+  logic [Window-1:0] gap_mask;
+
+  assign header = end_header_i;
+  assign distance = header.seq - expected_q;
+  assign ahead = !distance[KSC_SEQ_W-1];
+  assign slot = header.seq[SlotW-1:0];
+  assign slot_entry = entry_q[slot];
+
+  // Numbers E up to the segment's number, exclusive, as window slots
+  for (genvar i = 0; i < Window; i++) begin : gen_gap
+    logic [SlotW-1:0] offset;
+    assign offset = SlotW'(i) - expected_q[SlotW-1:0];
+    assign gap_mask[i] = ahead && (offset < distance[SlotW-1:0]);
+  end
+
+  // Round extension
+  logic [KSC_ROUND_TAG_W-1:0] round_age;
+  logic [KSC_ROUND_W-1:0] full_round;
+  logic round_ok;
+  logic round_numbering;
+  logic [KSC_CYCLE_W-1:0] budget_slack;
+  logic budget_ok;
+
+  assign round_age = round_i[KSC_ROUND_TAG_W-1:0] - header.round;
+  assign full_round = round_i - KSC_ROUND_W'(round_age);
+  assign round_ok = round_valid_i && (round_age <= 4'd3);
+  assign round_numbering = !round_valid_i || (round_age >= 4'd13);
+  assign budget_slack = due_i[full_round[KSC_ROUND_SLOT_W-1:0]] - Cutoff - cycle_i -
+      KSC_CYCLE_W'(retry_budget_i);
+  assign budget_ok = round_ok && slot_valid_i[full_round[KSC_ROUND_SLOT_W-1:0]] &&
+      !budget_slack[KSC_CYCLE_W-1];
+
+  // Release record of a segment that passed
+  ksc_release_rec_e good_status;
+
+  always_comb begin
+    unique case (header.kind)
+      SEG_DATA: good_status = header.reset ? REC_DATA_RESET : REC_DATA;
+      SEG_ERASURE: begin
+        unique case (header.coding)
+          3'(ERASE_CAUSE_READOUT): good_status = REC_READOUT;
+          3'(ERASE_CAUSE_INCOMPLETE): good_status = REC_INCOMPLETE;
+          default: good_status = REC_HISTORY;
+        endcase
+      end
+      default:  good_status = REC_DROPPED;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window rules
+  // ---------------------------------------------------------------------------
+
+  logic mark_gap;
+  logic clear_window;
+  logic set_slot;
+  entry_state_e slot_value;
+  logic nak_slot;
+  logic move_expected;
+  logic [KSC_SEQ_W-1:0] new_expected;
+  logic deliver;
+  logic corrupted;
+  logic delivered;
+  logic [KSC_LINK_COUNTERS-1:0] events;
+
+  always_comb begin
+    mark_gap = 1'b0;
+    clear_window = 1'b0;
+    set_slot = 1'b0;
+    slot_value = EntryReceived;
+    nak_slot = 1'b0;
+    move_expected = 1'b0;
+    new_expected = header.seq + 1'b1;
+    deliver = 1'b0;
+    corrupted = 1'b0;
+    restart_pending_d = restart_pending_q || restart_i;
+    events = '0;
+
+    if (end_valid_i) begin
+      if (end_crc_ok_i) begin
+        events[LCNT_SEGMENTS] = 1'b1;
+        if (header.kind == SEG_CONTROL) begin
+          // Rule 4; numbers mean nothing until the restart is taken
+          new_expected = header.seq;
+          if (!restart_pending_q) begin
+            if (!enable_i || !ahead) begin
+              move_expected = 1'b1;
+              clear_window  = 1'b1;
+            end else if (distance != '0) begin
+              move_expected = 1'b1;
+              mark_gap = 1'b1;
+            end
+          end
+        end else if (!end_fits_i) begin
+          events[LCNT_BUFFER] = 1'b1;
+        end else if (restart_pending_q && !header.replay) begin
+          // Rule 5
+          restart_pending_d = restart_i;
+          move_expected = 1'b1;
+          clear_window = 1'b1;
+          deliver = enable_i;
+        end else if (!enable_i) begin
+          if (!header.replay) begin
+            move_expected = 1'b1;
+            clear_window  = 1'b1;
+          end
+        end else if (ahead) begin
+          // Rules 1 and 2, ahead
+          mark_gap = 1'b1;
+          set_slot = 1'b1;
+          move_expected = 1'b1;
+          deliver = 1'b1;
+        end else if (!header.replay) begin
+          // Rule 1, behind
+          move_expected = 1'b1;
+          clear_window = 1'b1;
+          deliver = 1'b1;
+        end else if (slot_entry != EntryReceived) begin
+          // Rule 2, behind
+          set_slot = 1'b1;
+          deliver  = 1'b1;
+        end else begin
+          events[LCNT_DUPLICATE] = 1'b1;
+        end
+      end else if (end_search_i) begin
+        // Search candidate not confirmed
+        events[LCNT_HEADER_BAD] = 1'b1;
+      end else begin
+        // Rule 3
+        events[LCNT_CRC_BAD] = 1'b1;
+        if ((header.kind != SEG_CONTROL) && enable_i && !restart_pending_q) begin
+          if (ahead) begin
+            mark_gap = 1'b1;
+            set_slot = 1'b1;
+            slot_value = EntryPending;
+            nak_slot = budget_ok;
+            move_expected = 1'b1;
+            deliver = 1'b1;
+            corrupted = 1'b1;
+          end else if (slot_entry == EntryMissing) begin
+            set_slot = 1'b1;
+            slot_value = EntryPending;
+            deliver = 1'b1;
+            corrupted = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Round window
+    delivered = deliver && round_ok && end_fits_i;
+    if (deliver && !end_fits_i) begin
+      events[LCNT_BUFFER] = 1'b1;
+    end else if (deliver && !round_ok) begin
+      if (round_numbering) begin
+        events[LCNT_NUMBERING] = 1'b1;
+      end else begin
+        events[LCNT_WINDOW] = 1'b1;
+      end
+    end
+    if (delivered && header.replay && !corrupted) begin
+      events[LCNT_REPLAY_OK] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NAK requests and output register
+  // ---------------------------------------------------------------------------
+
+  logic nak_valid_q;
+  logic [KSC_SEQ_W-1:0] nak_seq_q;
+  logic nak_load;
+  logic nak_found;
+  logic [SlotW-1:0] nak_offset;
+  logic [SlotW-1:0] nak_pick;
+  logic [Window-1:0] nak_rotated;
+
+  // Oldest number first: slot E mod 64 holds E - 64
+  assign nak_rotated = (nak_request_q >> expected_q[SlotW-1:0]) |
+      (nak_request_q << (SlotW'(Window - 1) - expected_q[SlotW-1:0] + 1'b1));
+
+  always_comb begin
+    nak_found  = 1'b0;
+    nak_offset = '0;
+    for (int k = Window - 1; k >= 0; k--) begin
+      if (nak_rotated[k]) begin
+        nak_found  = 1'b1;
+        nak_offset = SlotW'(k);
+      end
+    end
+  end
+
+  assign nak_pick = expected_q[SlotW-1:0] + nak_offset;
+  assign nak_load = nak_found && (!nak_valid_q || nak_ready_i);
+
+  always_comb begin
+    entry_d = entry_q;
+    nak_request_d = nak_request_q;
+    if (nak_load) begin
+      nak_request_d[nak_pick] = 1'b0;
+    end
+    if (clear_window) begin
+      entry_d = '{default: EntryReceived};
+      nak_request_d = '0;
+    end
+    if (mark_gap) begin
+      for (int i = 0; i < Window; i++) begin
+        if (gap_mask[i]) begin
+          entry_d[i] = EntryMissing;
+          nak_request_d[i] = 1'b1;
+        end
+      end
+    end
+    if (set_slot) begin
+      entry_d[slot] = slot_value;
+      nak_request_d[slot] = nak_slot;
+    end
+    expected_d = move_expected ? new_expected : expected_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '{default: EntryReceived};
+      nak_request_q <= '0;
+      expected_q <= '0;
+      restart_pending_q <= 1'b0;
+      nak_valid_q <= 1'b0;
+      nak_seq_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+      nak_request_q <= nak_request_d;
+      expected_q <= expected_d;
+      restart_pending_q <= restart_pending_d;
+      if (nak_load) begin
+        nak_valid_q <= 1'b1;
+        nak_seq_q   <= expected_q + KSC_SEQ_W'(Window) + KSC_SEQ_W'(nak_offset);
+      end else if (nak_ready_i) begin
+        nak_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Missing numbers are reported one per cycle
+  // ---------------------------------------------------------------------------
+
+  logic [9:0] missing_todo_q;
+  logic [9:0] missing_todo_d;
+  logic missing_event;
+
+  assign missing_event = (missing_todo_q != '0);
+
+  always_comb begin
+    missing_todo_d = missing_todo_q - 10'(missing_event);
+    if (mark_gap) begin
+      missing_todo_d = missing_todo_d + 10'(distance[SlotW-1:0]);
+      if (missing_todo_d < missing_todo_q) begin
+        missing_todo_d = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missing_todo_q <= '0;
+    end else begin
+      missing_todo_q <= missing_todo_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  ksc_rx_seg_desc_t desc;
+
+  always_comb begin
+    desc = '0;
+    desc.kind = header.kind;
+    desc.coding = header.coding;
+    desc.reset = header.reset;
+    desc.patch = header.patch;
+    desc.distance = header.distance;
+    desc.round = full_round;
+    desc.length = corrupted ? '0 : header.length;
+    desc.raw_count = end_raw_count_i;
+    desc.status = corrupted ? REC_CORRUPTED : good_status;
+  end
+
+  logic ack_valid_q;
+  logic txstat_valid_q;
+  logic [KSC_WORD_W-1:0] control_payload_q;
+  logic [KSC_LINK_COUNTERS-1:0] count_q;
+  logic numbering_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      txstat_valid_q <= 1'b0;
+      control_payload_q <= '0;
+      count_q <= '0;
+      numbering_q <= 1'b0;
+    end else begin
+      ack_valid_q <= end_valid_i && end_crc_ok_i && (header.kind == SEG_CONTROL) &&
+          (header.coding == 3'(CONTROL_WRITE_ACK));
+      txstat_valid_q <= end_valid_i && end_crc_ok_i && (header.kind == SEG_CONTROL) &&
+          (header.coding == 3'(CONTROL_STATUS));
+      if (end_valid_i && end_crc_ok_i && (header.kind == SEG_CONTROL)) begin
+        control_payload_q <= end_payload_i;
+      end
+      count_q <= events;
+      count_q[LCNT_MISSING] <= missing_event;
+      count_q[LCNT_NAK_SENT] <= nak_valid_q && nak_ready_i;
+      numbering_q <= events[LCNT_NUMBERING];
+    end
+  end
+
+  logic unused_check;
+  assign unused_check = ^header.check;
+
+  assign expected_o = expected_q;
+  assign push_valid_o = end_valid_i && (delivered || (end_words_i != '0));
+  assign push_deliver_o = delivered;
+  assign push_desc_o = desc;
+  assign push_words_o = end_words_i;
+  assign nak_valid_o = nak_valid_q;
+  assign nak_seq_o = nak_seq_q;
+  assign ack_valid_o = ack_valid_q;
+  assign ack_tag_o = control_payload_q[7:0];
+  assign ack_status_o = control_payload_q[23:16];
+  assign txstat_valid_o = txstat_valid_q;
+  assign txstat_o = control_payload_q;
+  assign count_o = count_q;
+  assign numbering_o = numbering_q;
+
+  `KSC_ASSERT_KNOWN(EndKnown, end_valid_i)
+  `KSC_ASSERT(NakHeld, nak_valid_o && !nak_ready_i |=> nak_valid_o && $stable(nak_seq_o))
+  `KSC_ASSERT(ReceivedNeverPending,
+              end_valid_i && !end_crc_ok_i && !ahead && (slot_entry == EntryReceived) |-> !set_slot)
+  `KSC_ASSERT(WordsOnlyWhenFits, end_valid_i && (end_words_i != '0) |-> end_fits_i)
+  `KSC_ASSERT(DeliverOnlyOnce,
+              set_slot && (slot_value == EntryReceived) && !ahead |-> slot_entry != EntryReceived)
+  `KSC_COVER(GapCover, mark_gap && distance > 7'd1)
+  `KSC_COVER(ReplayCover, events[LCNT_REPLAY_OK])
+  `KSC_COVER(DuplicateCover, events[LCNT_DUPLICATE])
+  `KSC_COVER(NakBudgetCover, nak_slot)
+
+endmodule
