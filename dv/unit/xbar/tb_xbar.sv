@@ -145,6 +145,9 @@ module tb_xbar;
   int unsigned refusals;
   int unsigned multi_grant_cycles;
   int unsigned unaccepted_grants;
+  int unsigned unaccepted_checked;
+  logic unaccepted_pending[N][N];
+  int unsigned unaccepted_expect[N][N];
   int unsigned starved_grants;
   int unsigned worst_wait;
   int unsigned repeat_service;
@@ -294,6 +297,16 @@ module tb_xbar;
                  fifo[i][o].size());
           errors++;
         end
+        // A grant that its input turned down leaves the VOQ as it was
+        if (unaccepted_pending[i][o]) begin
+          unaccepted_checked++;
+          unaccepted_pending[i][o] = 1'b0;
+          if (int'(occupancy[i][o]) != unaccepted_expect[i][o]) begin
+            $error("VOQ (%0d, %0d): occupancy %0d after a grant it did not accept, expected %0d",
+                   i, o, occupancy[i][o], unaccepted_expect[i][o]);
+            errors++;
+          end
+        end
         if (int'(reserved[i][o]) != reserved_model[i][o]) begin
           $error("VOQ (%0d, %0d): reserved %0d, model %0d", i, o, reserved[i][o],
                  reserved_model[i][o]);
@@ -367,6 +380,7 @@ module tb_xbar;
     refusals = 0;
     multi_grant_cycles = 0;
     unaccepted_grants = 0;
+    unaccepted_checked = 0;
     starved_grants = 0;
     worst_wait = 0;
     repeat_service = 0;
@@ -391,6 +405,7 @@ module tb_xbar;
         delivered_sequence[i][o] = 0;
         nonempty_before[i][o] = 1'b0;
         nonempty_now[i][o] = 1'b0;
+        unaccepted_pending[i][o] = 1'b0;
         waited[i][o] = 0;
       end
       for (int unsigned k = 0; k < OutLatency; k++) begin
@@ -598,6 +613,10 @@ module tb_xbar;
       for (int unsigned i = 0; i < N; i++) begin
         for (int unsigned o = 0; o < N; o++) begin
           nonempty_before[i][o] = nonempty_now[i][o];
+          if (grant_model[i][o] && !match_model[i][o]) begin
+            unaccepted_pending[i][o] = 1'b1;
+            unaccepted_expect[i][o]  = fifo[i][o].size();
+          end
         end
       end
       slot = (slot + 1) % N;
@@ -620,6 +639,7 @@ module tb_xbar;
     $display(
         "tb_xbar: multi-grant cycles %0d, unaccepted grants %0d, grants held back for credit %0d",
         multi_grant_cycles, unaccepted_grants, starved_grants);
+    $display("tb_xbar: VOQs checked after a grant they did not accept %0d", unaccepted_checked);
     $display("tb_xbar: back-to-back dequeues of one VOQ %0d", repeat_service);
     $display("tb_xbar: worst wait with credit %0d cycles before service (bound %0d)", worst_wait,
              N - 1);
