@@ -1,10 +1,10 @@
 // VOQ store of one input link: one cell queue per port over a shared store.
-// Reconstruction reserves the cells of a segment before it writes the first
-// one, and every enqueue then spends one reserved cell, so an enqueue always
-// finds a free cell and the enqueue side has no ready. A reservation is taken
-// only if the free cells that nobody has reserved cover it and the VOQ stays
-// within voq_cap_i counting its cells and its open reservations. The crossbar
-// dequeues by its accepted match and the cell leaves two cycles later.
+// Reconstruction reserves a segment's cells before it writes the first one,
+// and each enqueue spends one reserved cell, so the enqueue side needs no
+// ready. A reservation is taken only if the unreserved free cells cover it and
+// the VOQ, counting its cells and open reservations, stays within voq_cap_i.
+// The crossbar dequeues by its accepted match and the cell leaves two cycles
+// later.
 `include "ksc_assert.svh"
 
 module ksc_rx_voq

@@ -1,11 +1,10 @@
 // SBRG crossbar: scheduler, port credits and the cell switch.
 // In slot t = cycle mod N output o prefers input (o - t) mod N, and an input
-// whose preferred VOQ holds a cell requests only that output, which grants it
-// whenever the output has credit. So every waiting pair whose port has credit
-// is served within N cycles. Outputs that their preferred input does not ask
-// grant the oldest requester of an age matrix, and an input takes such grants
-// round robin. Matched cells leave the VOQ stores VOQ_LATENCY cycles after the
-// match and reach the outputs one cycle after that.
+// whose preferred VOQ holds a cell asks only that output, which grants it
+// whenever it has credit, so every waiting pair with credit is served within
+// N cycles. Other outputs grant the oldest requester of an age matrix, and an
+// input takes those grants round robin. Matched cells leave the VOQ stores
+// VOQ_LATENCY cycles after the match and reach the outputs one cycle later.
 `include "ksc_assert.svh"
 
 module ksc_rx_xbar
