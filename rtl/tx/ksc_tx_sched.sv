@@ -1,0 +1,537 @@
+// Segment scheduler of the framer. It keeps the replayed flags of the replay
+// index, takes NAKs, and decides which segment goes to the lanes next: NAK
+// replays, new segments (or their DROP notices), proactive copies, write
+// acknowledgements and status, in that order. Index entries are prefetched
+// from the index RAM into one register per source, so a decision needs no RAM
+// read of its own, and the send deadline is checked against the bytes already
+// queued for the lanes.
+`include "ksc_assert.svh"
+
+module ksc_tx_sched
+  import ksc_pkg::*;
+  import ksc_crc_pkg::*;
+#(
+    parameter int unsigned PTR_W = 13,
+    localparam int unsigned IndexW = PTR_W + $bits(
+        ksc_tx_seg_desc_t
+    ) - KSC_ROUND_W + KSC_ROUND_TAG_W,
+    localparam int unsigned AheadW = 8
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic            [KSC_TX_TIME_W-1:0] time_i,
+    input  logic            [KSC_TX_TIME_W-1:0] send_deadline_i,
+    input  logic            [KSC_TX_TIME_W-1:0] retry_horizon_i,
+    input  logic                                enable_i,
+    input  logic                                ret_locked_i,
+    input  ksc_lane_mask_t                      lane_mask_i,
+    input  logic                                restart_i,
+    // NAKs from the return lane
+    input  logic                                nak_valid_i,
+    input  logic            [    KSC_SEQ_W-1:0] nak_seq_i,
+    // Write acknowledgements
+    input  logic                                ack_valid_i,
+    output logic                                ack_ready_o,
+    input  logic            [    KSC_TAG_W-1:0] ack_tag_i,
+    input  logic            [KSC_TX_ADDR_W-1:0] ack_addr_i,
+    input  logic            [              7:0] ack_status_i,
+    // Store state
+    input  logic            [    KSC_SEQ_W-1:0] built_seq_i,
+    input  logic            [        PTR_W-1:0] write_ptr_i,
+    output logic            [    KSC_SEQ_W-1:0] send_seq_o,
+    output logic            [        PTR_W-1:0] new_ptr_o,
+    // Index RAM read port
+    output logic                                index_re_o,
+    output logic            [    KSC_SEQ_W-1:0] index_raddr_o,
+    input  logic            [       IndexW-1:0] index_rdata_i,
+    // Bytes queued for the lanes and not yet sent
+    input  logic            [       AheadW-1:0] ahead_i,
+    // Next segment for the emitter
+    output logic                                job_valid_o,
+    input  logic                                job_ready_i,
+    output ksc_seg_header_t                     job_header_o,
+    output logic                                job_from_ram_o,
+    output logic            [        PTR_W-1:0] job_start_o,
+    output logic            [   KSC_WORD_W-1:0] job_control_o
+);
+
+  localparam int unsigned Entries = KSC_REPLAY_ENTRIES;
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+  localparam int unsigned CounterW = 16;
+  localparam int unsigned StoreBytes = KSC_TXBUF_WORDS * KSC_BYTES_PER_WORD;
+  // The writer may run up to three cycles past a decision before it sees the
+  // new protection, so a replay needs this much headroom in the store.
+  localparam int unsigned IntactMargin = 3 * KSC_BYTES_PER_WORD;
+  localparam logic [PTR_W-1:0] IntactLimit = PTR_W'(StoreBytes - IntactMargin);
+  localparam logic [KSC_SEQ_W-1:0] SeqWindow = KSC_SEQ_W'(KSC_SEQ_WINDOW);
+  // Cycles from a decision to its first byte on the lane, and one marker
+  localparam int unsigned PipeCycles = 4;
+  localparam int unsigned MarkerCycles = KSC_MARKER_BYTES;
+  localparam int unsigned SegmentOverhead = KSC_HEADER_BYTES + KSC_CRC_BYTES;
+  // Status is made due this long before the interval ends, so that it still
+  // leaves inside the interval behind two long segments on one lane.
+  localparam int unsigned StatusMargin = 256;
+  localparam int unsigned StatusTimerW = $clog2(KSC_STATUS_INTERVAL);
+  localparam logic [StatusTimerW-1:0] StatusDueCount = StatusTimerW'(KSC_STATUS_INTERVAL - StatusMargin);
+
+  typedef enum logic [1:0] {
+    SourceNak,
+    SourceNew,
+    SourceCopy
+  } source_e;
+
+  // Index entry: start pointer and descriptor with the low round bits
+  typedef struct packed {
+    logic [PTR_W-1:0] start;
+    ksc_tx_seg_desc_t desc;
+  } entry_t;
+
+  function automatic entry_t unpack_entry(input logic [IndexW-1:0] word);
+    entry_t entry;
+    logic [PTR_W-1:0] start;
+    logic [1:0] kind;
+    logic [2:0] coding;
+    logic reset;
+    logic [KSC_PATCH_W-1:0] patch;
+    logic [KSC_DIST_W-1:0] distance;
+    logic [KSC_ROUND_TAG_W-1:0] round;
+    logic [KSC_LEN_W-1:0] length;
+    logic [KSC_TX_TIME_W-1:0] strobe_time;
+    {start, kind, coding, reset, patch, distance, round, length, strobe_time} = word;
+    entry = '0;
+    entry.start = start;
+    entry.desc.kind = ksc_seg_kind_e'(kind);
+    entry.desc.coding = coding;
+    entry.desc.reset = reset;
+    entry.desc.patch = patch;
+    entry.desc.distance = distance;
+    entry.desc.round = KSC_ROUND_W'(round);
+    entry.desc.length = length;
+    entry.desc.strobe_time = strobe_time;
+    return entry;
+  endfunction
+
+  function automatic ksc_seg_header_t seal(input ksc_seg_header_t header);
+    ksc_seg_header_t sealed;
+    sealed = header;
+    sealed.check = crc7(header[$bits(ksc_seg_header_t)-1:KSC_HEADER_CHECK_W]);
+    return sealed;
+  endfunction
+
+  // Sequence state
+  logic [KSC_SEQ_W-1:0] send_seq_q;
+  logic [PTR_W-1:0] new_ptr_q;
+  logic [KSC_SEQ_W-1:0] unsent;
+  logic new_pending;
+
+  assign unsent = built_seq_i - send_seq_q;
+  assign new_pending = unsent != '0;
+
+  // NAK and copy queues
+  logic nak_push;
+  logic nak_push_ready;
+  logic nak_pending;
+  logic nak_pop;
+  logic [KSC_SEQ_W-1:0] nak_head;
+  logic [FifoCountW-1:0] nak_count;
+  logic copy_push;
+  logic copy_push_ready;
+  logic copy_pending;
+  logic copy_pop;
+  logic [KSC_SEQ_W-1:0] copy_seq;
+  logic [KSC_SEQ_W-1:0] copy_head;
+  logic [FifoCountW-1:0] copy_count;
+
+  ksc_fifo #(
+      .WIDTH(KSC_SEQ_W),
+      .DEPTH(FifoDepth)
+  ) u_nak_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(nak_push),
+      .push_ready_o(nak_push_ready),
+      .push_data_i (nak_seq_i),
+      .pop_valid_o (nak_pending),
+      .pop_ready_i (nak_pop),
+      .pop_data_o  (nak_head),
+      .count_o     (nak_count)
+  );
+
+  ksc_fifo #(
+      .WIDTH(KSC_SEQ_W),
+      .DEPTH(FifoDepth)
+  ) u_copy_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(copy_push),
+      .push_ready_o(copy_push_ready),
+      .push_data_i (copy_seq),
+      .pop_valid_o (copy_pending),
+      .pop_ready_i (copy_pop),
+      .pop_data_o  (copy_head),
+      .count_o     (copy_count)
+  );
+
+  // NAK check
+  logic [Entries-1:0] replayed_q;
+  logic [KSC_SEQ_W-1:0] nak_since_sent;
+  logic [KSC_SEQ_W-1:0] nak_since_built;
+  logic nak_in_window;
+  logic nak_reject;
+
+  assign nak_since_sent = send_seq_q - nak_seq_i;
+  assign nak_since_built = built_seq_i - nak_seq_i;
+  assign nak_in_window = nak_since_sent != '0 && nak_since_sent <= SeqWindow &&
+      nak_since_built <= SeqWindow;
+  assign nak_push = nak_valid_i && ret_locked_i && nak_in_window && !replayed_q[nak_seq_i] &&
+      nak_push_ready && !(copy_push && copy_seq == nak_seq_i);
+  assign nak_reject = nak_valid_i && !nak_push;
+
+  // Index prefetch
+  logic [2:0] entry_valid_q;
+  entry_t [2:0] entry_q;
+  logic read_busy_q;
+  source_e read_source_q;
+  logic [2:0] need;
+  logic [2:0] consume;
+  source_e read_source;
+
+  always_comb begin
+    need[SourceNak] = nak_pending && !entry_valid_q[SourceNak] &&
+        !(read_busy_q && read_source_q == SourceNak);
+    need[SourceNew] = new_pending && !entry_valid_q[SourceNew] &&
+        !(read_busy_q && read_source_q == SourceNew);
+    need[SourceCopy] = copy_pending && !entry_valid_q[SourceCopy] &&
+        !(read_busy_q && read_source_q == SourceCopy);
+  end
+
+  always_comb begin
+    index_re_o = |need;
+    read_source = SourceNak;
+    index_raddr_o = nak_head;
+    if (need[SourceNak]) begin
+      read_source   = SourceNak;
+      index_raddr_o = nak_head;
+    end else if (need[SourceNew]) begin
+      read_source   = SourceNew;
+      index_raddr_o = send_seq_q;
+    end else if (need[SourceCopy]) begin
+      read_source   = SourceCopy;
+      index_raddr_o = copy_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= 1'b0;
+      read_source_q <= SourceNak;
+      entry_valid_q <= '0;
+      entry_q <= '0;
+    end else begin
+      read_busy_q <= index_re_o;
+      if (index_re_o) begin
+        read_source_q <= read_source;
+      end
+      for (int s = 0; s < 3; s++) begin
+        if (consume[s]) begin
+          entry_valid_q[s] <= 1'b0;
+        end else if (read_busy_q && read_source_q == source_e'(s)) begin
+          entry_valid_q[s] <= 1'b1;
+          entry_q[s] <= unpack_entry(index_rdata_i);
+        end
+      end
+    end
+  end
+
+  // Lane time of a segment behind the queued bytes
+  logic job_valid_q;
+  logic [AheadW-1:0] job_bytes_q;
+  logic two_lane;
+  logic [AheadW-1:0] queued;
+  logic [2:0][KSC_TX_TIME_W-1:0] elapsed;
+  logic [2:0] deadline_ok;
+  logic [2:0] intact;
+
+  assign two_lane = lane_mask_i == 2'b11;
+  assign queued   = ahead_i + ((job_valid_q && job_ready_i) ? job_bytes_q : '0);
+
+  for (genvar s = 0; s < 3; s++) begin : gen_checks
+    logic [ AheadW:0] bytes;
+    logic [ AheadW:0] cycles;
+    logic [PTR_W-1:0] age;
+
+    assign bytes = {1'b0, queued} + (AheadW + 1)'(entry_q[s].desc.length) +
+        (AheadW + 1)'(SegmentOverhead);
+    assign cycles = two_lane ? ((bytes + 1'b1) >> 1) : bytes;
+    assign elapsed[s] = time_i + KSC_TX_TIME_W'(cycles) + KSC_TX_TIME_W'(PipeCycles + MarkerCycles) -
+        entry_q[s].desc.strobe_time;
+    assign deadline_ok[s] = elapsed[s] < send_deadline_i;
+    assign age = write_ptr_i - entry_q[s].start;
+    assign intact[s] = entry_q[s].desc.length == '0 || age <= IntactLimit;
+  end
+
+  // Decision
+  logic [KSC_SEQ_W-1:0] nak_entry_seq_q;
+  logic [KSC_SEQ_W-1:0] copy_entry_seq_q;
+  logic [KSC_SEQ_W-1:0] nak_since;
+  logic [KSC_SEQ_W-1:0] copy_since;
+  logic nak_entry_live;
+  logic copy_entry_live;
+  logic decide;
+  logic take_job;
+  logic status_due_q;
+  logic [StatusTimerW-1:0] status_timer_q;
+  logic [CounterW-1:0] drops_q;
+  logic [CounterW-1:0] ignored_q;
+  logic [CounterW-1:0] replays_q;
+  logic count_drop;
+  logic count_replay;
+  logic count_late_nak;
+  logic send_status;
+  ksc_seg_header_t header;
+  ksc_seg_header_t job_header_q;
+  logic job_from_ram_q;
+  logic [PTR_W-1:0] job_start_q;
+  logic [KSC_WORD_W-1:0] job_control_q;
+  logic [KSC_WORD_W-1:0] control;
+  logic from_ram;
+  logic [PTR_W-1:0] start;
+
+  // The NAK and copy entries belong to the queue heads; the sequence number is
+  // not in the entry, so we keep the head that was read beside it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nak_entry_seq_q  <= '0;
+      copy_entry_seq_q <= '0;
+    end else begin
+      if (read_busy_q && read_source_q == SourceNak) begin
+        nak_entry_seq_q <= nak_head;
+      end
+      if (read_busy_q && read_source_q == SourceCopy) begin
+        copy_entry_seq_q <= copy_head;
+      end
+    end
+  end
+
+  assign nak_since = built_seq_i - nak_entry_seq_q;
+  assign copy_since = built_seq_i - copy_entry_seq_q;
+  assign nak_entry_live = nak_since != '0 && nak_since <= SeqWindow;
+  assign copy_entry_live = copy_since != '0 && copy_since <= SeqWindow;
+
+  assign decide = !job_valid_q || job_ready_i;
+
+  always_comb begin
+    consume = '0;
+    nak_pop = 1'b0;
+    copy_pop = 1'b0;
+    copy_push = 1'b0;
+    copy_seq = send_seq_q;
+    ack_ready_o = 1'b0;
+    take_job = 1'b0;
+    count_drop = 1'b0;
+    count_replay = 1'b0;
+    count_late_nak = 1'b0;
+    send_status = 1'b0;
+    from_ram = 1'b0;
+    start = '0;
+    control = '0;
+    header = '0;
+
+    if (decide) begin
+      if (nak_pending) begin
+        if (entry_valid_q[SourceNak]) begin
+          consume[SourceNak] = 1'b1;
+          nak_pop = 1'b1;
+          if (nak_entry_live && intact[SourceNak] && deadline_ok[SourceNak]) begin
+            take_job = 1'b1;
+            count_replay = 1'b1;
+            from_ram = entry_q[SourceNak].desc.length != '0;
+            start = entry_q[SourceNak].start;
+            header.kind = entry_q[SourceNak].desc.kind;
+            header.coding = entry_q[SourceNak].desc.coding;
+            header.replay = 1'b1;
+            header.reset = entry_q[SourceNak].desc.reset;
+            header.patch = entry_q[SourceNak].desc.patch;
+            header.distance = entry_q[SourceNak].desc.distance;
+            header.round = entry_q[SourceNak].desc.round[KSC_ROUND_TAG_W-1:0];
+            header.seq = nak_entry_seq_q;
+            header.length = entry_q[SourceNak].desc.length;
+          end else begin
+            count_late_nak = 1'b1;
+          end
+        end
+      end else if (new_pending) begin
+        if (entry_valid_q[SourceNew]) begin
+          consume[SourceNew] = 1'b1;
+          take_job = 1'b1;
+          header.patch = entry_q[SourceNew].desc.patch;
+          header.distance = entry_q[SourceNew].desc.distance;
+          header.round = entry_q[SourceNew].desc.round[KSC_ROUND_TAG_W-1:0];
+          header.seq = send_seq_q;
+          if (deadline_ok[SourceNew]) begin
+            from_ram = entry_q[SourceNew].desc.length != '0;
+            start = entry_q[SourceNew].start;
+            header.kind = entry_q[SourceNew].desc.kind;
+            header.coding = entry_q[SourceNew].desc.coding;
+            header.reset = entry_q[SourceNew].desc.reset;
+            header.length = entry_q[SourceNew].desc.length;
+            if (elapsed[SourceNew] > retry_horizon_i && copy_push_ready &&
+                !replayed_q[send_seq_q]) begin
+              copy_push = 1'b1;
+            end
+          end else begin
+            header.kind = SEG_DROP;
+            count_drop  = 1'b1;
+          end
+        end
+      end else if (copy_pending) begin
+        if (entry_valid_q[SourceCopy]) begin
+          consume[SourceCopy] = 1'b1;
+          copy_pop = 1'b1;
+          if (copy_entry_live && intact[SourceCopy] && deadline_ok[SourceCopy]) begin
+            take_job = 1'b1;
+            count_replay = 1'b1;
+            from_ram = entry_q[SourceCopy].desc.length != '0;
+            start = entry_q[SourceCopy].start;
+            header.kind = entry_q[SourceCopy].desc.kind;
+            header.coding = entry_q[SourceCopy].desc.coding;
+            header.replay = 1'b1;
+            header.reset = entry_q[SourceCopy].desc.reset;
+            header.patch = entry_q[SourceCopy].desc.patch;
+            header.distance = entry_q[SourceCopy].desc.distance;
+            header.round = entry_q[SourceCopy].desc.round[KSC_ROUND_TAG_W-1:0];
+            header.seq = copy_entry_seq_q;
+            header.length = entry_q[SourceCopy].desc.length;
+          end
+        end
+      end else if (ack_valid_i) begin
+        ack_ready_o = 1'b1;
+        take_job = 1'b1;
+        header.kind = SEG_CONTROL;
+        header.coding = CONTROL_WRITE_ACK;
+        header.seq = built_seq_i;
+        header.length = KSC_LEN_W'(KSC_WRITE_ACK_PAYLOAD);
+        control[31:0] = {8'h00, ack_status_i, ack_addr_i, ack_tag_i};
+      end else if (status_due_q) begin
+        send_status = 1'b1;
+        take_job = 1'b1;
+        header.kind = SEG_CONTROL;
+        header.coding = CONTROL_STATUS;
+        header.seq = built_seq_i;
+        header.length = KSC_LEN_W'(KSC_STATUS_PAYLOAD);
+        control = {
+          replays_q,
+          ignored_q,
+          drops_q,
+          8'h00,
+          3'b000,
+          enable_i,
+          lane_mask_i,
+          ret_locked_i,
+          restart_i
+        };
+      end
+    end
+  end
+
+  // Job register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_header_q <= '0;
+      job_from_ram_q <= 1'b0;
+      job_start_q <= '0;
+      job_control_q <= '0;
+      job_bytes_q <= '0;
+    end else if (decide) begin
+      job_valid_q <= take_job;
+      if (take_job) begin
+        job_header_q <= seal(header);
+        job_from_ram_q <= from_ram;
+        job_start_q <= start;
+        job_control_q <= control;
+        job_bytes_q <= AheadW'(header.length) + AheadW'(SegmentOverhead);
+      end
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_header_o = job_header_q;
+  assign job_from_ram_o = job_from_ram_q;
+  assign job_start_o = job_start_q;
+  assign job_control_o = job_control_q;
+
+  // Sequence, flags, counters and status
+  logic new_taken;
+
+  assign new_taken = consume[SourceNew];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_seq_q <= '0;
+      new_ptr_q <= '0;
+      replayed_q <= '0;
+      drops_q <= '0;
+      ignored_q <= '0;
+      replays_q <= '0;
+      status_due_q <= 1'b0;
+      status_timer_q <= '0;
+    end else begin
+      if (new_taken) begin
+        send_seq_q <= send_seq_q + 1'b1;
+        new_ptr_q  <= new_ptr_q + PTR_W'(entry_q[SourceNew].desc.length);
+      end
+
+      // The next number to be built is far outside the window, so its flag
+      // can be cleared in every cycle before the entry is written again
+      replayed_q[built_seq_i] <= 1'b0;
+      if (nak_push) begin
+        replayed_q[nak_seq_i] <= 1'b1;
+      end
+      if (copy_push) begin
+        replayed_q[copy_seq] <= 1'b1;
+      end
+
+      drops_q   <= drops_q + CounterW'(count_drop);
+      replays_q <= replays_q + CounterW'(count_replay);
+      ignored_q <= ignored_q + CounterW'(nak_reject) + CounterW'(count_late_nak);
+
+      if (send_status) begin
+        status_due_q   <= 1'b0;
+        status_timer_q <= '0;
+      end else begin
+        status_timer_q <= status_timer_q + 1'b1;
+        if ((new_taken && unsent == KSC_SEQ_W'(1)) || status_timer_q >= StatusDueCount) begin
+          status_due_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign send_seq_o = send_seq_q;
+  assign new_ptr_o  = new_ptr_q;
+
+  logic unused;
+  assign unused = ^{nak_count, copy_count, intact[SourceNew]};
+
+  // Assertions
+  `KSC_ASSERT_KNOWN(NakValidKnown, nak_valid_i)
+  `KSC_ASSERT(NakSeqKnown, nak_valid_i |-> !$isunknown(nak_seq_i))
+  `KSC_ASSERT(JobHeld, job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_header_o))
+  `KSC_ASSERT(AckTakenOnlyWhenValid, ack_ready_o |-> ack_valid_i)
+  `KSC_ASSERT(UnsentBelowWindow, unsent <= SeqWindow)
+  `KSC_ASSERT(OneReplayPerNak, nak_push |-> !replayed_q[nak_seq_i])
+  `KSC_ASSERT(NakCopyExclusive, !(nak_push && copy_push && nak_seq_i == copy_seq))
+  `KSC_ASSERT(PrefetchMatchesHead,
+              entry_valid_q[SourceNak] |-> nak_pending && nak_entry_seq_q == nak_head)
+  `KSC_ASSERT(OneDecisionPerCycle, $onehot0({consume, ack_ready_o, send_status}))
+  `KSC_COVER(DropSent, count_drop)
+  `KSC_COVER(NakReplay, consume[SourceNak] && take_job)
+  `KSC_COVER(CopyBooked, copy_push)
+  `KSC_COVER(CopySent, consume[SourceCopy] && take_job)
+  `KSC_COVER(NakIgnored, nak_reject)
+
+endmodule
