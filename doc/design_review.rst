@@ -1,0 +1,124 @@
+Design review
+=============
+
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case; the README's known-issues list names every planned row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - Two d = 25 patches from two links share a bitmap port. With one list per round the crossbar interleaves their words, and a bitmap beat has no patch tag, so each patch's bitmap is half the other's.
+     - high
+     - The release store keeps one list per (round slot, patch slot) and drains them in slot order.
+     - release unit test, bitmap case with two links
+   * - 2
+     - Input 0 asks ports 1 and 2, both grant, it accepts port 1. Decrementing at grant leaves VOQ(0,2) at zero with its final cell still stored, so that pair erases every round from then on.
+     - high
+     - Occupancy is decremented only for the accepted match, and an assertion ties each counter to its list length.
+     - crossbar unit test, multi-grant cycles; the cell store assertions
+   * - 3
+     - Sixteen patches on one port are released at T to T + 15, not at exactly L.
+     - high
+     - One release word at exactly T(r) with a 4-bit record per slot. Counts move to the patch beats.
+     - release unit test; release-cycle check of the top-level runs
+   * - 4
+     - The marker at a block start would have to point at a header the coder has not sized yet, so the transmitter would hold a whole block.
+     - medium
+     - The pointer names the first byte after the segment in flight, or carries the no-boundary code.
+     - top-level runs, the checker parses every marker pointer
+   * - 5
+     - A d = 25 RAW segment with 25 defects reserves the worst case of 157 cells, which no useful VOQ cap allows.
+     - medium
+     - The segment checker counts RAW set bits while it stores the segment, so the reservation is exact.
+     - top-level RAW runs at d = 25 (planned at 4%)
+   * - 6
+     - A header hit sends the receiver to the next marker, losing about six good segments, and a replay landing at the pointer resets E, so segments are delivered twice.
+     - high
+     - Byte-wise search for a header whose number lies just ahead of E, the gap rule for skipped numbers, replays never rebase E behind it, relock keeps E.
+     - protocol model; header-corruption top-level test (planned)
+   * - 7
+     - The single LANE message is corrupted, so the transmitter keeps striping over a dead lane, and an inactive lane sends nothing, so it never comes back.
+     - high
+     - LANE repeats every return-lane block while the marker mask differs, and inactive lanes carry markers and idle.
+     - lane loss test with a corrupted LANE message (planned)
+   * - 8
+     - With a 300-cycle channel the forwarded round number reaches the transmitter one strobe late, so rounds are labelled one low and wrong data is released.
+     - high
+     - The readout's tags number the rounds, the transmitter keeps no round counter, the receiver sets its counter locally, and a segment that arrives before its strobe is an error.
+     - round counter wrap test
+   * - 9
+     - A NAK retry costs three channel trips, so with L = RTT + 384 only about 75% of retries fit at D = 100 and 4%.
+     - high
+     - The retry-fit condition is stated, and late segments get one proactive copy in spare lane cycles.
+     - recovery-rate test (planned)
+   * - 10
+     - One lane at 2% runs at 92% before markers, replays and status, so the worst round takes 422 to 511 cycles.
+     - medium
+     - Status goes only in idle cycles, lane priority is fixed, and the density sweep sets L near 3P.
+     - density sweep (planned)
+   * - 11
+     - The request, grant and accept loop through the 9-bit VOQ counter takes about 2.55 ns of the 2.78 ns clock before wires.
+     - medium
+     - Registered empty and two-or-more flags keep the adder out of the loop, and credits work the same way.
+     - synthesis and timing of the full-size receive build (planned)
+   * - 12
+     - A header byte error equal to the CRC-7 polynomial passes the check with an old sequence number. The CRC-32 fails, the old number is set pending, and its replay delivers it twice.
+     - high
+     - A CRC failure may only touch E, numbers ahead of E or missing entries. A received entry never returns to pending.
+     - protocol model; no-duplicate check of the top-level scoreboard
+   * - 13
+     - Decoder 0 holds TREADY low, its VOQs fill, reconstruction stalls, and every other port of that link loses data.
+     - high
+     - A stall holds one beat, passed patch rounds are dropped and counted, round r is freed by T(r) + P, and reconstruction never stalls.
+     - release unit test, stall case; top-level stall test (planned)
+   * - 14
+     - One corrupted marker drops a lane for good, and the rest of a 4% run becomes drops.
+     - high
+     - A lane goes down after K bad markers and up after M good ones, and two-lane mode is asked for again automatically.
+     - long two-lane run with marker hits (planned)
+   * - 15
+     - Remapping a patch onto a port renumbers the ranks, so untouched patches move.
+     - medium
+     - Every patch has a programmed slot, unique on its port, and a clash refuses the commit.
+     - remap test (planned)
+   * - 16
+     - A second commit inside the four open rounds of the first needs a third map version.
+     - medium
+     - A new commit is held, with a pending bit, until the previous switch round is four rounds old.
+     - back-to-back commit test (planned)
+   * - R1
+     - A readout-flagged round is an erasure, but its untrusted results become the history, so the next round's events are computed from them and released as DATA.
+     - high
+     - A flagged round leaves the history invalid, so the next round is a HISTORY erasure.
+     - readout-erasure top-level test
+   * - R2
+     - Sixteen d = 25 patches on one port in an 8% burst need 416 beats after their release word, but only 359 cycles remain before the next one, so the last slots are cut off.
+     - medium
+     - At the cut-off the release unit adds up the beats in slot order and announces every slot that can't finish as OVERFLOW.
+     - release unit test, beat budget case
+   * - R3
+     - After an outage of 64 or more numbers, good new originals fall behind E and are discarded as duplicates for many rounds.
+     - high
+     - Originals are sent once, so a good original behind E is delivered, E moves past it and the window is cleared without NAKs.
+     - protocol model; outage test (planned)
+   * - R4
+     - A proactive copy arrives intact after its original's header was destroyed. The entry is neither pending nor missing, so the copy is discarded and the round erases.
+     - high
+     - A good replay ahead of E is handled like an original, with the gap rule.
+     - protocol model
+   * - R5
+     - A header error in a round's last segment is seen only when the next round's first segment arrives, too late for a retry.
+     - medium
+     - A STATUS segment follows whenever the transmit queue empties, and its sequence field lets the gap rule see the loss at once.
+     - protocol model; recovery-rate test (planned)
+   * - R6
+     - With two patches of every link on each port, about 47 cells reach one port at once at 1%, so the latency budget is exceeded.
+     - medium
+     - The last defect cell carries the final information, and a separate final cell is sent only for rounds with no defect cells.
+     - latency test (planned)
