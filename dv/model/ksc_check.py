@@ -1,0 +1,733 @@
+"""Checks the dumps of one back-to-back run against the reference model."""
+
+import bisect
+import os
+from collections import defaultdict
+
+import numpy as np
+
+import ksc_format as kf
+import ksc_link
+import ksc_scenario as ks
+import ksc_tx
+
+
+class CheckError(Exception):
+    pass
+
+
+# File reading
+def read_rows(path, types, required=True):
+    if not os.path.exists(path):
+        if required:
+            raise CheckError(f"missing file {path}")
+        return None
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, start=1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != len(types):
+                raise CheckError(f"{path}:{number}: expected {len(types)} fields, got {len(fields)}")
+            try:
+                rows.append(tuple(int(f, 16) if t == "h" else (f if t == "s" else int(f))
+                                  for f, t in zip(fields, types)))
+            except ValueError as exc:
+                raise CheckError(f"{path}:{number}: {exc}") from None
+    return rows
+
+
+def read_config(outdir):
+    config = {}
+    for name, index, value in read_rows(os.path.join(outdir, "config.txt"), "sdd"):
+        config[(name, index)] = value
+    return config
+
+
+def dense(rows, size, idle, with_valid=False, valid_default=0):
+    data = np.full(size, idle, dtype=np.int64)
+    valid = np.full(size, valid_default, dtype=np.int64) if with_valid else None
+    if rows:
+        arr = np.array(rows, dtype=np.int64)
+        inside = arr[:, 0] < size
+        arr = arr[inside]
+        data[arr[:, 0]] = arr[:, 1]
+        if with_valid:
+            valid[arr[:, 0]] = arr[:, 2]
+    return data, valid
+
+
+def intervals_hit(intervals, start, end):
+    return any(a <= end and start <= b for a, b in intervals)
+
+
+class Checker:
+    def __init__(self, sc, outdir):
+        self.sc = sc
+        self.outdir = outdir
+        self.errors = []
+        self.notes = []
+        self.stats = defaultdict(int)
+        self.cause_counts = defaultdict(int)
+
+    def error(self, text):
+        self.errors.append(text)
+
+    def path(self, name):
+        return os.path.join(self.outdir, name)
+
+    # Inputs
+    def load(self):
+        sc = self.sc
+        cfg = read_config(self.outdir)
+        self.cfg = cfg
+        self.links = cfg[("links", 0)]
+        self.ports = cfg[("ports", 0)]
+        self.first_strobe = cfg[("first_strobe", 0)]
+        self.period = cfg[("strobe_period", 0)]
+        self.strobe_count = cfg[("strobes", 0)]
+        self.fwd_delay = [cfg[("fwd_delay", l)] for l in range(self.links)]
+        self.fwd_skew = [cfg[("fwd_skew", l)] for l in range(self.links)]
+        self.ret_delay = [cfg[("ret_delay", l)] for l in range(self.links)]
+        self.apb_plan = read_rows(self.path("apb.txt"), "dshhhh")
+        self.channel = read_rows(self.path("channel.txt"), "dddddh")
+        self.beat_plan = [read_rows(self.path(f"beats_{l}.txt"), "dddddh") for l in range(self.links)]
+
+        end = read_rows(self.path("dump_end.txt"), "sd")
+        self.end_info = dict(end)
+        for key in ("end_cycle", "tb_errors"):
+            if key not in self.end_info:
+                raise CheckError(f"dump_end.txt has no {key}")
+        if self.end_info["tb_errors"] != 0:
+            self.error(f"the testbench reported {self.end_info['tb_errors']} failed checks")
+        self.size = self.end_info["end_cycle"] + 1
+
+        self.strobes = [r[0] for r in read_rows(self.path("dump_strobe.txt"), "d")]
+        self.ingest = [read_rows(self.path(f"dump_ingest_{l}.txt"), "dddddh") for l in range(self.links)]
+        self.lane_tx = [read_rows(self.path(f"dump_lane_tx_{l}.txt"), "dh") for l in range(self.links)]
+        self.lane_rx = [read_rows(self.path(f"dump_lane_rx_{l}.txt"), "dhd") for l in range(self.links)]
+        self.ret_tx = [read_rows(self.path(f"dump_ret_tx_{l}.txt"), "dh") for l in range(self.links)]
+        self.ret_rx = [read_rows(self.path(f"dump_ret_rx_{l}.txt"), "dhd") for l in range(self.links)]
+        self.port_dump = [read_rows(self.path(f"dump_port_{o}.txt"), "dddddh") for o in range(self.ports)]
+        self.apb = read_rows(self.path("dump_apb.txt"), "dshhhh")
+
+        # Events
+        self.tx_resets = defaultdict(list)
+        self.rx_resets = []
+        self.stalls = defaultdict(list)
+        self.losses = defaultdict(list)
+        self.flips = defaultdict(list)
+        open_events = {}
+        for cycle, kind, link, direction, lane, arg in self.channel:
+            if kind == 0:
+                self.flips[(link, direction, lane)].append((cycle, arg))
+            elif kind in (1, 3, 5, 7):
+                open_events[(kind, link, direction, lane)] = (cycle, arg)
+            else:
+                start, arg0 = open_events.pop((kind - 1, link, direction, lane), (None, 0))
+                if start is None:
+                    raise CheckError(f"channel.txt: event {kind} at {cycle} has no start")
+                if kind == 2:
+                    self.losses[(link, direction, lane)].append((start, cycle, arg0))
+                elif kind == 4:
+                    self.tx_resets[link].append((start, cycle))
+                elif kind == 6:
+                    self.rx_resets.append((start, cycle))
+                else:
+                    self.stalls[link].append((start, cycle))
+        if open_events:
+            raise CheckError(f"channel.txt: events never closed: {sorted(open_events)}")
+
+    # Strobes and ingest
+    def check_strobes(self):
+        expected = [self.first_strobe + k * self.period for k in range(self.strobe_count)]
+        if self.strobes != expected:
+            self.error(f"strobe cycles differ from the schedule (first difference at strobe "
+                       f"{next((i for i, (a, b) in enumerate(zip(self.strobes, expected)) if a != b), len(self.strobes))})")
+
+    def check_ingest(self):
+        for link in range(self.links):
+            plan = self.beat_plan[link]
+            got = self.ingest[link]
+            j = 0
+            skipped = 0
+            for row in got:
+                key = row[1:]
+                while j < len(plan) and tuple(plan[j][1:]) != key:
+                    k = plan[j][0]
+                    near = intervals_hit(self.tx_resets[link], self.strobes[k] - self.period,
+                                         self.strobes[min(k + 1, len(self.strobes) - 1)] + self.period)
+                    if not near:
+                        self.error(f"link {link}: planned beat {plan[j]} of strobe {k} was not accepted")
+                    skipped += 1
+                    j += 1
+                if j >= len(plan):
+                    self.error(f"link {link}: accepted beat {row} is not in the plan")
+                    break
+                k = plan[j][0]
+                if k < len(self.strobes) and row[0] < self.strobes[k]:
+                    self.error(f"link {link}: beat {row} accepted before strobe {k}")
+                j += 1
+            skipped += len(plan) - j
+            self.stats["beats_skipped"] += skipped
+
+    # Transmit model
+    def tx_writes(self):
+        writes = defaultdict(list)
+        pending = {}
+        data = {}
+        for index, (cycle, op, addr, wdata, rdata, err) in enumerate(self.apb):
+            if 0x400 <= addr < 0x480:
+                link, offset = (addr - 0x400) // 16, addr % 16
+                if op == "W" and offset == 0 and not err:
+                    data[link] = wdata
+                elif op == "W" and offset == 4 and not err:
+                    pending[link] = (cycle, wdata & 0xFF, data.get(link, 0))
+                elif op == "P" and offset == 8 and link in pending:
+                    _issued, taddr, tdata = pending.pop(link)
+                    writes[link].append((cycle, taddr, tdata))
+        for link, (cycle, taddr, tdata) in pending.items():
+            writes[link].append((cycle + 20000, taddr, tdata))
+            self.notes.append(f"link {link}: forwarded write to {taddr:02x} was never polled")
+        return writes
+
+    def run_tx(self):
+        writes = self.tx_writes()
+        self.epochs = {}
+        self.expected = {}
+        self.tx_stats = {}
+        for link in range(self.links):
+            stats = {}
+            epochs = ksc_tx.run_link(link, self.ingest[link], self.strobes, self.tx_resets[link],
+                                     writes[link], stats)
+            self.epochs[link] = epochs
+            self.tx_stats[link] = stats
+            for epoch in epochs:
+                for seg in epoch.segments:
+                    self.expected[(link, seg.patch, seg.tag)] = seg
+                    seg.copies = []
+                    seg.dropped = False
+
+    # Lanes
+    def check_lanes(self):
+        self.clean_copies = 0
+        self.hit_copies = 0
+        for link in range(self.links):
+            tx_words, _ = dense(self.lane_tx[link], self.size, 0xFFFF)
+            rx_words, rx_valid = dense(self.lane_rx[link], self.size, 0xFFFF, True, 3)
+            self.check_channel(link, tx_words, rx_words, rx_valid)
+            parser = ksc_link.LinkParser(link, tx_words, self.errors)
+            bounds = [0] + [r for _a, r in self.tx_resets[link]]
+            ends = [a for a, _r in self.tx_resets[link]] + [self.size]
+            for index, (first, last) in enumerate(zip(bounds, ends)):
+                parser.parse_epoch(first, last, index)
+            self.stats["blocks"] += parser.blocks
+            self.match_copies(link, parser.copies)
+            self.mark_clean(link, parser.copies, rx_words, rx_valid)
+
+    def check_channel(self, link, tx_words, rx_words, rx_valid):
+        for lane in range(2):
+            delay = self.fwd_delay[link] + (self.fwd_skew[link] if lane else 0)
+            sent = (tx_words >> (8 * lane)) & 0xFF
+            want = np.full(self.size, 0xFF, dtype=np.int64)
+            want_valid = np.ones(self.size, dtype=np.int64)
+            flipped = sent.copy()
+            for cycle, mask in self.flips[(link, 0, lane)]:
+                if cycle < self.size:
+                    flipped[cycle] ^= mask
+            loss_valid = np.ones(self.size, dtype=np.int64)
+            for start, end, mode in self.losses[(link, 0, lane)]:
+                flipped[start:end] = 0
+                if mode == 0:
+                    loss_valid[start:end] = 0
+            want[delay:] = flipped[:self.size - delay]
+            want_valid[delay:] = loss_valid[:self.size - delay]
+            got = (rx_words >> (8 * lane)) & 0xFF
+            got_valid = (rx_valid >> lane) & 1
+            bad = np.flatnonzero((got != want) | (got_valid != want_valid))
+            if bad.size:
+                c = int(bad[0])
+                self.error(f"link {link} lane {lane}: received word at cycle {c} is {got[c]:02x}/{got_valid[c]}, "
+                           f"the channel should give {want[c]:02x}/{want_valid[c]} ({bad.size} cycles differ)")
+
+    def match_copies(self, link, copies):
+        by_epoch = defaultdict(list)
+        for copy in copies:
+            by_epoch[copy.epoch].append(copy)
+        self.stats["control_segments"] += 0
+        for index, epoch in enumerate(self.epochs[link]):
+            expected = epoch.segments
+            originals = {}
+            position = 0
+            cut_by_reset = epoch.end is not None
+            for copy in by_epoch.get(index, []):
+                h = copy.header
+                if copy.truncated:
+                    if not cut_by_reset:
+                        self.error(f"link {link}: segment cut short at cycle {copy.start} with no reset")
+                    if h is not None and h.kind != kf.KIND_CONTROL and not h.replay and position < len(expected):
+                        seg = expected[position]
+                        seg.copies.append(copy)
+                        position += 1
+                    continue
+                if h.kind == kf.KIND_CONTROL:
+                    self.stats["control_segments"] += 1
+                    if h.coding == kf.CONTROL_STATUS and copy.payload[1] != 0:
+                        self.error(f"link {link}: STATUS byte 1 is not 0 at cycle {copy.start}")
+                    if h.coding == kf.CONTROL_WRITE_ACK and copy.payload[3] != 0:
+                        self.error(f"link {link}: WRITE_ACK byte 3 is not 0 at cycle {copy.start}")
+                    continue
+                if h.replay:
+                    original = originals.get(h.seq)
+                    if original is None:
+                        self.error(f"link {link}: replay of sequence {h.seq} at cycle {copy.start} "
+                                   f"has no original")
+                        continue
+                    seg, first = original
+                    same = (h.key() == first.header.key() and copy.payload == first.payload)
+                    if not same:
+                        self.error(f"link {link}: replay at cycle {copy.start} differs from its original "
+                                   f"({h} against {first.header})")
+                    seg.copies.append(copy)
+                    self.stats["replays_sent"] += 1
+                    continue
+                if position >= len(expected):
+                    self.error(f"link {link}: unexpected segment at cycle {copy.start}: {h}")
+                    continue
+                seg = expected[position]
+                position += 1
+                if h.kind == kf.KIND_DROP:
+                    ok = (h.seq, h.patch, h.distance, h.round) == (seg.seq, seg.patch, seg.code, seg.tag & 0xF)
+                    if not ok:
+                        self.error(f"link {link}: DROP at cycle {copy.start} ({h}) does not match {seg}")
+                    seg.dropped = True
+                    self.stats["drops_sent"] += 1
+                else:
+                    want = seg.header()
+                    got_key = h.key()
+                    want_key = want.key()
+                    if seg.kind == kf.KIND_ERASURE:
+                        got_key = got_key[:2] + got_key[3:]
+                        want_key = want_key[:2] + want_key[3:]
+                    if got_key != want_key or copy.payload != seg.payload:
+                        self.error(f"link {link}: segment at cycle {copy.start} is {h} "
+                                   f"payload {bytes(copy.payload).hex()}, the model expects {want} "
+                                   f"payload {bytes(seg.payload).hex()} for patch {seg.patch} tag {seg.tag}")
+                originals[h.seq] = (seg, copy)
+                seg.copies.append(copy)
+                seg.sent_end = copy.end
+            if position < len(expected):
+                missing = expected[position:]
+                if not cut_by_reset:
+                    self.error(f"link {link}: {len(missing)} expected segments never sent, first {missing[0]}")
+                else:
+                    self.stats["lost_to_reset"] += len(missing)
+
+    def mark_clean(self, link, copies, rx_words, rx_valid):
+        for copy in copies:
+            if copy.header is None or copy.truncated:
+                copy.clean = False
+                continue
+            cycles, lanes = copy.positions
+            delay = self.fwd_delay[link] + lanes * self.fwd_skew[link]
+            arrive = cycles + delay
+            inside = arrive < self.size
+            if not np.all(inside):
+                copy.clean = False
+                continue
+            got = (rx_words[arrive] >> (8 * lanes)) & 0xFF
+            valid = (rx_valid[arrive] >> lanes) & 1
+            sent = np.array(copy.raw, dtype=np.int64)
+            copy.clean = bool(np.all((got == sent) & (valid == 1)))
+            copy.rx_end = int(arrive.max())
+            if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
+                if copy.clean:
+                    self.clean_copies += 1
+                else:
+                    self.hit_copies += 1
+
+    # Receive timebase and versions
+    def run_rx_timeline(self):
+        events = []
+        for cycle in self.strobes:
+            events.append((cycle, 0, "strobe", None))
+        for start, end in self.rx_resets:
+            events.append((start, -1, "reset", end))
+        for cycle, op, addr, wdata, _rdata, err in self.apb:
+            if op == "W" and not err:
+                events.append((cycle, 1, "write", (addr, wdata)))
+        events.sort(key=lambda e: (e[0], e[1]))
+
+        def fresh():
+            return {"cur": 0xFFFF, "pending_round": None, "map": {}, "period": 360, "latency": 1024,
+                    "old": None, "new": None, "switch": None, "commit": None, "ctrl": 0}
+
+        state = fresh()
+        in_reset_until = -1
+        self.rounds = []
+        self.ctrl_changes = []
+        self.rx_reset_cycles = [a for a, _ in self.rx_resets]
+
+        def apply_commit():
+            R = state["commit"]
+            if state["switch"] is not None and not kf.round_after(state["cur"], (state["switch"] + 4) & 0xFFFF):
+                return
+            state["commit"] = None
+            P, L = state["period"], state["latency"]
+            slots = set()
+            clash = False
+            for (link, patch), value in state["map"].items():
+                if value & 1:
+                    key = ((value >> 6) & 7, (value >> 2) & 0xF)
+                    clash = clash or key in slots
+                    slots.add(key)
+            after = 1 <= ((R - state["cur"]) & 0xFFFF) < 0x8000
+            if clash or L > 3 * P or L < 64 or not 360 <= P <= 4096 or not after:
+                self.notes.append(f"commit of round {R} is refused by the rules")
+                return
+            state["old"] = state["new"]
+            state["new"] = (dict(state["map"]), P, L)
+            state["switch"] = R
+
+        for cycle, _order, what, arg in events:
+            if what == "reset":
+                state = fresh()
+                in_reset_until = arg + 2
+                self.ctrl_changes.append((cycle, 0))
+                continue
+            if cycle < in_reset_until:
+                continue
+            if what == "strobe":
+                if state["pending_round"] is not None:
+                    state["cur"] = state["pending_round"]
+                    state["pending_round"] = None
+                else:
+                    state["cur"] = (state["cur"] + 1) & 0xFFFF
+                if state["commit"] is not None:
+                    apply_commit()
+                r = state["cur"]
+                version = None
+                if state["new"] is not None and kf.round_after(r, state["switch"]):
+                    version = state["new"]
+                elif state["old"] is not None:
+                    version = state["old"]
+                self.rounds.append((r, cycle, version))
+                continue
+            addr, data = arg
+            if addr == ks.REG_ROUND:
+                state["pending_round"] = data & 0xFFFF
+            elif addr == ks.REG_CTRL:
+                state["ctrl"] = data & 1
+                self.ctrl_changes.append((cycle, data & 1))
+            elif addr == ks.REG_PERIOD:
+                state["period"] = data & 0x1FFF
+            elif addr == ks.REG_LATENCY:
+                state["latency"] = data & 0x3FFF
+            elif 0x100 <= addr < 0x300:
+                index = (addr - 0x100) // 4
+                state["map"][(index // 16, index % 16)] = data & 0x1FF
+            elif addr == ks.REG_COMMIT:
+                state["commit"] = data & 0xFFFF
+                apply_commit()
+
+    def ctrl_at(self, cycle):
+        value = 0
+        for c, v in self.ctrl_changes:
+            if c <= cycle:
+                value = v
+        return value
+
+    # Release checking
+    def disturbed(self, link, start, end):
+        lc = self.sc["lane_cfg"]
+        relock = (lc["good"] + 4) * kf.BLOCK_WORDS + 32
+        d = self.fwd_delay[link]
+        windows = []
+        for (l, direction, _lane), items in self.losses.items():
+            if l == link and direction == 0:
+                windows += [(a + d, b + d + relock + lc["invalid"]) for a, b, _m in items]
+        windows += [(a + d - 2 * kf.BLOCK_WORDS, b + d + relock) for a, b in self.tx_resets[link]]
+        windows += [(a, b + relock + 8 * self.period) for a, b in self.rx_resets]
+        return intervals_hit(windows, start, end)
+
+    def allowed_records(self, link, seg, T, ts):
+        if seg is None:
+            return {kf.REC_MISSING}, "nothing built"
+        cutoff = T - kf.CUTOFF
+        pipe = self.sc["checks"]["rx_pipeline"]
+        expect = kf.REC_DROPPED if seg.dropped else seg.record()
+        copies = [c for c in seg.copies if c.header is not None]
+        clean = [c for c in copies if c.clean]
+        hit = any(not c.clean for c in copies)
+        allowed = set()
+        if clean:
+            first = min(c.rx_end for c in clean)
+            if first <= cutoff - pipe:
+                allowed = {expect}
+                reason = "clean copy in time"
+            elif first <= cutoff:
+                allowed = {expect, kf.REC_LATE, kf.REC_MISSING}
+                reason = "clean copy near the cut-off"
+            else:
+                allowed = {kf.REC_LATE, kf.REC_MISSING}
+                reason = "clean copy after the cut-off"
+        else:
+            allowed = {kf.REC_MISSING}
+            reason = "no clean copy" if copies else "never sent"
+        if hit:
+            allowed.add(kf.REC_CORRUPTED)
+        span_start = min([c.start for c in copies], default=ts)
+        span_end = max([c.rx_end or c.end for c in copies], default=T)
+        if self.disturbed(link, min(span_start, ts), max(span_end, T)):
+            allowed |= {kf.REC_MISSING, kf.REC_CORRUPTED, kf.REC_LATE}
+            reason += ", link disturbed"
+        return allowed, reason
+
+    def stall_hit(self, port, start, end):
+        return intervals_hit(self.stalls[port], start, end)
+
+    def check_ports(self):
+        sc = self.sc
+        self.delivered = set()
+        self.worst_latency = None
+        self.worst_tx = None
+        self.recovered = 0
+        self.hit_segments = 0
+        self.corrupted_delivered = 0
+        period_of = {}
+        for port in range(self.ports):
+            beats = sorted(self.port_dump[port], key=lambda b: b[1])
+            releases = [b for b in beats if b[2] == kf.BEAT_RELEASE]
+            release_at = {}
+            for b in releases:
+                if b[3] in release_at:
+                    self.error(f"port {port}: two release words for round {b[3]}")
+                release_at[b[3]] = b
+            expected_rounds = []
+            for r, ts, version in self.rounds:
+                if version is None:
+                    continue
+                vmap, P, L = version
+                entries = {}
+                for (link, patch), value in vmap.items():
+                    if value & 1 and (value >> 6) & 7 == port:
+                        entries[(value >> 2) & 0xF] = (link, patch, (value >> 1) & 1)
+                if not entries:
+                    continue
+                T = ts + L
+                if T >= self.size or any(ts <= c < T for c in self.rx_reset_cycles) or not self.ctrl_at(T):
+                    continue
+                expected_rounds.append((r, ts, T, P, entries))
+                period_of[(port, r)] = P
+            seen = set()
+            order = [b[1] for b in beats]
+            for index, (r, ts, T, P, entries) in enumerate(expected_rounds):
+                self.stats["releases_expected"] += 1
+                word = release_at.get(r)
+                stalled = self.stall_hit(port, T - P, T + P)
+                if word is None:
+                    self.error(f"port {port}: no release word for round {r} (due at cycle {T})")
+                    continue
+                seen.add(r)
+                if (word[0] != T or word[1] != T) and not stalled:
+                    self.error(f"port {port}: release word of round {r} presented at {word[0]}, taken at "
+                               f"{word[1]}, due at {T} (deviation {word[0] - T})")
+                elif stalled and word[0] < T:
+                    self.error(f"port {port}: release word of round {r} presented early at {word[0]}")
+                if not word[4]:
+                    self.error(f"port {port}: release word of round {r} without TLAST")
+                records = [(word[5] >> (4 * s)) & 0xF for s in range(16)]
+                self.stats["releases"] += 1
+
+                # Data beats up to the next release word of this port
+                start = bisect.bisect_right(order, word[1])
+                stop_cycle = release_at[expected_rounds[index + 1][0]][1] if (
+                    index + 1 < len(expected_rounds) and expected_rounds[index + 1][0] in release_at) else None
+                stop = bisect.bisect_left(order, stop_cycle) if stop_cycle is not None else len(beats)
+                data_beats = [b for b in beats[start:stop] if b[2] in (kf.BEAT_PATCH, kf.BEAT_DEFECT, kf.BEAT_BITMAP)]
+                late_beats = [b for b in beats[start:stop] if b[2] == kf.BEAT_LATE]
+                for b in late_beats:
+                    self.check_late(port, b)
+                self.check_round(port, r, ts, T, P, entries, records, data_beats, stalled)
+            for r in release_at:
+                if r not in seen:
+                    self.error(f"port {port}: unexpected release word for round {r} at cycle {release_at[r][1]}")
+            first_release = releases[0][1] if releases else None
+            for b in beats:
+                if first_release is None or b[1] < first_release:
+                    if b[2] != kf.BEAT_RELEASE:
+                        self.error(f"port {port}: beat {b} before the first release word")
+
+    def check_late(self, port, beat):
+        fields = kf.unpack_late_beat(beat[5])
+        self.stats["late_beats"] += 1
+        if not beat[4]:
+            self.error(f"port {port}: late beat without TLAST at {beat[1]}")
+        if fields["zero"]:
+            self.error(f"port {port}: late beat reserved bits set at {beat[1]}")
+        key = (fields["link"], fields["patch"], fields["round"])
+        if key in self.delivered:
+            self.error(f"port {port}: late beat at {beat[1]} for a patch round that was delivered: {key}")
+
+    def check_round(self, port, r, ts, T, P, entries, records, data_beats, stalled):
+        budget = P - 1
+        used = 0
+        data_slots = []
+        for slot in range(16):
+            rec = records[slot]
+            if slot not in entries:
+                if rec != kf.REC_UNUSED:
+                    self.error(f"port {port} round {r}: slot {slot} is unused but shows {kf.REC_NAMES[rec] if rec < 11 else rec}")
+                continue
+            link, patch, bitmap = entries[slot]
+            seg = self.expected.get((link, patch, r))
+            allowed, reason = self.allowed_records(link, seg, T, ts)
+            name = kf.REC_NAMES[rec] if rec < len(kf.REC_NAMES) else str(rec)
+            if rec >= len(kf.REC_NAMES) or rec == kf.REC_UNUSED:
+                self.error(f"port {port} round {r} slot {slot}: record {name} is not a used-slot record")
+                continue
+            self.cause_counts[name] += 1
+            if seg is not None and seg.copies and not seg.copies[0].clean and seg.kind != kf.KIND_DROP:
+                self.hit_segments += 1
+                if rec == seg.record():
+                    self.recovered += 1
+            nbeats = 0
+            if seg is not None and seg.kind == kf.KIND_DATA:
+                nbeats = 1 + (kf.beats(seg.code) if bitmap else -(-len(seg.defects) // 2))
+            if rec in (kf.REC_DATA, kf.REC_DATA_RESET):
+                if not any(c.clean for c in (seg.copies if seg else [])) and seg is not None:
+                    self.corrupted_delivered += 1
+                    self.error(f"port {port} round {r} slot {slot}: delivered as data with no clean copy "
+                               f"on the channel ({seg})")
+                used += nbeats
+                data_slots.append((slot, link, patch, bitmap, seg))
+                if rec not in allowed:
+                    self.error(f"port {port} round {r} slot {slot} (link {link} patch {patch}): {name}, "
+                               f"the model allows {sorted(kf.REC_NAMES[a] for a in allowed)} ({reason})")
+                continue
+            if rec == kf.REC_OVERFLOW:
+                justified = seg is not None and seg.kind == kf.KIND_DATA and used + nbeats > budget
+                if not justified and not self.sc["checks"]["allow_overflow"]:
+                    self.error(f"port {port} round {r} slot {slot}: OVERFLOW with {used} + {nbeats} beats of "
+                               f"{budget} ({reason})")
+                if self.sc["checks"]["strict_timing"]:
+                    self.error(f"port {port} round {r} slot {slot}: OVERFLOW in a strict-timing case")
+                continue
+            if rec not in allowed:
+                self.error(f"port {port} round {r} slot {slot} (link {link} patch {patch}): {name}, "
+                           f"the model allows {sorted(kf.REC_NAMES[a] for a in allowed)} ({reason})")
+            if self.sc["checks"]["strict_timing"] and rec in (kf.REC_LATE, kf.REC_DROPPED):
+                self.error(f"port {port} round {r} slot {slot}: {name} in a strict-timing case")
+        if used > budget:
+            self.error(f"port {port} round {r}: {used} data beats exceed the budget of {budget}")
+
+        # Data groups in slot order
+        i = 0
+        for slot, link, patch, bitmap, seg in data_slots:
+            key = (link, patch, r)
+            if key in self.delivered:
+                self.error(f"port {port}: patch round {key} delivered twice")
+            self.delivered.add(key)
+            self.stats["data_delivered"] += 1
+            want = [kf.patch_beat(link, patch, r, seg.code, slot, seg.reset, bitmap, len(seg.defects))]
+            kinds = [kf.BEAT_PATCH]
+            if bitmap:
+                words = kf.bitmap_beats(seg.code, seg.defects)
+                kinds += [kf.BEAT_BITMAP] * len(words)
+            else:
+                words = kf.defect_beats(seg.code, patch, r, seg.defects)
+                kinds += [kf.BEAT_DEFECT] * len(words)
+            want += words
+            got = data_beats[i:i + len(want)]
+            i += len(want)
+            if len(got) < len(want):
+                if stalled:
+                    self.stats["stall_cut_groups"] += 1
+                    continue
+                self.error(f"port {port} round {r} slot {slot}: {len(got)} beats, the model expects {len(want)}")
+                continue
+            for j, (beat, value, kind) in enumerate(zip(got, want, kinds)):
+                last = 1 if j == len(want) - 1 else 0
+                if beat[2] != kind or beat[3] != r or beat[4] != last or beat[5] != value:
+                    self.error(f"port {port} round {r} slot {slot} beat {j}: got kind {beat[2]} round "
+                               f"{beat[3]} last {beat[4]} data {beat[5]:016x}, the model expects kind {kind} "
+                               f"round {r} last {last} data {value:016x} (link {link} patch {patch}, "
+                               f"defects {seg.defects[:8]}{'...' if len(seg.defects) > 8 else ''})")
+                    break
+            latency = got[-1][1] - seg.last_cycle - self.fwd_delay[link]
+            if self.worst_latency is None or latency > self.worst_latency[0]:
+                self.worst_latency = (latency, link, patch, r)
+            sent_end = getattr(seg, "sent_end", None)
+            if sent_end is not None:
+                tx = sent_end - seg.last_cycle
+                if self.worst_tx is None or tx > self.worst_tx[0]:
+                    self.worst_tx = (tx, link, patch, r)
+        if i < len(data_beats):
+            if not stalled:
+                self.error(f"port {port} round {r}: {len(data_beats) - i} data beats more than the model "
+                           f"expects, first {data_beats[i]}")
+
+    # Counters
+    def check_counters(self):
+        values = {}
+        for cycle, op, addr, wdata, rdata, err in self.apb:
+            if op == "C":
+                values[addr] = rdata
+        self.counters = values
+        if self.rx_resets:
+            self.notes.append("counter comparison skipped: the receiver was reset during the run")
+            return
+        for link in range(self.links):
+            restart = values.get(ks.reg_link_counter(link, 11))
+            if restart is None:
+                self.error(f"link {link}: RESTART counter was not read")
+            elif restart not in (len(self.tx_resets[link]), len(self.tx_resets[link]) + 1):
+                self.error(f"link {link}: RESTART counter {restart}, the run had {len(self.tx_resets[link])} "
+                           f"transmitter resets")
+
+    def summary(self):
+        s = self.stats
+        lines = [f"rounds checked        {len(self.rounds)}",
+                 f"release words         {s['releases']} of {s['releases_expected']} expected",
+                 f"DATA delivered        {s['data_delivered']}"]
+        for name in kf.REC_NAMES[3:]:
+            if self.cause_counts.get(name):
+                lines.append(f"  {name:<19} {self.cause_counts[name]}")
+        rate = (self.recovered / self.hit_segments) if self.hit_segments else None
+        lines += [f"blocks parsed         {s['blocks']}",
+                  f"segments clean / hit  {self.clean_copies} / {self.hit_copies}",
+                  f"replays sent          {s['replays_sent']}",
+                  f"drops sent            {s['drops_sent']}",
+                  f"control segments      {s['control_segments']}",
+                  f"late beats            {s['late_beats']}",
+                  f"hit segments released {self.hit_segments}, recovered {self.recovered}"
+                  + (f" (recovery rate {100 * rate:.2f}%)" if rate is not None else " (recovery rate n/a)"),
+                  f"corrupted delivered   {self.corrupted_delivered}"]
+        if self.worst_latency:
+            lines.append(f"worst latency to port (channel delay excluded) {self.worst_latency[0]} cycles "
+                         f"(link {self.worst_latency[1]} patch {self.worst_latency[2]} round {self.worst_latency[3]})")
+        if self.worst_tx:
+            lines.append(f"worst last beat in to segment end on the lanes {self.worst_tx[0]} cycles")
+        target = self.sc["checks"]["recovery_target"]
+        if target is not None:
+            if rate is None:
+                self.error("recovery target set but no corrupted segment was released")
+            elif rate < target:
+                self.error(f"recovery rate {rate:.4f} is below the target {target}")
+        if self.sc["checks"]["latency_target"] is not None:
+            self.error("latency target set, but the crossbar exit is not dumped, so it can't be measured")
+        if s["beats_skipped"]:
+            lines.append(f"beats skipped         {s['beats_skipped']}")
+        return lines
+
+    def run(self):
+        self.load()
+        self.check_strobes()
+        self.check_ingest()
+        self.run_tx()
+        self.check_lanes()
+        self.run_rx_timeline()
+        self.check_ports()
+        self.check_counters()
+        return self.summary()

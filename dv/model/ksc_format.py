@@ -1,0 +1,374 @@
+"""Kagu-SCL link and port formats: sizes, checks, headers, payload codings, beats."""
+
+import math
+import zlib
+
+import numpy as np
+
+# Segment kinds, codings and causes
+KIND_DATA, KIND_ERASURE, KIND_DROP, KIND_CONTROL = 0, 1, 2, 3
+CODING_RAW, CODING_SPARSE = 0, 1
+RICE_KS = (2, 3, 4, 5, 6)
+CAUSE_READOUT, CAUSE_INCOMPLETE, CAUSE_HISTORY = 0, 1, 2
+CONTROL_STATUS, CONTROL_WRITE_ACK = 0, 1
+
+MODE_AUTO, MODE_RAW, MODE_SPARSE, MODE_RICE = 0, 1, 2, 3
+MODE_NAMES = {"auto": MODE_AUTO, "raw": MODE_RAW, "sparse": MODE_SPARSE, "rice": MODE_RICE}
+
+# Release records
+REC_UNUSED, REC_DATA, REC_DATA_RESET, REC_MISSING, REC_CORRUPTED = 0, 1, 2, 3, 4
+REC_DROPPED, REC_READOUT, REC_INCOMPLETE, REC_OVERFLOW, REC_LATE, REC_HISTORY = 5, 6, 7, 8, 9, 10
+REC_NAMES = ["UNUSED", "DATA", "DATA_RESET", "MISSING", "CORRUPTED", "DROPPED", "READOUT",
+             "INCOMPLETE", "OVERFLOW", "LATE", "HISTORY"]
+CAUSE_RECORD = {CAUSE_READOUT: REC_READOUT, CAUSE_INCOMPLETE: REC_INCOMPLETE,
+                CAUSE_HISTORY: REC_HISTORY}
+
+# Port beat kinds
+BEAT_RELEASE, BEAT_PATCH, BEAT_DEFECT, BEAT_BITMAP, BEAT_LATE = 0, 1, 2, 3, 4
+
+IDLE = 0xFF
+SYNC = 0xF6
+BLOCK_WORDS = 256
+MARKER_BYTES = 4
+POINTER_NONE = 0x3FF
+RESTART_BLOCKS = 8
+HEADER_BYTES = 5
+CRC_BYTES = 4
+MAX_PAYLOAD = 78
+SEQ_SPACE = 128
+CUTOFF = 32
+
+MSG_NAK, MSG_WRITE, MSG_LANE = 0x01, 0x02, 0x03
+MSG_BYTES = {MSG_NAK: 3, MSG_WRITE: 8, MSG_LANE: 3}
+
+
+# Patch geometry
+def distance_code(distance):
+    if distance % 2 == 0 or not 3 <= distance <= 25:
+        raise ValueError(f"distance {distance} is not odd 3 to 25")
+    return (distance - 1) // 2
+
+
+def code_distance(code):
+    return 2 * code + 1
+
+
+def stabilizers(code):
+    d = code_distance(code)
+    return d * d - 1
+
+
+def beats(code):
+    return -(-stabilizers(code) // 64)
+
+
+def raw_bytes(code):
+    return -(-stabilizers(code) // 8)
+
+
+def index_width(code):
+    return math.ceil(math.log2(stabilizers(code)))
+
+
+def coordinates(code, index):
+    n = stabilizers(code)
+    width = code + 1
+    half = n // 2
+    stype = 0 if index < half else 1
+    j = index % half
+    return stype, j // width, j % width
+
+
+# Checks
+def crc_bits(bits, poly, width):
+    """Bitwise CRC, initial value 0, no reflection, no final XOR, bits most significant first."""
+    reg = 0
+    top = 1 << (width - 1)
+    mask = (1 << width) - 1
+    for bit in bits:
+        feedback = ((reg & top) != 0) ^ bit
+        reg = (reg << 1) & mask
+        if feedback:
+            reg ^= poly
+    return reg
+
+
+def crc8(data):
+    bits = [(byte >> (7 - i)) & 1 for byte in data for i in range(8)]
+    return crc_bits(bits, 0x07, 8)
+
+
+def crc7_fields(fields33):
+    bits = [(fields33 >> (32 - i)) & 1 for i in range(33)]
+    return crc_bits(bits, 0x09, 7)
+
+
+def crc32(data):
+    return zlib.crc32(bytes(data)) & 0xFFFFFFFF
+
+
+# Segment header
+class Header:
+    __slots__ = ("kind", "coding", "replay", "reset", "patch", "distance", "round", "seq", "length")
+
+    def __init__(self, kind, coding, replay, reset, patch, distance, round_, seq, length):
+        self.kind = kind
+        self.coding = coding
+        self.replay = replay
+        self.reset = reset
+        self.patch = patch
+        self.distance = distance
+        self.round = round_
+        self.seq = seq
+        self.length = length
+
+    def fields(self):
+        return ((self.kind << 31) | (self.coding << 28) | (self.replay << 27) | (self.reset << 26)
+                | (self.patch << 22) | (self.distance << 18) | ((self.round & 0xF) << 14)
+                | ((self.seq & 0x7F) << 7) | self.length)
+
+    def pack(self):
+        fields = self.fields()
+        value = (fields << 7) | crc7_fields(fields)
+        return list(value.to_bytes(5, "big"))
+
+    def key(self):
+        return (self.kind, self.coding, self.reset, self.patch, self.distance, self.round, self.seq,
+                self.length)
+
+    def __repr__(self):
+        return (f"Header(kind={self.kind} coding={self.coding} replay={self.replay} "
+                f"reset={self.reset} patch={self.patch} dist={self.distance} round={self.round} "
+                f"seq={self.seq} len={self.length})")
+
+
+def unpack_header(data):
+    """Returns (header, check_ok, valid) for 5 header bytes."""
+    value = int.from_bytes(bytes(data[:5]), "big")
+    fields = value >> 7
+    check_ok = crc7_fields(fields) == (value & 0x7F)
+    header = Header((fields >> 31) & 3, (fields >> 28) & 7, (fields >> 27) & 1, (fields >> 26) & 1,
+                    (fields >> 22) & 0xF, (fields >> 18) & 0xF, (fields >> 14) & 0xF,
+                    (fields >> 7) & 0x7F, fields & 0x7F)
+    return header, check_ok, check_ok and header_fields_valid(header)
+
+
+def header_fields_valid(h):
+    if h.kind == KIND_CONTROL:
+        if h.coding == CONTROL_STATUS:
+            return h.length == 8
+        if h.coding == CONTROL_WRITE_ACK:
+            return h.length == 4
+        return False
+    if not 1 <= h.distance <= 12:
+        return False
+    if h.kind == KIND_ERASURE:
+        return h.coding <= 2 and h.length == 0
+    if h.kind == KIND_DROP:
+        return h.coding == 0 and h.length == 0
+    if h.coding == CODING_RAW:
+        return h.length == raw_bytes(h.distance)
+    if h.coding <= 6:
+        return h.length <= raw_bytes(h.distance)
+    return False
+
+
+def segment_bytes(header, payload):
+    body = header.pack() + list(payload)
+    return body + list(crc32(body).to_bytes(4, "little"))
+
+
+# Bit streams, least significant bit first
+class BitWriter:
+    def __init__(self):
+        self.bits = []
+
+    def put(self, value, width):
+        self.bits.extend((value >> i) & 1 for i in range(width))
+
+    def to_bytes(self, pad):
+        bits = list(self.bits)
+        while len(bits) % 8:
+            bits.append(pad)
+        return [sum(bits[8 * b + i] << i for i in range(8)) for b in range(len(bits) // 8)]
+
+
+def stream_bits(payload):
+    return [(byte >> i) & 1 for byte in payload for i in range(8)]
+
+
+# Payload codings
+def encode_raw(code, defects):
+    events = np.zeros(raw_bytes(code) * 8, dtype=np.uint8)
+    events[list(defects)] = 1
+    return [int(sum(int(events[8 * b + i]) << i for i in range(8))) for b in range(raw_bytes(code))]
+
+
+def decode_raw(code, payload):
+    bits = stream_bits(payload)
+    n = stabilizers(code)
+    return [i for i in range(n) if bits[i]]
+
+
+def encode_sparse(code, defects):
+    writer = BitWriter()
+    width = index_width(code)
+    for index in defects:
+        writer.put(index, width)
+    return writer.to_bytes(0)
+
+
+def decode_sparse(code, payload):
+    bits = stream_bits(payload)
+    width = index_width(code)
+    out = []
+    pos = 0
+    while pos + width <= len(bits):
+        value = sum(bits[pos + i] << i for i in range(width))
+        if out and value <= out[-1]:
+            break
+        out.append(value)
+        pos += width
+    return out
+
+
+def encode_rice(k, defects):
+    writer = BitWriter()
+    previous = -1
+    for index in defects:
+        gap = index - previous - 1
+        writer.bits.extend([1] * (gap >> k))
+        writer.bits.append(0)
+        writer.put(gap & ((1 << k) - 1), k)
+        previous = index
+    return writer.to_bytes(1)
+
+
+def decode_rice(k, payload):
+    bits = stream_bits(payload)
+    out = []
+    pos = 0
+    previous = -1
+    while True:
+        quotient = 0
+        while pos < len(bits) and bits[pos] == 1:
+            quotient += 1
+            pos += 1
+        if pos >= len(bits):
+            break
+        pos += 1
+        if pos + k > len(bits):
+            break
+        low = sum(bits[pos + i] << i for i in range(k))
+        pos += k
+        previous = previous + 1 + ((quotient << k) | low)
+        out.append(previous)
+    return out
+
+
+def rice_bits(k, defects):
+    total = 0
+    previous = -1
+    for index in defects:
+        gap = index - previous - 1
+        total += (gap >> k) + 1 + k
+        previous = index
+    return total
+
+
+def coding_sizes(code, defects):
+    """Payload bytes of coding 0 (RAW), 1 (SPARSE) and 2..6 (RICE k)."""
+    sizes = [raw_bytes(code), -(-len(defects) * index_width(code) // 8)]
+    sizes += [-(-rice_bits(k, defects) // 8) for k in RICE_KS]
+    return sizes
+
+
+def choose_coding(code, defects, mode):
+    sizes = coding_sizes(code, defects)
+    if mode == MODE_AUTO:
+        best = min(range(7), key=lambda c: (sizes[c], c))
+    elif mode == MODE_RAW:
+        best = CODING_RAW
+    elif mode == MODE_SPARSE:
+        best = CODING_SPARSE
+    else:
+        best = min(range(2, 7), key=lambda c: (sizes[c], c))
+    if sizes[best] > sizes[CODING_RAW]:
+        best = CODING_RAW
+    return best
+
+
+def encode_payload(code, coding, defects):
+    if coding == CODING_RAW:
+        return encode_raw(code, defects)
+    if coding == CODING_SPARSE:
+        return encode_sparse(code, defects)
+    return encode_rice(coding, defects)
+
+
+def decode_payload(code, coding, payload):
+    if coding == CODING_RAW:
+        return decode_raw(code, payload)
+    if coding == CODING_SPARSE:
+        return decode_sparse(code, payload)
+    return decode_rice(coding, payload)
+
+
+# Markers and return-lane messages
+def marker(restart, mask, lane, pointer):
+    data = [SYNC, (restart << 7) | (mask << 5) | (lane << 4) | ((pointer >> 8) & 3), pointer & 0xFF]
+    return data + [crc8(data)]
+
+
+def unpack_marker(data):
+    """Returns dict of fields, or None if sync, check or reserved bits are wrong."""
+    if len(data) < 4 or data[0] != SYNC or crc8(data[:3]) != data[3] or data[1] & 0x0C:
+        return None
+    return {"restart": data[1] >> 7, "mask": (data[1] >> 5) & 3, "lane": (data[1] >> 4) & 1,
+            "pointer": ((data[1] & 3) << 8) | data[2]}
+
+
+def message(kind, *fields):
+    data = [kind] + list(fields)
+    return data + [crc8(data)]
+
+
+# Port beats
+def patch_beat(link, patch, round_, code, slot, reset, bitmap, count):
+    return ((link << 61) | (patch << 57) | ((round_ & 0xFFFF) << 41) | (code << 37) | (slot << 33)
+            | (reset << 32) | (bitmap << 31) | (count << 21))
+
+
+def unpack_patch_beat(value):
+    return {"link": value >> 61, "patch": (value >> 57) & 0xF, "round": (value >> 41) & 0xFFFF,
+            "distance": (value >> 37) & 0xF, "slot": (value >> 33) & 0xF, "reset": (value >> 32) & 1,
+            "bitmap": (value >> 31) & 1, "count": (value >> 21) & 0x3FF, "zero": value & 0x1FFFFF}
+
+
+def defect_record(code, patch, round_, index):
+    stype, y, x = coordinates(code, index)
+    return (1 << 31) | (stype << 30) | (patch << 26) | ((round_ & 0xFFFF) << 10) | (y << 5) | x
+
+
+def defect_beats(code, patch, round_, defects):
+    records = [defect_record(code, patch, round_, i) for i in defects]
+    if len(records) % 2:
+        records.append(0)
+    return [records[i] | (records[i + 1] << 32) for i in range(0, len(records), 2)]
+
+
+def bitmap_beats(code, defects):
+    words = [0] * beats(code)
+    for index in defects:
+        words[index // 64] |= 1 << (index % 64)
+    return words
+
+
+def unpack_late_beat(value):
+    return {"link": value >> 61, "patch": (value >> 57) & 0xF, "round": (value >> 41) & 0xFFFF,
+            "slot": (value >> 37) & 0xF, "status": (value >> 33) & 0xF, "zero": value & ((1 << 33) - 1)}
+
+
+def round_after(a, b):
+    """True when round a is at or after round b, modulo 2^16."""
+    return ((a - b) & 0xFFFF) < 0x8000

@@ -1,0 +1,523 @@
+"""Scenario loading and stimulus generation for the back-to-back testbench."""
+
+import copy
+import json
+import os
+
+import numpy as np
+
+import ksc_format as kf
+
+# Receive registers
+REG_ID, REG_CTRL, REG_PERIOD, REG_LATENCY, REG_ROUND = 0x000, 0x004, 0x008, 0x00C, 0x010
+REG_RETRY_BUDGET, REG_LANE_CFG, REG_LANE_ALLOW, REG_VOQ_CAP = 0x014, 0x018, 0x01C, 0x020
+REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_COMMIT, REG_LANE_STATUS = 0x024, 0x028, 0x02C, 0x030
+REG_CYCLE, REG_FWD_CFG = 0x034, 0x038
+LINK_COUNTERS, PORT_COUNTERS = 14, 6
+
+# Transmit registers
+TX_CTRL, TX_SEND_DEADLINE, TX_RETRY_HORIZON, TX_COMMIT, TX_PATCH_BASE = 0x00, 0x01, 0x02, 0x04, 0x10
+
+
+def reg_map(link, patch):
+    return 0x100 + 4 * (16 * link + patch)
+
+
+def reg_fwd(link, offset):
+    return 0x400 + 16 * link + offset
+
+
+def reg_link_counter(link, index):
+    return 0x800 + 64 * link + 4 * index
+
+
+def reg_port_counter(port, index):
+    return 0xC00 + 32 * port + 4 * index
+
+
+TOP_DEFAULTS = {
+    "name": None, "description": "", "seed": None, "rounds": None, "first_round": 0,
+    "links": 1, "ports": 1, "num_links": 8, "num_ports": 8, "lanes": 2,
+    "period": 360, "strobe_period": None, "latency": 1024, "retry_budget": 512, "voq_cap": 256,
+    "lane_cfg": None, "send_deadline": None, "retry_horizon": 65535, "density": 0.01,
+    "bursts": None, "missing": 0.0, "incomplete": 0.0, "readout": 0.0, "patches": None,
+    "channel": None, "channels": None, "events": None, "random_init": 0, "checks": None,
+    "initial_results": "random",
+}
+PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto", "density": None,
+                  "port": 0, "slot": None, "bitmap": False, "enable": True}
+CHANNEL_DEFAULTS = {"link": None, "fwd_delay": 40, "ret_delay": 40, "fwd_skew": 0,
+                    "word_error_rate": 0.0, "ret_error_rate": 0.0}
+CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_target": None,
+                  "allow_overflow": False, "rx_pipeline": 96}
+LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
+EVENT_KEYS = {
+    "flip": {"link", "dir", "lane", "mask", "offset"},
+    "lane_loss": {"link", "dir", "lane", "length", "mode", "offset"},
+    "tx_reset": {"link", "length", "offset", "reconfigure_after"},
+    "rx_reset": {"length", "offset", "reconfigure_after"},
+    "stall": {"port", "length", "offset"},
+    "missing": {"link", "patch"},
+    "readout": {"link", "patch"},
+    "incomplete": {"link", "patch", "shape"},
+    "config": {"switch_after", "patches", "period", "latency"},
+}
+CONFIG_PATCH_KEYS = {"link", "patch", "distance", "mode", "port", "slot", "bitmap", "enable",
+                     "history_reset"}
+
+RESET_CYCLES = 20
+POLL_TIMEOUT = 200000
+TX_RELOCK_ROUNDS = 4
+
+
+class ScenarioError(Exception):
+    pass
+
+
+def _fill(obj, defaults, what):
+    unknown = set(obj) - set(defaults)
+    if unknown:
+        raise ScenarioError(f"{what}: unknown keys {sorted(unknown)}")
+    out = dict(defaults)
+    out.update(obj)
+    return out
+
+
+def load(path):
+    with open(path) as handle:
+        raw = json.load(handle)
+    return normalize(raw)
+
+
+def normalize(raw):
+    sc = _fill(raw, TOP_DEFAULTS, "scenario")
+    for key in ("name", "seed", "rounds", "patches"):
+        if sc[key] is None:
+            raise ScenarioError(f"scenario: '{key}' is required")
+    if sc["strobe_period"] is None:
+        sc["strobe_period"] = sc["period"]
+    sc["lane_cfg"] = _fill(sc["lane_cfg"] or {}, LANE_CFG_DEFAULTS, "lane_cfg")
+    sc["checks"] = _fill(sc["checks"] or {}, CHECK_DEFAULTS, "checks")
+    if sc["lanes"] not in (1, 2):
+        raise ScenarioError("lanes must be 1 or 2")
+
+    base_channel = _fill(sc["channel"] or {}, CHANNEL_DEFAULTS, "channel")
+    channels = []
+    overrides = {c.get("link"): c for c in (sc["channels"] or [])}
+    for link in range(sc["links"]):
+        entry = dict(base_channel)
+        override = overrides.get(link, {})
+        _fill(override, CHANNEL_DEFAULTS, f"channel of link {link}")
+        entry.update(override)
+        entry["link"] = link
+        if not 0 <= entry["fwd_skew"] <= 16:
+            raise ScenarioError("fwd_skew must be 0 to 16")
+        channels.append(entry)
+    sc["channels"] = channels
+
+    patches = []
+    seen = set()
+    for entry in sc["patches"]:
+        p = _fill(entry, PATCH_DEFAULTS, "patch entry")
+        for key in ("link", "patch", "distance"):
+            if p[key] is None:
+                raise ScenarioError(f"patch entry: '{key}' is required")
+        if p["slot"] is None:
+            p["slot"] = p["patch"]
+        if p["density"] is None:
+            p["density"] = sc["density"]
+        if p["mode"] not in kf.MODE_NAMES:
+            raise ScenarioError(f"patch entry: mode {p['mode']}")
+        kf.distance_code(p["distance"])
+        if not (0 <= p["link"] < sc["links"] and 0 <= p["patch"] < 16 and 0 <= p["port"] < sc["ports"]
+                and 0 <= p["slot"] < 16):
+            raise ScenarioError(f"patch entry out of range: {entry}")
+        if (p["link"], p["patch"]) in seen:
+            raise ScenarioError(f"patch ({p['link']}, {p['patch']}) given twice")
+        seen.add((p["link"], p["patch"]))
+        patches.append(p)
+    sc["patches"] = patches
+
+    events = []
+    for event in sc["events"] or []:
+        kind = event.get("type")
+        if kind not in EVENT_KEYS:
+            raise ScenarioError(f"event type {kind!r}")
+        unknown = set(event) - EVENT_KEYS[kind] - {"type", "round"}
+        if unknown:
+            raise ScenarioError(f"{kind} event: unknown keys {sorted(unknown)}")
+        if "round" not in event or not 0 <= event["round"] < sc["rounds"]:
+            raise ScenarioError(f"{kind} event: round missing or outside the run")
+        if kind == "config":
+            for change in event.get("patches", []):
+                bad = set(change) - CONFIG_PATCH_KEYS
+                if bad:
+                    raise ScenarioError(f"config event: unknown patch keys {sorted(bad)}")
+        events.append(dict(event))
+    sc["events"] = events
+    return sc
+
+
+def tag_of(sc, k):
+    return (sc["first_round"] + k) & 0xFFFF
+
+
+def strobe_cycle(sc, k):
+    return sc["first_strobe"] + k * sc["strobe_period"]
+
+
+# Configuration timeline by traffic round index
+def config_timeline(sc):
+    """List of (first round index, patch table) with patch table keyed by (link, patch)."""
+    table = {}
+    for p in sc["patches"]:
+        table[(p["link"], p["patch"])] = dict(p, history_reset=False)
+    steps = [(0, copy.deepcopy(table), sc["period"], sc["latency"])]
+    period, latency = sc["period"], sc["latency"]
+    for event in sorted((e for e in sc["events"] if e["type"] == "config"), key=lambda e: e["round"]):
+        switch = event["round"] + event.get("_switch_after", event.get("switch_after", 8))
+        for change in event.get("patches", []):
+            key = (change["link"], change["patch"])
+            entry = table.get(key)
+            if entry is None:
+                entry = dict(PATCH_DEFAULTS, link=key[0], patch=key[1], slot=key[1],
+                             density=sc["density"], enable=False, distance=3)
+            entry = dict(entry)
+            entry.update(change)
+            entry.setdefault("history_reset", False)
+            table[key] = entry
+        period = event.get("period", period)
+        latency = event.get("latency", latency)
+        steps.append((switch, copy.deepcopy(table), period, latency))
+        for entry in table.values():
+            entry["history_reset"] = False
+    return steps
+
+
+def config_at(steps, k):
+    current = steps[0]
+    for step in steps:
+        if step[0] <= k:
+            current = step
+    return current
+
+
+# APB operation list
+class ApbList:
+    def __init__(self):
+        self.ops = []
+
+    def add(self, at, op, addr, data=0, mask=0, err=0):
+        self.ops.append((at, op, addr, data & 0xFFFFFFFF, mask & 0xFFFFFFFF, err))
+
+    def tx_write(self, at, link, addr, data):
+        self.add(at, "W", reg_fwd(link, 0x0), data)
+        self.add(at, "W", reg_fwd(link, 0x4), addr)
+        self.add(at, "P", reg_fwd(link, 0x8), 0, 0x1)
+        self.add(at, "R", reg_fwd(link, 0x8), 0x2, 0xE)
+
+
+def tx_patch_value(entry):
+    if not entry["enable"]:
+        return 0
+    return (1 | (kf.distance_code(entry["distance"]) << 1) | (kf.MODE_NAMES[entry["mode"]] << 5)
+            | ((1 if entry.get("history_reset") else 0) << 7))
+
+
+def map_value(entry):
+    if not entry["enable"]:
+        return 0
+    return 1 | ((1 if entry["bitmap"] else 0) << 1) | (entry["slot"] << 2) | (entry["port"] << 6)
+
+
+def lane_allow(sc):
+    if sc["lanes"] == 2:
+        return 0xFFFF
+    return sum(1 << (2 * link) for link in range(8))
+
+
+def rx_setup(sc, apb, at, table, period, latency, commit_at, commit_round, round_value):
+    if round_value is not None:
+        apb.add(at, "W", REG_ROUND, round_value)
+    lc = sc["lane_cfg"]
+    apb.add(at, "W", REG_LANE_CFG, lc["bad"] | (lc["good"] << 4) | (lc["invalid"] << 8))
+    apb.add(at, "W", REG_LANE_ALLOW, lane_allow(sc))
+    apb.add(at, "W", REG_PERIOD, period)
+    apb.add(at, "W", REG_LATENCY, latency)
+    apb.add(at, "W", REG_RETRY_BUDGET, sc["retry_budget"])
+    apb.add(at, "W", REG_VOQ_CAP, sc["voq_cap"])
+    apb.add(at, "W", REG_IRQ_ENABLE, 0x7F)
+    for (link, patch), entry in sorted(table.items()):
+        apb.add(at, "W", reg_map(link, patch), map_value(entry))
+    apb.add(at, "W", REG_CTRL, 1)
+    apb.add(commit_at, "W", REG_COMMIT, commit_round)
+    apb.add(commit_at, "R", REG_COMMIT, 0, 1 << 17)
+
+
+def tx_setup(sc, apb, at, link, table, commit_round):
+    apb.add(at, "W", REG_IRQ_STATUS, 0x7F)
+    apb.tx_write(at, link, TX_SEND_DEADLINE, sc["send_deadline"])
+    apb.tx_write(at, link, TX_RETRY_HORIZON, sc["retry_horizon"])
+    for (entry_link, patch), entry in sorted(table.items()):
+        if entry_link == link:
+            apb.tx_write(at, link, TX_PATCH_BASE + patch, tx_patch_value(entry))
+    apb.tx_write(at, link, TX_COMMIT, commit_round)
+    apb.tx_write(at, link, TX_CTRL, 1)
+
+
+def tx_write_count(sc, table, link):
+    return 4 + sum(1 for (l, _p) in table if l == link)
+
+
+def write_cycles(sc, link):
+    channel = sc["channels"][link]
+    return 2 * (channel["fwd_delay"] + channel["ret_delay"]) + 600
+
+
+# Measurement beats
+def _shape_for(rng, code, position, count, requested):
+    shapes = ["no_last", "strobe"]
+    if kf.beats(code) >= 2:
+        shapes.append("early_last")
+    if position < count - 1:
+        shapes.append("interleave")
+    if requested in shapes:
+        return requested
+    if requested is not None:
+        return "no_last"
+    return shapes[rng.integers(len(shapes))]
+
+
+def generate(sc, outdir):
+    rng = np.random.default_rng(sc["seed"])
+    links = sc["links"]
+    rounds = sc["rounds"]
+    P = sc["strobe_period"]
+    if sc["send_deadline"] is None:
+        worst = max(c["fwd_delay"] for c in sc["channels"])
+        sc["send_deadline"] = max(64, sc["latency"] - worst - sc["checks"]["rx_pipeline"] - kf.CUTOFF)
+
+    # Switch rounds of configuration events need room for the forwarded writes
+    for event in sc["events"]:
+        if event["type"] == "config":
+            cycles = sum((1 + sum(1 for c in event.get("patches", []) if c["link"] == link))
+                         * write_cycles(sc, link) for link in range(links))
+            need = -(-cycles // P) + 4
+            event["_switch_after"] = max(event.get("switch_after", 8), need)
+    steps = config_timeline(sc)
+    table0 = steps[0][1]
+
+    setup_cycles = 6000 + sum(tx_write_count(sc, table0, l) * write_cycles(sc, l) for l in range(links))
+    sc["first_strobe"] = RESET_CYCLES + setup_cycles
+    last_strobe = strobe_cycle(sc, rounds - 1)
+    max_latency = max(step[3] for step in steps)
+    sc["end_cycle"] = last_strobe + max_latency + 3 * P + 2000
+
+    apb = ApbList()
+    rx_commit_at, rx_commit_round = 0, tag_of(sc, 0)
+    if rx_commit_round >= 0x7FFF:
+        rx_commit_at, rx_commit_round = 1, tag_of(sc, 2)
+    for link in range(links):
+        apb.add(0, "P", REG_LANE_STATUS, 1 << (2 * link), 1 << (2 * link))
+    rx_setup(sc, apb, 0, table0, steps[0][2], steps[0][3], rx_commit_at, rx_commit_round, tag_of(sc, 0))
+    for link in range(links):
+        apb.add(0, "P", reg_fwd(link, 0xC), 0x2, 0x2)
+        tx_setup(sc, apb, 0, link, table0, tag_of(sc, 0))
+    apb.add(0, "W", REG_IRQ_STATUS, 0x7F)
+
+    channel_events = []
+    stall_windows = []
+
+    # Directed events
+    directed = {}
+    for event in sc["events"]:
+        k = event["round"]
+        kind = event["type"]
+        base = strobe_cycle(sc, k)
+        if kind in ("missing", "readout", "incomplete"):
+            directed[(k, event["link"], event["patch"])] = (kind, event.get("shape"))
+        elif kind == "flip":
+            direction = 1 if event.get("dir", "fwd") == "ret" else 0
+            channel_events.append((base + event.get("offset", 0), 0, event["link"], direction,
+                                   event.get("lane", 0), event.get("mask", 1)))
+        elif kind == "lane_loss":
+            direction = 1 if event.get("dir", "fwd") == "ret" else 0
+            mode = 1 if event.get("mode", "invalid") == "garbage" else 0
+            start = base + event.get("offset", 0)
+            channel_events.append((start, 1, event["link"], direction, event.get("lane", 0), mode))
+            channel_events.append((start + event["length"], 2, event["link"], direction,
+                                   event.get("lane", 0), 0))
+        elif kind == "tx_reset":
+            start = base + event.get("offset", P - 60)
+            link = event["link"]
+            channel_events.append((start, 3, link, 0, 0, 0))
+            channel_events.append((start + event.get("length", 16), 4, link, 0, 0, 0))
+            after = event.get("reconfigure_after", TX_RELOCK_ROUNDS)
+            at = k + after + 1
+            table = config_at(steps, at)[1]
+            need = -(-tx_write_count(sc, table, link) * write_cycles(sc, link) // P) + 3
+            commit_round = tag_of(sc, at + need)
+            event["_commit_round"] = commit_round
+            apb.add(at, "P", REG_IRQ_STATUS, 1, 1)
+            tx_setup(sc, apb, at, link, config_at(steps, at + need)[1], commit_round)
+        elif kind == "rx_reset":
+            start = base + event.get("offset", P // 2)
+            channel_events.append((start, 5, 0, 0, 0, 0))
+            channel_events.append((start + event.get("length", 16), 6, 0, 0, 0, 0))
+            after = event.get("reconfigure_after", 1)
+            at = k + after + 1
+            _, table, period, latency = config_at(steps, at + 4)
+            apb.add(at, "W", REG_ROUND, tag_of(sc, at))
+            rx_setup(sc, apb, at + 1, table, period, latency, at + 1, tag_of(sc, at + 4), None)
+        elif kind == "stall":
+            start = base + event.get("offset", 0)
+            channel_events.append((start, 7, event["port"], 0, 0, 0))
+            channel_events.append((start + event["length"], 8, event["port"], 0, 0, 0))
+            stall_windows.append((event["port"], start, start + event["length"]))
+        elif kind == "config":
+            switch = k + event["_switch_after"]
+            _, table, period, latency = config_at(steps, switch)
+            previous = config_at(steps, switch - 1)[1]
+            changed = {(c["link"], c["patch"]) for c in event.get("patches", [])}
+            changed |= {key for key, entry in previous.items() if entry.get("history_reset")}
+            for key in sorted(changed):
+                apb.add(k, "W", reg_map(*key), map_value(table[key]))
+            if period != config_at(steps, switch - 1)[2]:
+                apb.add(k, "W", REG_PERIOD, period)
+            if latency != config_at(steps, switch - 1)[3]:
+                apb.add(k, "W", REG_LATENCY, latency)
+            for link in range(links):
+                for key in sorted(changed):
+                    if key[0] == link:
+                        apb.tx_write(k, link, TX_PATCH_BASE + key[1], tx_patch_value(table[key]))
+                apb.tx_write(k, link, TX_COMMIT, tag_of(sc, switch))
+            apb.add(k, "W", REG_COMMIT, tag_of(sc, switch))
+            apb.add(k, "R", REG_COMMIT, 0, 1 << 17)
+
+    # Random channel errors inside the traffic window
+    window = (sc["first_strobe"], last_strobe + P)
+    for channel in sc["channels"]:
+        for direction, rate, lanes in ((0, channel["word_error_rate"], 2), (1, channel["ret_error_rate"], 1)):
+            if rate <= 0:
+                continue
+            words = (window[1] - window[0]) * lanes
+            count = rng.binomial(words, rate)
+            positions = rng.choice(words, size=count, replace=False)
+            for position in sorted(int(x) for x in positions):
+                cycle = window[0] + position // lanes
+                lane = position % lanes
+                channel_events.append((cycle, 0, channel["link"], direction, lane,
+                                       1 << int(rng.integers(8))))
+
+    # Measurement beats
+    beat_lines = [[] for _ in range(links)]
+    results = {}
+    burst_left = {}
+    for p in sc["patches"]:
+        key = (p["link"], p["patch"])
+        if sc["initial_results"] == "random":
+            results[key] = rng.integers(0, 2, size=640, dtype=np.uint8)
+        else:
+            results[key] = np.zeros(640, dtype=np.uint8)
+        burst_left[key] = 0
+    bursts = sc["bursts"]
+    for k in range(rounds):
+        tag = tag_of(sc, k)
+        _, table, _, _ = config_at(steps, k)
+        for link in range(links):
+            active = sorted(patch for (l, patch), e in table.items() if l == link and e["enable"])
+            order = []
+            tail = []
+            for position, patch in enumerate(active):
+                key = (link, patch)
+                entry = table[key]
+                code = kf.distance_code(entry["distance"])
+                n = kf.stabilizers(code)
+                density = entry.get("density", sc["density"])
+                if bursts:
+                    if burst_left.get(key, 0) == 0 and rng.random() < bursts["probability"]:
+                        low, high = bursts["rounds"]
+                        burst_left[key] = int(rng.integers(low, high + 1))
+                    if burst_left.get(key, 0) > 0:
+                        density = bursts["density"]
+                        burst_left[key] -= 1
+                events = (rng.random(n) < density).astype(np.uint8)
+                state = results.setdefault(key, np.zeros(640, dtype=np.uint8))
+                state[:n] ^= events
+                fate = directed.get((k, link, patch))
+                if fate is None:
+                    draw = rng.random()
+                    if draw < sc["missing"]:
+                        fate = ("missing", None)
+                    elif draw < sc["missing"] + sc["incomplete"]:
+                        fate = ("incomplete", None)
+                    elif draw < sc["missing"] + sc["incomplete"] + sc["readout"]:
+                        fate = ("readout", None)
+                if fate and fate[0] == "missing":
+                    continue
+                count = kf.beats(code)
+                words = []
+                for b in range(count):
+                    bits = state[64 * b:64 * b + 64].copy()
+                    valid = max(0, min(64, n - 64 * b))
+                    bits[valid:] = rng.integers(0, 2, size=64 - valid, dtype=np.uint8)
+                    words.append(int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little"))
+                rows = [[k, patch, tag, 0, 1 if b == count - 1 else 0, w] for b, w in enumerate(words)]
+                if fate and fate[0] == "readout":
+                    rows[int(rng.integers(count))][3] = 1
+                elif fate and fate[0] == "incomplete":
+                    shape = _shape_for(rng, code, position, len(active), fate[1])
+                    if shape == "early_last":
+                        rows = [rows[0]]
+                        rows[0][4] = 1
+                    elif shape == "no_last":
+                        rows[-1][4] = 0
+                        rows.append([k, patch, tag, 0, 1, 0])
+                    elif shape == "interleave":
+                        rows = [rows[0]]
+                        rows[0][4] = 0
+                    elif shape == "strobe":
+                        rows[0][4] = 0
+                        tail.append(rows[0])
+                        rows = []
+                order.extend(rows)
+            order.extend(tail)
+            beat_lines[link].extend(order)
+
+    # Final reads
+    final = rounds + 1
+    for link in range(links):
+        for index in range(LINK_COUNTERS):
+            apb.add(final, "C", reg_link_counter(link, index))
+    for port in range(sc["ports"]):
+        for index in range(PORT_COUNTERS):
+            apb.add(final, "C", reg_port_counter(port, index))
+    apb.add(final, "C", REG_IRQ_STATUS)
+    apb.add(final, "C", REG_ROUND)
+    apb.add(final, "R", REG_ID, 0x4B534331, 0xFFFFFFFF)
+
+    # Files
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, "config.txt"), "w") as f:
+        rows = [("num_links", 0, sc["num_links"]), ("num_ports", 0, sc["num_ports"]),
+                ("links", 0, links), ("ports", 0, sc["ports"]), ("reset_cycles", 0, RESET_CYCLES),
+                ("first_strobe", 0, sc["first_strobe"]), ("strobe_period", 0, P),
+                ("strobes", 0, rounds), ("end_cycle", 0, sc["end_cycle"]),
+                ("poll_timeout", 0, POLL_TIMEOUT), ("random_init", 0, sc["random_init"])]
+        for channel in sc["channels"]:
+            for name in ("fwd_delay", "fwd_skew", "ret_delay"):
+                rows.append((name, channel["link"], channel[name]))
+        for name, index, value in rows:
+            f.write(f"{name} {index} {value}\n")
+    with open(os.path.join(outdir, "apb.txt"), "w") as f:
+        for at, op, addr, data, mask, err in apb.ops:
+            f.write(f"{at} {op} {addr:03x} {data:08x} {mask:08x} {err:x}\n")
+    for link in range(links):
+        with open(os.path.join(outdir, f"beats_{link}.txt"), "w") as f:
+            for k, patch, tag, erasure, last, data in beat_lines[link]:
+                f.write(f"{k} {patch} {tag} {erasure} {last} {data:016x}\n")
+    channel_events.sort(key=lambda e: (e[0], e[1]))
+    with open(os.path.join(outdir, "channel.txt"), "w") as f:
+        for cycle, kind, link, direction, lane, arg in channel_events:
+            f.write(f"{cycle} {kind} {link} {direction} {lane} {arg:x}\n")
+    return {"apb": apb.ops, "beats": beat_lines, "channel": channel_events, "steps": steps}

@@ -1,0 +1,244 @@
+"""Transmit reference: ingest outcome rules, history, coding choice and sequence numbers."""
+
+import bisect
+
+import numpy as np
+
+import ksc_format as kf
+
+HISTORY_RESET, HISTORY_VALID, HISTORY_INVALID = 0, 1, 2
+
+# A readout-flagged round leaves the history invalid even when it is reported as HISTORY
+# (rule 3 before rule 4). The specification's reason for rule 4 covers this case too.
+FLAG_INVALIDATES_AFTER_HISTORY = True
+
+
+class Segment:
+    """One expected DATA or ERASURE segment of a link, in build order."""
+
+    def __init__(self, link, seq, kind, coding, reset, patch, code, tag, defects, payload):
+        self.link = link
+        self.seq = seq
+        self.kind = kind
+        self.coding = coding
+        self.reset = reset
+        self.patch = patch
+        self.code = code
+        self.tag = tag
+        self.defects = defects
+        self.payload = payload
+        self.first_cycle = None
+        self.last_cycle = None
+        self.deadline_ref = None
+        self.build_cycle = None
+        self.epoch = None
+
+    def header(self, replay=0):
+        return kf.Header(self.kind, self.coding, replay, self.reset, self.patch, self.code,
+                         self.tag & 0xF, self.seq, len(self.payload))
+
+    def record(self):
+        if self.kind == kf.KIND_DATA:
+            return kf.REC_DATA_RESET if self.reset else kf.REC_DATA
+        return kf.CAUSE_RECORD[self.coding]
+
+    def __repr__(self):
+        return (f"segment(link {self.link} patch {self.patch} tag {self.tag} seq {self.seq} "
+                f"kind {self.kind} coding {self.coding})")
+
+
+class PatchConfig:
+    __slots__ = ("enable", "code", "mode", "history_reset")
+
+    def __init__(self, value=0):
+        self.enable = value & 1
+        self.code = (value >> 1) & 0xF
+        self.mode = (value >> 5) & 3
+        self.history_reset = (value >> 7) & 1
+
+
+class TxState:
+    def __init__(self):
+        self.ctrl = 0
+        self.staged = [0] * 16
+        self.old = [PatchConfig() for _ in range(16)]
+        self.new = [PatchConfig() for _ in range(16)]
+        self.switch = None
+        self.pending_reset = [None] * 16
+        self.history = [HISTORY_RESET] * 16
+        self.previous_tag = [None] * 16
+        self.results = [np.zeros(640, dtype=np.uint8) for _ in range(16)]
+        self.open = None
+        self.discard = None
+        self.seq = 0
+
+    def config(self, tag, patch):
+        if self.switch is not None and kf.round_after(tag, self.switch):
+            return self.new[patch]
+        return self.old[patch]
+
+    def write(self, addr, data):
+        if addr == 0x00:
+            self.ctrl = data & 1
+        elif 0x10 <= addr < 0x20:
+            self.staged[addr - 0x10] = data & 0xFF
+        elif addr == 0x04:
+            switch = data & 0xFFFF
+            staged = [PatchConfig(v) for v in self.staged]
+            if any(c.enable and not 1 <= c.code <= 12 for c in staged):
+                return
+            for patch in range(16):
+                if staged[patch].history_reset or staged[patch].code != self.new[patch].code:
+                    self.pending_reset[patch] = switch
+            self.old = self.new
+            self.new = staged
+            self.switch = switch
+
+
+class Epoch:
+    def __init__(self, start, end):
+        self.start = start
+        self.end = end
+        self.segments = []
+
+
+class OpenRound:
+    def __init__(self, patch, tag, code, cycle, strobe):
+        self.patch = patch
+        self.tag = tag
+        self.code = code
+        self.words = []
+        self.flag = False
+        self.first_cycle = cycle
+        self.last_cycle = cycle
+        self.deadline_ref = strobe
+
+
+def unpack_words(words, n):
+    bits = np.zeros(640, dtype=np.uint8)
+    for b, word in enumerate(words):
+        chunk = np.frombuffer(int(word).to_bytes(8, "little"), dtype=np.uint8)
+        bits[64 * b:64 * b + 64] = np.unpackbits(chunk, bitorder="little")
+    bits[n:] = 0
+    return bits
+
+
+def run_link(link, beats, strobes, resets, writes, stats=None):
+    """Replays the ingest of one transmitter and returns its epochs of expected segments.
+
+    beats: (cycle, patch, tag, erasure, last, data) as accepted; strobes: strobe cycles;
+    resets: (assert, release) cycles; writes: (cycle, addr, data) transmit register writes."""
+    stats = stats if stats is not None else {}
+    for key in ("discarded_disabled", "discarded_tlast", "discarded_ctrl"):
+        stats.setdefault(key, 0)
+    events = []
+    for cycle in strobes:
+        events.append((cycle, 1, "strobe", None))
+    for start, end in resets:
+        events.append((start, 0, "reset", end))
+    for cycle, addr, data in writes:
+        events.append((cycle, 2, "write", (addr, data)))
+    for beat in beats:
+        events.append((beat[0], 3, "beat", beat))
+    events.sort(key=lambda e: (e[0], e[1]))
+
+    epochs = [Epoch(0, None)]
+    state = TxState()
+
+    def last_strobe(cycle):
+        i = bisect.bisect_right(strobes, cycle)
+        return strobes[i - 1] if i else None
+
+    def build(rnd, cycle, incomplete):
+        patch = rnd.patch
+        pending = state.pending_reset[patch]
+        if pending is not None and kf.round_after(rnd.tag, pending):
+            state.history[patch] = HISTORY_RESET
+            state.pending_reset[patch] = None
+        n = kf.stabilizers(rnd.code)
+        history = state.history[patch]
+        if incomplete:
+            kind, coding, reset, defects = kf.KIND_ERASURE, kf.CAUSE_INCOMPLETE, 0, []
+            state.history[patch] = HISTORY_INVALID
+        else:
+            results = unpack_words(rnd.words, n)
+            previous = state.previous_tag[patch]
+            out_of_order = previous is None or rnd.tag != ((previous + 1) & 0xFFFF)
+            if history == HISTORY_INVALID or (history == HISTORY_VALID and out_of_order):
+                kind, coding, reset, defects = kf.KIND_ERASURE, kf.CAUSE_HISTORY, 0, []
+                invalid = rnd.flag and FLAG_INVALIDATES_AFTER_HISTORY
+                state.history[patch] = HISTORY_INVALID if invalid else HISTORY_VALID
+            elif rnd.flag:
+                kind, coding, reset, defects = kf.KIND_ERASURE, kf.CAUSE_READOUT, 0, []
+                state.history[patch] = HISTORY_INVALID
+            else:
+                base = state.results[patch] if history == HISTORY_VALID else np.zeros(640, np.uint8)
+                events_bits = results ^ base
+                defects = [int(i) for i in np.flatnonzero(events_bits[:n])]
+                reset = 1 if history == HISTORY_RESET else 0
+                mode = state.config(rnd.tag, patch).mode
+                coding = kf.choose_coding(rnd.code, defects, mode)
+                kind = kf.KIND_DATA
+                state.history[patch] = HISTORY_VALID
+            state.results[patch] = results
+        state.previous_tag[patch] = rnd.tag
+        payload = kf.encode_payload(rnd.code, coding, defects) if kind == kf.KIND_DATA else []
+        seg = Segment(link, state.seq, kind, coding, reset, patch, rnd.code, rnd.tag, defects, payload)
+        seg.first_cycle = rnd.first_cycle
+        seg.last_cycle = rnd.last_cycle
+        seg.deadline_ref = rnd.deadline_ref
+        seg.build_cycle = cycle
+        seg.epoch = len(epochs) - 1
+        epochs[-1].segments.append(seg)
+        state.seq = (state.seq + 1) % kf.SEQ_SPACE
+
+    for cycle, _order, what, arg in events:
+        if what == "reset":
+            epochs[-1].end = cycle
+            epochs.append(Epoch(arg, None))
+            state = TxState()
+            continue
+        if what == "write":
+            state.write(*arg)
+            continue
+        if what == "strobe":
+            if state.open is not None:
+                build(state.open, cycle, True)
+                state.open = None
+            continue
+
+        _cycle, patch, tag, erasure, last, data = arg
+        if not state.ctrl:
+            stats["discarded_ctrl"] += 1
+            continue
+        cfg = state.config(tag, patch)
+        if not cfg.enable:
+            stats["discarded_disabled"] += 1
+            continue
+        if state.discard is not None:
+            if state.discard == (patch, tag):
+                stats["discarded_tlast"] += 1
+                if last:
+                    state.discard = None
+                continue
+            state.discard = None
+        if state.open is not None and (state.open.patch, state.open.tag) != (patch, tag):
+            build(state.open, cycle, True)
+            state.open = None
+        if state.open is None:
+            state.open = OpenRound(patch, tag, cfg.code, cycle, last_strobe(cycle))
+        rnd = state.open
+        rnd.words.append(data)
+        rnd.flag = rnd.flag or bool(erasure)
+        rnd.last_cycle = cycle
+        expected = kf.beats(rnd.code)
+        index = len(rnd.words) - 1
+        if last and index < expected - 1:
+            build(rnd, cycle, True)
+            state.open = None
+        elif index == expected - 1:
+            build(rnd, cycle, not last)
+            state.open = None
+            if not last:
+                state.discard = (patch, tag)
+    return epochs
