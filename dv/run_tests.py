@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Runs the tests of dv/**/*.tests: one per line, NAME FILELIST TOP SEED TIMEOUT_S [ARGS...], '#' comments."""
+"""Runs the tests of dv/**/*.tests: one per line, NAME FILELIST TOP SEED TIMEOUT_S [ARGS...], '#' comments.
+
+A test with case=SCENARIO.json is a top-level test: the reference model writes its stimulus into the
+test's folder first, the simulation gets +case=FOLDER, and the model's checker must pass afterwards.
+Tests named in dv/known_issues.txt still run; a failure there is reported as KNOWN and not counted.
+"""
 
 import argparse
 import fnmatch
@@ -15,6 +20,8 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 CLOSING_LINE = "TEST PASSED"
+MODEL_CLOSING_LINE = "MODEL CHECK PASSED"
+MODEL = "dv/model/ksc_model.py"
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 
@@ -28,8 +35,11 @@ class Test:
         self.compile_args = []
         self.run_args = []
         self.random_init = None
+        self.case = None
         for arg in fields[5:]:
-            if arg.startswith("random_init="):
+            if arg.startswith("case="):
+                self.case = arg.split("=", 1)[1]
+            elif arg.startswith("random_init="):
                 self.random_init = arg.split("=", 1)[1]
             elif arg.startswith(COMPILE_PREFIXES):
                 self.compile_args.append(arg)
@@ -123,6 +133,15 @@ def run_test(test, root, build_root, templates):
         fields[f"random_init_{stage}"] = fill_text(fragment, fields)
 
     deadline = time.monotonic() + test.timeout
+    case_folder = folder / "case"
+    if test.case:
+        if not (root / test.case).is_file():
+            return test, f"scenario {test.case} missing", folder
+        reason = run_step([sys.executable, MODEL, "gen", test.case, str(case_folder)],
+                          folder / "gen.log", test.timeout, root)
+        if reason:
+            return test, f"stimulus: {reason}", folder
+        fields["run_args"] = " ".join([fields["run_args"], shlex.quote(f"+case={case_folder}")]).strip()
     if templates["build"].strip():
         reason = run_step(fill(templates["build"], fields), folder / "build.log", test.timeout, root)
         if reason:
@@ -137,7 +156,32 @@ def run_test(test, root, build_root, templates):
     lines = [line.strip() for line in log_path.read_text(errors="replace").splitlines()]
     if CLOSING_LINE not in lines:
         return test, f"no '{CLOSING_LINE}' line", folder
+    if test.case:
+        remaining = int(deadline - time.monotonic())
+        if remaining <= 0:
+            return test, f"timed out after {test.timeout} s", folder
+        check_log = folder / "check.log"
+        reason = run_step([sys.executable, MODEL, "check", test.case, str(case_folder)],
+                          check_log, remaining, root)
+        if reason:
+            return test, f"model check: {reason}", folder
+        check_lines = [line.strip() for line in check_log.read_text(errors="replace").splitlines()]
+        if MODEL_CLOSING_LINE not in check_lines:
+            return test, f"no '{MODEL_CLOSING_LINE}' line from the model check", folder
     return test, None, folder
+
+
+def read_known_issues(root):
+    """Test names with a reason, one per line: NAME REASON..."""
+    known = {}
+    path = root / "dv" / "known_issues.txt"
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            text = line.split("#", 1)[0].strip()
+            if text:
+                name, _, reason = text.partition(" ")
+                known[name] = reason.strip() or "no reason given"
+    return known
 
 
 def main():
@@ -175,7 +219,9 @@ def main():
     build_root = Path(arguments.build)
     if not build_root.is_absolute():
         build_root = root / build_root
+    known = read_known_issues(root)
     passed = 0
+    known_failed = 0
     with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
         jobs = [pool.submit(run_test, test, root, build_root, templates) for test in tests]
         for job in as_completed(jobs):
@@ -183,12 +229,17 @@ def main():
             if reason is None:
                 print(f"PASS test:{test.name}", flush=True)
                 passed += 1
+            elif test.name in known:
+                log = os.path.relpath(folder, root)
+                print(f"KNOWN test:{test.name} ({reason}; logs in {log}; known issue: {known[test.name]})",
+                      flush=True)
+                known_failed += 1
             else:
                 log = os.path.relpath(folder, root)
                 print(f"FAIL test:{test.name} ({reason}; logs in {log})", flush=True)
                 failed += 1
 
-    print(f"test: {passed} passed, {failed} failed")
+    print(f"test: {passed} passed, {failed} failed, {known_failed} known issues failed as listed")
     return 1 if failed else 0
 
 
