@@ -123,6 +123,7 @@ def run(sc, outdir, mask=3):
                         slot_cycle.append(base + 4 + i)
                         slot_lane.append(0)
             slot_cycle = np.array(slot_cycle, dtype=np.int64)
+            slot_lane = np.array(slot_lane, dtype=np.int64)
             stream = np.full(len(slot_cycle), 0xFF, dtype=np.int64)
             position = 0
             spans = []
@@ -135,7 +136,8 @@ def run(sc, outdir, mask=3):
                 stream[position:position + len(body)] = body
                 spans.append((position, position + len(body)))
                 position += len(body)
-                expected_segments[(link, seg.patch, seg.tag)] = (seg, slot_cycle[position - 1])
+                expected_segments[(link, seg.patch, seg.tag)] = (
+                    seg, slot_cycle[position - len(body):position], slot_lane[position - len(body):position])
             span_index = 0
             for b in range(blocks):
                 base = start + 256 * b
@@ -201,18 +203,13 @@ def run(sc, outdir, mask=3):
                 found = expected_segments.get((link, patch, r))
                 rec = kf.REC_MISSING
                 if found is not None:
-                    seg, end = found
+                    seg, cycles, lanes = found
+                    end = int(cycles[-1])
                     rx_words, _v = rx[link]
-                    body = kf.segment_bytes(seg.header(), seg.payload)
-                    clean = True
-                    # Compare the received copy word for word
-                    sent_words = files[link]
                     d = delays[link]
-                    lo = seg.build_cycle
-                    window_sent = sent_words[lo:end + 1]
-                    window_got = rx_words[lo + d:end + 1 + d]
-                    clean = bool(np.all(window_sent == window_got))
-                    del body
+                    sent_bytes = (files[link][cycles] >> (8 * lanes)) & 0xFF
+                    got_bytes = (rx_words[cycles + d] >> (8 * lanes)) & 0xFF
+                    clean = bool(np.all(sent_bytes == got_bytes))
                     if not clean:
                         rec = kf.REC_CORRUPTED
                     elif end + d > T - kf.CUTOFF - 40:
