@@ -185,7 +185,9 @@ module ksc_tx_emit
       .crc_o  (crc)
   );
 
-  // Payload reads, one word per cycle while the queue has room for it
+  // Payload reads, one word per cycle while the queue has room for it. The
+  // first read goes out with the header push, because a short segment
+  // started from an empty queue would otherwise leave the lanes waiting.
   logic [OffsetW-1:0] read_offset;
   logic [PushW-1:0] read_room;
   logic [PushW-1:0] read_chunk;
@@ -199,8 +201,9 @@ module ksc_tx_emit
   // The distance is read as signed, since a new segment can be decided
   // before the writer has flushed the word it starts in
   assign committed = commit_ptr_i - read_ptr_q;
-  assign reserved = count_q + (data_valid_q ? CountW'(data_count_q) : '0);
-  assign read_issue = state_q == EmitPayload && read_left_q != '0 &&
+  assign reserved = count_q + CountW'(push_count);
+  assign read_issue = (state_q == EmitPayload || (state_q == EmitHeader && push_start)) &&
+      read_left_q != '0 &&
       reserved <= DepthCount - CountW'(PushMax) && !committed[PTR_W-1] &&
       committed >= PTR_W'(read_chunk);
 

@@ -1,0 +1,716 @@
+// Smoke test of the transmit link: framer, lane transmitter, return lane and registers
+`timescale 1ns / 1ps
+
+module tb_txlink;
+  import ksc_pkg::*;
+
+  localparam int unsigned Segments = 300;
+  localparam time ClockPeriod = 2.78ns;
+
+  logic clk;
+  logic rst_n;
+  logic [15:0] now;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Independent checks: CRCs by long division, header rules
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
+    logic [39:0] dividend;
+    dividend = {fields, 7'b0};
+    for (int i = 39; i >= 7; i--) begin
+      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
+    end
+    return dividend[6:0];
+  endfunction
+
+  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
+    logic [8:0] window;
+    window = '0;
+    foreach (message[n]) begin
+      for (int i = 7; i >= 0; i--) begin
+        window = {window[7:0], message[n][i]};
+        if (window[8]) window = window ^ 9'h107;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      window = {window[7:0], 1'b0};
+      if (window[8]) window = window ^ 9'h107;
+    end
+    return window[7:0];
+  endfunction
+
+  // Table-free zlib CRC-32, written from the IEEE 802.3 definition
+  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
+    logic [31:0] remainder;
+    remainder = 32'hFFFF_FFFF;
+    foreach (message[n]) begin
+      for (int i = 0; i < 8; i++) begin
+        logic top;
+        top = remainder[31] ^ message[n][i];
+        remainder = {remainder[30:0], 1'b0};
+        if (top) remainder = remainder ^ 32'h04C1_1DB7;
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      logic bit_low;
+      bit_low = remainder[i];
+      remainder[i] = remainder[31-i];
+      remainder[31-i] = bit_low;
+    end
+    return ~remainder;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  logic seg_valid;
+  logic seg_ready;
+  ksc_tx_payload_t seg;
+  logic [7:0] ret_data;
+  logic ret_valid;
+  logic nak_valid;
+  logic [KSC_SEQ_W-1:0] nak_seq;
+  logic wr_valid;
+  logic [7:0] wr_tag;
+  logic [7:0] wr_addr;
+  logic [31:0] wr_data;
+  logic lane_valid;
+  ksc_lane_mask_t lane_mask;
+  logic ret_locked;
+  ksc_tx_cfg_t cfg;
+  logic ack_valid;
+  logic ack_ready;
+  logic [7:0] ack_tag;
+  logic [7:0] ack_addr;
+  logic [7:0] ack_status;
+  ksc_lane_mask_t active_mask;
+  logic restart;
+  logic [1:0] byte_valid;
+  logic [1:0][7:0] byte_data;
+  logic [1:0] byte_ready;
+  logic [KSC_POINTER_W-1:0] pointer;
+  logic [1:0][7:0] phy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  ksc_tx_return u_return (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ret_rx_data_i (ret_data),
+      .ret_rx_valid_i(ret_valid),
+      .nak_valid_o   (nak_valid),
+      .nak_seq_o     (nak_seq),
+      .wr_valid_o    (wr_valid),
+      .wr_tag_o      (wr_tag),
+      .wr_addr_o     (wr_addr),
+      .wr_data_o     (wr_data),
+      .lane_valid_o  (lane_valid),
+      .lane_mask_o   (lane_mask),
+      .locked_o      (ret_locked)
+  );
+
+  ksc_tx_regs u_regs (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .wr_valid_i  (wr_valid),
+      .wr_tag_i    (wr_tag),
+      .wr_addr_i   (wr_addr),
+      .wr_data_i   (wr_data),
+      .cfg_o       (cfg),
+      .ack_valid_o (ack_valid),
+      .ack_ready_i (ack_ready),
+      .ack_tag_o   (ack_tag),
+      .ack_addr_o  (ack_addr),
+      .ack_status_o(ack_status)
+  );
+
+  ksc_tx_framer u_framer (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .seg_valid_i (seg_valid),
+      .seg_ready_o (seg_ready),
+      .seg_i       (seg),
+      .time_i      (now),
+      .cfg_i       (cfg),
+      .nak_valid_i (nak_valid),
+      .nak_seq_i   (nak_seq),
+      .ret_locked_i(ret_locked),
+      .ack_valid_i (ack_valid),
+      .ack_ready_o (ack_ready),
+      .ack_tag_i   (ack_tag),
+      .ack_addr_i  (ack_addr),
+      .ack_status_i(ack_status),
+      .lane_mask_i (active_mask),
+      .restart_i   (restart),
+      .byte_valid_o(byte_valid),
+      .byte_o      (byte_data),
+      .byte_ready_i(byte_ready),
+      .pointer_o   (pointer)
+  );
+
+  ksc_tx_lane u_lane (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .lane_valid_i (lane_valid),
+      .lane_mask_i  (lane_mask),
+      .byte_valid_i (byte_valid),
+      .byte_i       (byte_data),
+      .byte_ready_o (byte_ready),
+      .pointer_i    (pointer),
+      .mask_o       (active_mask),
+      .restart_o    (restart),
+      .phy_tx_data_o(phy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Segment source
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    ksc_tx_seg_desc_t desc;
+    byte unsigned payload[$];
+    time built;
+  } segment_t;
+
+  segment_t        built          [$];  // every segment in build order
+  int unsigned     build_count;
+  bit              source_on;
+  int unsigned     gap_max;
+  bit              stale_strobe;
+  longint unsigned last_word_cycle[int unsigned];
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic send_segment(input segment_t s);
+    int unsigned words;
+    words = (s.payload.size() + 7) / 8;
+    if (words == 0) words = 1;
+    for (int w = 0; w < words; w++) begin
+      seg_valid <= 1'b1;
+      seg.desc  <= s.desc;
+      seg.first <= (w == 0);
+      seg.last  <= (w == words - 1);
+      begin
+        int unsigned count;
+        logic [63:0] data;
+        count = (s.payload.size() > 8 * (w + 1)) ? 8 : s.payload.size() - 8 * w;
+        data  = {$urandom(), $urandom()};
+        for (int b = 0; b < count; b++) data[8*b+:8] = s.payload[8*w+b];
+        seg.bytes <= 4'(count);
+        seg.data  <= data;
+      end
+      @(posedge clk);
+      while (!seg_ready) @(posedge clk);
+    end
+    last_word_cycle[build_count] = cycle;
+    seg_valid <= 1'b0;
+  endtask
+
+  function automatic segment_t random_segment();
+    segment_t s;
+    int unsigned length;
+    s.desc = '0;
+    s.desc.patch = 4'($urandom_range(0, 15));
+    s.desc.distance = 4'($urandom_range(1, 12));
+    s.desc.round = 16'($urandom());
+    s.desc.strobe_time = stale_strobe ? now - 16'd2000 : now;
+    if ($urandom_range(0, 7) == 0) begin
+      s.desc.kind = SEG_ERASURE;
+      s.desc.coding = 3'($urandom_range(0, 2));
+      length = 0;
+    end else begin
+      s.desc.kind = SEG_DATA;
+      s.desc.coding = 3'($urandom_range(0, 6));
+      s.desc.reset = 1'($urandom());
+      length = $urandom_range(0, 2) == 0 ? $urandom_range(0, 78) : $urandom_range(0, 12);
+    end
+    s.desc.length = 7'(length);
+    for (int i = 0; i < length; i++) s.payload.push_back(8'($urandom()));
+    return s;
+  endfunction
+
+  initial begin
+    seg_valid = 1'b0;
+    seg = '0;
+    build_count = 0;
+    wait (rst_n === 1'b1);
+    forever begin
+      @(posedge clk);
+      if (source_on) begin
+        segment_t s;
+        s = random_segment();
+        s.built = $time;
+        built.push_back(s);
+        send_segment(s);
+        build_count++;
+        repeat ($urandom_range(0, gap_max)) @(posedge clk);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Return lane: blocks with markers, messages between idle bytes
+  // ---------------------------------------------------------------------------
+
+  byte unsigned return_queue[$];
+  int unsigned  return_word;
+
+  task automatic queue_message(input byte unsigned message[$]);
+    message.push_back(ref_crc8(message));
+    foreach (message[i]) return_queue.push_back(message[i]);
+  endtask
+
+  task automatic send_nak(input int unsigned number);
+    queue_message('{8'h01, 8'(number)});
+  endtask
+
+  task automatic send_write(input byte unsigned tag, input byte unsigned address,
+                            input logic [31:0] data);
+    queue_message('{8'h02, tag, address, data[7:0], data[15:8], data[23:16], data[31:24]});
+  endtask
+
+  task automatic send_lane(input byte unsigned mask);
+    queue_message('{8'h03, mask});
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_data <= 8'hFF;
+      ret_valid <= 1'b0;
+      return_word <= 0;
+    end else begin
+      byte unsigned marker[$];
+      ret_valid <= 1'b1;
+      marker = '{8'hF6, 8'h20, 8'h00};
+      marker.push_back(ref_crc8(marker));
+      if (return_word < 4) begin
+        ret_data <= marker[return_word];
+      end else if (return_queue.size() != 0) begin
+        ret_data <= return_queue.pop_front();
+      end else begin
+        ret_data <= 8'hFF;
+      end
+      return_word <= (return_word + 1) % 256;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane monitor: markers, de-striping, segment parser
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [39:0] header;
+    byte unsigned payload[$];
+    longint unsigned end_cycle;
+  } received_t;
+
+  received_t received[$];
+  int unsigned marker_count;
+  int unsigned block_word;
+  bit aligned;
+  logic [1:0] block_mask;
+  byte unsigned marker_bytes[2][4];
+
+  // Parser state; a marker that falls inside a header is checked once the length is known
+  bit pointer_pending;
+  int unsigned pointer_value;
+  int unsigned pointer_offset;
+  byte unsigned current[$];
+  int unsigned expected_total;
+  bit in_segment;
+
+  task automatic parse_byte(input byte unsigned value);
+    if (!in_segment) begin
+      if (value == 8'hFF) return;
+      in_segment = 1'b1;
+      current = {};
+      expected_total = 0;
+    end
+    current.push_back(value);
+    if (current.size() == 5) begin
+      logic [39:0] header;
+      header = {current[0], current[1], current[2], current[3], current[4]};
+      if (ref_crc7(header[39:7]) != header[6:0]) begin
+        $error("header check failed: %h", header);
+        errors++;
+        in_segment = 1'b0;
+        return;
+      end
+      expected_total = 9 + header[13:7];
+      if (pointer_pending) begin
+        pointer_pending = 1'b0;
+        if (pointer_value != expected_total - pointer_offset) begin
+          $error("marker pointer %0d, segment in flight had %0d bytes left", pointer_value,
+                 expected_total - pointer_offset);
+          errors++;
+        end
+      end
+    end
+    if (expected_total != 0 && current.size() == expected_total) begin
+      byte unsigned body[$];
+      logic [31:0] crc;
+      received_t r;
+      body = current[0:expected_total-5];
+      crc = {
+        current[expected_total-1],
+        current[expected_total-2],
+        current[expected_total-3],
+        current[expected_total-4]
+      };
+      if (ref_crc32(body) != crc) begin
+        $error("CRC-32 failed on segment %p", current);
+        errors++;
+      end
+      r.header = {current[0], current[1], current[2], current[3], current[4]};
+      r.payload = current[5:expected_total-5];
+      r.end_cycle = cycle;
+      received.push_back(r);
+      in_segment = 1'b0;
+    end
+  endtask
+
+  function automatic int unsigned bytes_left();
+    if (!in_segment) return 0;
+    if (expected_total == 0) return 1023;
+    return expected_total - current.size();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (!aligned && phy[0] == 8'hF6 && phy[1] == 8'hF6) begin
+        aligned = 1'b1;
+        block_word = 0;
+      end
+      if (aligned) begin
+        if (block_word < 4) begin
+          for (int l = 0; l < 2; l++) marker_bytes[l][block_word] = phy[l];
+          if (block_word == 3) begin
+            for (int l = 0; l < 2; l++) begin
+              byte unsigned m[$];
+              logic [9:0] marker_pointer;
+              m = '{marker_bytes[l][0], marker_bytes[l][1], marker_bytes[l][2]};
+              if (m[0] != 8'hF6 || ref_crc8(m) != marker_bytes[l][3] || m[1][4] != l[0]) begin
+                $error("bad marker on lane %0d: %p", l, marker_bytes[l]);
+                errors++;
+              end
+              if (m[1][7] != (marker_count < 8)) begin
+                $error("restart flag %0d in block %0d", m[1][7], marker_count);
+                errors++;
+              end
+              marker_pointer = {m[1][1:0], m[2]};
+              if (in_segment && expected_total == 0) begin
+                pointer_pending = 1'b1;
+                pointer_value   = marker_pointer;
+                pointer_offset  = current.size();
+              end else if (marker_pointer != bytes_left()) begin
+                $error("marker pointer %0d, segment in flight has %0d bytes left", marker_pointer,
+                       bytes_left());
+                errors++;
+              end
+              block_mask = m[1][6:5];
+            end
+            marker_count++;
+          end
+        end else if (block_mask == 2'b11) begin
+          parse_byte(phy[0]);
+          parse_byte(phy[1]);
+        end else begin
+          int unsigned active;
+          active = block_mask[0] ? 0 : 1;
+          if (phy[1-active] != 8'hFF) begin
+            $error("inactive lane carries %h", phy[1-active]);
+            errors++;
+          end
+          parse_byte(phy[active]);
+        end
+        block_word = (block_word + 1) % 256;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+
+  int unsigned originals;
+  int unsigned drops;
+  int unsigned replays;
+  int unsigned statuses;
+  int unsigned acks[$];
+  logic [63:0] last_status;
+  int unsigned next_original;
+  longint unsigned worst_latency;
+  int unsigned replay_seen[int unsigned];
+
+  function automatic bit payload_matches(input segment_t s, input received_t r);
+    if (r.payload.size() != s.payload.size()) return 0;
+    foreach (s.payload[i]) if (s.payload[i] != r.payload[i]) return 0;
+    return 1;
+  endfunction
+
+  task automatic check_received();
+    while (received.size() != 0) begin
+      received_t r;
+      ksc_seg_header_t h;
+      r = received.pop_front();
+      h = r.header;
+      if (h.kind == SEG_CONTROL) begin
+        logic [63:0] value;
+        value = '0;
+        foreach (r.payload[i]) value[8*i+:8] = r.payload[i];
+        if (h.coding == CONTROL_STATUS && h.length == 8) begin
+          statuses++;
+          last_status = value;
+        end else if (h.coding == CONTROL_WRITE_ACK && h.length == 4) begin
+          acks.push_back(int'(value[31:0]));
+        end else begin
+          $error("bad CONTROL header %h", r.header);
+          errors++;
+        end
+        continue;
+      end
+      if (h.replay) begin
+        int unsigned index;
+        replays++;
+        index = next_original - ((next_original - h.seq) % 128);
+        if ((next_original - h.seq) % 128 == 0 || (next_original - h.seq) % 128 > 64) begin
+          $error("replay of %0d, which was not sent (next %0d)", h.seq, next_original);
+          errors++;
+        end else begin
+          if (replay_seen.exists(index)) begin
+            $error("second replay of segment %0d", index);
+            errors++;
+          end
+          replay_seen[index] = 1;
+          if (!payload_matches(
+                  built[index], r
+              ) || h.patch != built[index].desc.patch || h.kind != built[index].desc.kind) begin
+            $error("replay of %0d does not match the original", index);
+            errors++;
+          end
+        end
+        continue;
+      end
+      if (next_original >= built.size()) begin
+        $error("segment %h arrived count_before it was built", r.header);
+        errors++;
+        continue;
+      end
+      begin
+        segment_t s;
+        s = built[next_original];
+        if (h.seq != 7'(next_original)) begin
+          $error("sequence %0d, expected %0d", h.seq, next_original % 128);
+          errors++;
+        end
+        if (h.patch != s.desc.patch || h.distance != s.desc.distance ||
+            h.round != s.desc.round[3:0]) begin
+          $error("segment %0d header %h does not match %p", next_original, r.header, s.desc);
+          errors++;
+        end
+        if (h.kind == SEG_DROP) begin
+          drops++;
+          if (h.length != 0 || h.coding != 0) begin
+            $error("DROP with fields %h", r.header);
+            errors++;
+          end
+        end else begin
+          originals++;
+          if (h.kind != s.desc.kind || h.coding != s.desc.coding || h.reset != s.desc.reset ||
+              !payload_matches(
+                  s, r
+              )) begin
+            $error("segment %0d differs: got %h", next_original, r.header);
+            errors++;
+          end
+          if (last_word_cycle.exists(
+                  next_original
+              ) && r.end_cycle - last_word_cycle[next_original] > worst_latency) begin
+            worst_latency = r.end_cycle - last_word_cycle[next_original];
+          end
+        end
+        next_original++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) check_received();
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_drained();
+    int unsigned guard;
+    guard = 0;
+    while (source_on || seg_valid || next_original < built.size()) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 200000) begin
+        $error("link did not drain: %0d of %0d", next_original, built.size());
+        errors++;
+        return;
+      end
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic run_segments(input int unsigned count);
+    int unsigned target;
+    target = build_count + count;
+    source_on = 1'b1;
+    while (build_count < target) @(posedge clk);
+    source_on = 1'b0;
+    wait_drained();
+  endtask
+
+  task automatic expect_ack(input byte unsigned tag, input byte unsigned address,
+                            input byte unsigned status);
+    int unsigned guard;
+    guard = 0;
+    while (acks.size() == 0 && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (acks.size() == 0) begin
+      $error("no WRITE_ACK for tag %0d", tag);
+      errors++;
+    end else begin
+      int unsigned ack;
+      ack = acks.pop_front();
+      if (ack != {8'h00, status, address, tag}) begin
+        $error("WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    source_on = 1'b0;
+    gap_max = 20;
+    stale_strobe = 1'b0;
+    worst_latency = 0;
+    next_original = 0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Plain traffic on two lanes
+    run_segments(Segments);
+    $display("two lanes: %0d segments, worst latency %0d cycles from last word to last byte",
+             originals, worst_latency);
+
+    // Return lane lock, then registers
+    while (!ret_locked) @(posedge clk);
+    send_write(8'h11, 8'h02, 32'h0000_0100);
+    expect_ack(8'h11, 8'h02, 8'h00);
+    send_write(8'h12, 8'h03, 32'h0);
+    expect_ack(8'h12, 8'h03, 8'h01);
+    send_write(8'h13, 8'h15, 32'h0000_0001);
+    expect_ack(8'h13, 8'h15, 8'h00);
+    send_write(8'h14, 8'h04, 32'h0000_0010);
+    expect_ack(8'h14, 8'h04, 8'h02);
+    send_write(8'h15, 8'h15, 32'h0000_0003);
+    expect_ack(8'h15, 8'h15, 8'h00);
+    send_write(8'h16, 8'h04, 32'h0000_0010);
+    expect_ack(8'h16, 8'h04, 8'h00);
+    if (cfg.patch_new[5] != 8'h03 || cfg.switch_round != 16'h10 || cfg.retry_horizon != 16'h100)
+    begin
+      $error("configuration not applied: %p", cfg);
+      errors++;
+    end
+    send_write(8'h17, 8'h02, 32'h0000_FFFF);
+    expect_ack(8'h17, 8'h02, 8'h00);
+
+    // NAKs: one replay per number, later NAKs ignored
+    begin
+      int unsigned count_before;
+      count_before = replays;
+      send_nak((next_original - 3) % 128);
+      send_nak((next_original - 3) % 128);
+      send_nak((next_original + 5) % 128);
+      send_nak((next_original - 1) % 128);
+      repeat (400) @(posedge clk);
+      if (replays != count_before + 2) begin
+        $error("%0d replays for two good NAKs", replays - count_before);
+        errors++;
+      end
+    end
+
+    // One lane, then back to two
+    send_lane(8'h01);
+    repeat (600) @(posedge clk);
+    gap_max = 60;
+    run_segments(100);
+    send_lane(8'h03);
+    repeat (600) @(posedge clk);
+    gap_max = 0;
+    run_segments(150);
+    $display("back to back: worst latency %0d cycles", worst_latency);
+
+    // Proactive copies for every segment
+    send_write(8'h18, 8'h02, 32'h0000_0000);
+    expect_ack(8'h18, 8'h02, 8'h00);
+    gap_max = 120;
+    begin
+      int unsigned count_before;
+      count_before = replays;
+      run_segments(40);
+      if (replays - count_before < 30) begin
+        $error("only %0d proactive copies for 40 segments", replays - count_before);
+        errors++;
+      end
+    end
+    send_write(8'h19, 8'h02, 32'h0000_FFFF);
+    expect_ack(8'h19, 8'h02, 8'h00);
+
+    // Stale deadline references become DROP notices
+    stale_strobe = 1'b1;
+    gap_max = 10;
+    begin
+      int unsigned count_before;
+      count_before = drops;
+      run_segments(30);
+      if (drops - count_before != 30) begin
+        $error("%0d DROP notices for 30 late segments", drops - count_before);
+        errors++;
+      end
+    end
+    stale_strobe = 1'b0;
+
+    repeat (5000) @(posedge clk);
+    if (statuses == 0) begin
+      $error("no STATUS segment");
+      errors++;
+    end
+    $display("originals %0d drops %0d replays %0d statuses %0d last status %h", originals, drops,
+             replays, statuses, last_status);
+    if (last_status[15:0] != 16'h000E || last_status[31:16] != 16'(drops) ||
+        last_status[63:48] != 16'(replays)) begin
+      $error("STATUS payload %h does not match drops %0d replays %0d", last_status, drops, replays);
+      errors++;
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $error("time-out");
+    $finish;
+  end
+
+endmodule
