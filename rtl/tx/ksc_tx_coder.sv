@@ -1,0 +1,172 @@
+// Defect coder. Pass one sizes all seven codings of a round while its event
+// words go into a 32-word store, and pass two reads the words back and emits
+// the chosen coding as payload words. Rounds move between the passes through
+// a queue of descriptors, so pass two of one round overlaps pass one of the
+// next ones.
+`include "ksc_assert.svh"
+
+module ksc_tx_coder
+  import ksc_pkg::*;
+  import ksc_tx_coder_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            evt_valid_i,
+    output logic            evt_ready_o,
+    input  ksc_event_beat_t evt_i,
+    output logic            seg_valid_o,
+    input  logic            seg_ready_i,
+    output ksc_tx_payload_t seg_o
+);
+
+  localparam int unsigned SliceQueueDepth = 4;
+  localparam int unsigned WordQueueDepth = 4;
+
+  logic                                             store_we;
+  logic             [         KSC_STORE_ADDR_W-1:0] store_waddr;
+  logic             [              KSC_STORE_W-1:0] store_wdata;
+  logic                                             store_re;
+  logic             [         KSC_STORE_ADDR_W-1:0] store_raddr;
+  logic             [              KSC_STORE_W-1:0] store_rdata;
+  logic                                             sized_valid;
+  ksc_coder_round_t                                 sized_round;
+  logic                                             sized_ready;
+  logic                                             round_valid;
+  logic                                             round_ready;
+  ksc_coder_round_t                                 round;
+  logic                                             free_valid;
+  logic             [               KSC_BEAT_W-1:0] free_words;
+  logic                                             slice_valid;
+  logic                                             slice_ready;
+  ksc_coder_slice_t                                 slice;
+  logic                                             pack_valid;
+  logic                                             pack_ready;
+  ksc_coder_slice_t                                 pack_slice;
+  logic             [        KSC_ROUND_COUNT_W-1:0] unused_round_count;
+  logic             [$clog2(SliceQueueDepth+1)-1:0] unused_slice_count;
+  logic             [ $clog2(WordQueueDepth+1)-1:0] unused_word_count;
+  logic                                             word_valid;
+  logic                                             word_ready;
+  ksc_tx_payload_t                                  word;
+
+  // Pass one
+  ksc_tx_coder_size u_size (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .evt_valid_i  (evt_valid_i),
+      .evt_ready_o  (evt_ready_o),
+      .evt_i        (evt_i),
+      .store_we_o   (store_we),
+      .store_waddr_o(store_waddr),
+      .store_wdata_o(store_wdata),
+      .round_valid_o(sized_valid),
+      .round_o      (sized_round),
+      .free_valid_i (free_valid),
+      .free_words_i (free_words)
+  );
+
+  // Word store
+  ksc_ram_1r1w #(
+      .DEPTH(KSC_STORE_WORDS),
+      .WIDTH(KSC_STORE_W)
+  ) u_store (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(store_wdata),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
+  );
+
+  // Sized rounds; the credit in pass one keeps this queue from filling
+  ksc_fifo #(
+      .WIDTH($bits(ksc_coder_round_t)),
+      .DEPTH(KSC_ROUND_QUEUE)
+  ) u_rounds (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(sized_valid),
+      .push_ready_o(sized_ready),
+      .push_data_i (sized_round),
+      .pop_valid_o (round_valid),
+      .pop_ready_i (round_ready),
+      .pop_data_o  (round),
+      .count_o     (unused_round_count)
+  );
+
+  // Pass two
+  ksc_tx_coder_emit u_emit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .round_valid_i(round_valid),
+      .round_ready_o(round_ready),
+      .round_i      (round),
+      .store_re_o   (store_re),
+      .store_raddr_o(store_raddr),
+      .store_rdata_i(store_rdata),
+      .slice_valid_o(slice_valid),
+      .slice_ready_i(slice_ready),
+      .slice_o      (slice),
+      .free_valid_o (free_valid),
+      .free_words_o (free_words)
+  );
+
+  ksc_fifo #(
+      .WIDTH($bits(ksc_coder_slice_t)),
+      .DEPTH(SliceQueueDepth)
+  ) u_slices (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(slice_valid),
+      .push_ready_o(slice_ready),
+      .push_data_i (slice),
+      .pop_valid_o (pack_valid),
+      .pop_ready_i (pack_ready),
+      .pop_data_o  (pack_slice),
+      .count_o     (unused_slice_count)
+  );
+
+  ksc_tx_coder_pack u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slice_valid_i(pack_valid),
+      .slice_ready_o(pack_ready),
+      .slice_i      (pack_slice),
+      .word_valid_o (word_valid),
+      .word_ready_i (word_ready),
+      .word_o       (word)
+  );
+
+  ksc_fifo #(
+      .WIDTH($bits(ksc_tx_payload_t)),
+      .DEPTH(WordQueueDepth)
+  ) u_words (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(word_valid),
+      .push_ready_o(word_ready),
+      .push_data_i (word),
+      .pop_valid_o (seg_valid_o),
+      .pop_ready_i (seg_ready_i),
+      .pop_data_o  (seg_o),
+      .count_o     (unused_word_count)
+  );
+
+  // Assertions
+  `KSC_ASSERT_KNOWN(HandshakesKnown, {evt_valid_i, evt_ready_o, seg_valid_o, seg_ready_i})
+  `KSC_ASSERT(EventHeld, evt_valid_i && !evt_ready_o |=> evt_valid_i && $stable(evt_i))
+  `KSC_ASSERT(SegmentHeld, seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(seg_o))
+  `KSC_ASSERT(SegmentKnown, seg_valid_o |-> !$isunknown(seg_o))
+  `KSC_ASSERT(SizedRoundTaken, sized_valid |-> sized_ready)
+  logic word_bytes_ok;
+  assign word_bytes_ok = seg_o.last ? (seg_o.bytes <= 4'(KSC_BYTES_PER_WORD)) :
+                                      (seg_o.bytes == 4'(KSC_BYTES_PER_WORD));
+
+  `KSC_ASSERT(WordBytes, seg_valid_o |-> word_bytes_ok)
+
+endmodule
