@@ -1,0 +1,667 @@
+// Unit test of the defect coder against a behavioural sizer, chooser and encoder
+`timescale 1ns / 1ps
+
+module tb_ksc_tx_coder;
+
+  import ksc_pkg::*;
+
+  localparam int unsigned NumCodings = 7;
+  localparam int unsigned TimeoutCycles = 400000;
+
+  // ---------------------------------------------------------------------------
+  // Reference model, written from the interface specification
+  // ---------------------------------------------------------------------------
+
+  function automatic int stabilizer_count(int code);
+    int distance;
+    distance = 2 * code + 1;
+    return distance * distance - 1;
+  endfunction
+
+  function automatic int index_bits(int stabilizers);
+    int width;
+    width = 0;
+    while ((1 << width) < stabilizers) width++;
+    return width;
+  endfunction
+
+  function automatic int beat_count(int code);
+    return (stabilizer_count(code) + 63) / 64;
+  endfunction
+
+  // Bit counts of the seven codings, RAW first
+  function automatic void size_codings(input int code, input int defects[$],
+                                       output int bits[NumCodings]);
+    int stabilizers;
+    int previous;
+    int gap;
+    stabilizers = stabilizer_count(code);
+    bits[0] = stabilizers;
+    bits[1] = defects.size() * index_bits(stabilizers);
+    for (int k = 2; k <= 6; k++) begin
+      bits[k]  = 0;
+      previous = -1;
+      foreach (defects[i]) begin
+        gap = defects[i] - previous - 1;
+        bits[k] += (gap >> k) + 1 + k;
+        previous = defects[i];
+      end
+    end
+  endfunction
+
+  function automatic int bytes_of(int bits);
+    return (bits + 7) / 8;
+  endfunction
+
+  function automatic int choose_coding(input int bits[NumCodings], input ksc_comp_mode_e mode);
+    int best;
+    int best_rice;
+    best = 0;
+    for (int coding = 1; coding < NumCodings; coding++) begin
+      if (bytes_of(bits[coding]) < bytes_of(bits[best])) best = coding;
+    end
+    best_rice = 2;
+    for (int coding = 3; coding < NumCodings; coding++) begin
+      if (bytes_of(bits[coding]) < bytes_of(bits[best_rice])) best_rice = coding;
+    end
+    case (mode)
+      COMP_AUTO: return best;
+      COMP_RAW: return 0;
+      COMP_SPARSE: return (bytes_of(bits[1]) > bytes_of(bits[0])) ? 0 : 1;
+      default: return (bytes_of(bits[best_rice]) > bytes_of(bits[0])) ? 0 : best_rice;
+    endcase
+  endfunction
+
+  // Payload bytes of one coding: fields least significant bit first
+  function automatic void encode(input int code, input int defects[$], input int coding,
+                                 output byte unsigned payload[$]);
+    bit stream[$];
+    int stabilizers;
+    int width;
+    int previous;
+    int gap;
+    int next;
+    bit pad;
+    byte unsigned value;
+    stabilizers = stabilizer_count(code);
+    payload.delete();
+    pad = 1'b0;
+    if (coding == 0) begin
+      next = 0;
+      for (int index = 0; index < stabilizers; index++) begin
+        if (next < defects.size() && defects[next] == index) begin
+          stream.push_back(1'b1);
+          next++;
+        end else begin
+          stream.push_back(1'b0);
+        end
+      end
+    end else if (coding == 1) begin
+      width = index_bits(stabilizers);
+      foreach (defects[i]) begin
+        for (int b = 0; b < width; b++) stream.push_back(defects[i][b]);
+      end
+    end else begin
+      pad = 1'b1;
+      previous = -1;
+      foreach (defects[i]) begin
+        gap = defects[i] - previous - 1;
+        repeat (gap >> coding) stream.push_back(1'b1);
+        stream.push_back(1'b0);
+        for (int b = 0; b < coding; b++) stream.push_back(gap[b]);
+        previous = defects[i];
+      end
+    end
+    while (stream.size() % 8 != 0) stream.push_back(pad);
+    for (int first = 0; first < stream.size(); first += 8) begin
+      value = '0;
+      for (int b = 0; b < 8; b++) value[b] = stream[first+b];
+      payload.push_back(value);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected results
+  // ---------------------------------------------------------------------------
+
+  class expected_segment;
+    ksc_tx_seg_desc_t desc;
+    byte unsigned payload[$];
+    int defects;
+    int words;
+    longint last_accept;
+    int phase;
+  endclass
+
+  class expected_sizes;
+    int bits[NumCodings];
+  endclass
+
+  ksc_event_beat_t drive_q[$];
+  expected_segment segment_q[$];
+  expected_segment accept_q[$];
+  expected_sizes sizes_q[$];
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  logic evt_valid;
+  logic evt_ready;
+  ksc_event_beat_t evt;
+  logic seg_valid;
+  logic seg_ready;
+  ksc_tx_payload_t seg;
+
+  initial clk = 1'b0;
+  always #1.389 clk = ~clk;
+
+  ksc_tx_coder u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .evt_valid_i(evt_valid),
+      .evt_ready_o(evt_ready),
+      .evt_i      (evt),
+      .seg_valid_o(seg_valid),
+      .seg_ready_i(seg_ready),
+      .seg_o      (seg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Driver, monitor and measurements
+  // ---------------------------------------------------------------------------
+
+  longint cycle;
+  int errors;
+  int input_gap_percent;
+  int output_ready_percent;
+  int phase;
+  int words_in_flight;
+  int round_words_left;
+
+  // Per-phase measurements
+  longint phase_first_accept;
+  longint phase_last_accept;
+  longint round_first_accept;
+  int phase_rounds;
+  int phase_words;
+  real worst_rate;
+  int worst_rate_defects;
+  longint worst_rate_cycles;
+  int latency_min;
+  int latency_max;
+  int coding_seen[2][NumCodings];
+
+  expected_segment rate_round;
+  byte unsigned got_payload[$];
+  ksc_tx_seg_desc_t got_desc;
+  bit got_open;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  // Input: valid never drops while it waits for ready
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+      evt <= '0;
+    end else begin
+      if (evt_valid && evt_ready) begin
+        void'(drive_q.pop_front());
+        if (phase_first_accept < 0) phase_first_accept = cycle;
+        phase_last_accept = cycle;
+        if (evt.first) begin
+          // The previous round took the input from its first word until now
+          if (rate_round != null && rate_round.defects > 8 * rate_round.words &&
+              input_gap_percent == 0 && output_ready_percent == 100) begin
+            real rate;
+            rate = real'(rate_round.defects) / real'(cycle - round_first_accept);
+            if (rate < worst_rate) begin
+              worst_rate = rate;
+              worst_rate_defects = rate_round.defects;
+              worst_rate_cycles = cycle - round_first_accept;
+            end
+          end
+          rate_round = accept_q[0];
+          round_first_accept = cycle;
+        end
+        if (evt.has_events) phase_words++;
+        if (evt.last) begin
+          expected_segment head;
+          head = accept_q.pop_front();
+          head.last_accept = cycle;
+          phase_rounds++;
+        end
+      end
+      if (evt_valid && !evt_ready) begin
+        evt_valid <= 1'b1;
+      end else if (drive_q.size() > 0 && $urandom_range(99) >= input_gap_percent) begin
+        evt_valid <= 1'b1;
+        evt <= drive_q[0];
+      end else begin
+        evt_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_ready <= 1'b0;
+    end else begin
+      seg_ready <= ($urandom_range(99) < output_ready_percent);
+    end
+  end
+
+  // Output: collect a segment and compare it with the reference
+  always @(posedge clk) begin
+    if (rst_n && seg_valid && seg_ready) begin
+      if (seg.first != !got_open) fail($sformatf("first flag %0d out of place", seg.first));
+      if (seg.first) begin
+        got_desc = seg.desc;
+        got_payload.delete();
+        if (segment_q.size() > 0 && segment_q[0].last_accept >= 0) begin
+          int latency;
+          latency = int'(cycle - segment_q[0].last_accept);
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end else if (seg.desc != got_desc) begin
+        fail("descriptor changed inside a segment");
+      end
+      if (!seg.last && seg.bytes != 4'd8) fail($sformatf("inner word with %0d bytes", seg.bytes));
+      for (int b = 0; b < seg.bytes; b++) got_payload.push_back(seg.data[8*b+:8]);
+      got_open = !seg.last;
+      if (seg.last) check_segment();
+    end
+  end
+
+  function automatic string hex_bytes(input byte unsigned bytes[$]);
+    string text;
+    text = "";
+    foreach (bytes[i]) text = {text, $sformatf("%02X ", bytes[i])};
+    return text;
+  endfunction
+
+  task automatic check_segment();
+    expected_segment want;
+    if (segment_q.size() == 0) begin
+      fail("segment with nothing expected");
+      return;
+    end
+    want = segment_q.pop_front();
+    if (got_desc != want.desc) begin
+      fail($sformatf("descriptor: got %p, expected %p", got_desc, want.desc));
+    end
+    if (got_payload != want.payload) begin
+      fail($sformatf(
+           "payload of patch %0d round %0d coding %0d:\n  got      %s\n  expected %s",
+           want.desc.patch,
+           want.desc.round,
+           want.desc.coding,
+           hex_bytes(
+               got_payload
+           ),
+           hex_bytes(
+               want.payload
+           )
+           ));
+    end
+    if (got_desc.kind == SEG_DATA) coding_seen[want.phase][got_desc.coding]++;
+  endtask
+
+  // Bit counts of every coding, taken where pass one finishes a round
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_size.total_valid_q) begin
+      expected_sizes want;
+      int got_bits[NumCodings];
+      if (sizes_q.size() == 0) begin
+        fail("sized round with nothing expected");
+      end else begin
+        want = sizes_q.pop_front();
+        got_bits[0] = want.bits[0];
+        got_bits[1] = int'(u_dut.u_size.total_sparse_q);
+        for (int k = 2; k <= 6; k++) got_bits[k] = int'(u_dut.u_size.total_rice_q[k-2]);
+        for (int coding = 1; coding < NumCodings; coding++) begin
+          if (got_bits[coding] != want.bits[coding]) begin
+            fail($sformatf(
+                 "coding %0d: %0d bits, expected %0d", coding, got_bits[coding], want.bits[coding]
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  // Queue one round: its event words, the bit counts and the segment
+  task automatic add_round(input int code, input int defects[$], input ksc_comp_mode_e mode,
+                           input ksc_round_status_e status, input bit reset,
+                           input int incomplete_kind, input byte unsigned spec_payload[$]);
+    ksc_event_beat_t word;
+    expected_segment segment;
+    expected_sizes sizes;
+    int beats;
+    int sent_beats;
+    int coding;
+    int patch;
+    int tag;
+    int strobe;
+    bit closing;
+    int next;
+
+    beats = beat_count(code);
+    patch = $urandom_range(KSC_MAX_PATCHES - 1);
+    tag = $urandom_range(16'hFFFF);
+    strobe = $urandom_range(16'hFFFF);
+    sent_beats = beats;
+    closing = 1'b0;
+    if (status == ROUND_INCOMPLETE) begin
+      // 0: early TLAST, 1: all beats, 2: beats then a closing word
+      if (incomplete_kind == 0 && beats > 1) sent_beats = $urandom_range(beats - 1, 1);
+      if (incomplete_kind == 2) begin
+        sent_beats = $urandom_range(beats, 1);
+        closing = 1'b1;
+      end
+    end
+
+    // Defects of the beats that were sent
+    while (defects.size() > 0 && defects[$] >= 64 * sent_beats) void'(defects.pop_back());
+
+    segment = new();
+    sizes   = new();
+    size_codings(code, defects, sizes.bits);
+    segment.desc = '0;
+    segment.desc.patch = KSC_PATCH_W'(patch);
+    segment.desc.distance = KSC_DIST_W'(code);
+    segment.desc.round = KSC_ROUND_W'(tag);
+    segment.desc.strobe_time = KSC_TX_TIME_W'(strobe);
+    segment.defects = defects.size();
+    segment.words = sent_beats;
+    segment.last_accept = -1;
+    segment.phase = (phase > 0);
+    if (status == ROUND_OK) begin
+      coding = choose_coding(sizes.bits, mode);
+      segment.desc.kind = SEG_DATA;
+      segment.desc.coding = 3'(coding);
+      segment.desc.reset = reset;
+      segment.desc.length = KSC_LEN_W'(bytes_of(sizes.bits[coding]));
+      encode(code, defects, coding, segment.payload);
+      if (segment.payload.size() != bytes_of(sizes.bits[coding])) fail("reference length");
+      if (spec_payload.size() > 0 && segment.payload != spec_payload) begin
+        fail($sformatf(
+             "reference encoder disagrees with the specification: %s", hex_bytes(segment.payload)));
+      end
+    end else begin
+      segment.desc.kind = SEG_ERASURE;
+      case (status)
+        ROUND_READOUT: segment.desc.coding = ERASE_CAUSE_READOUT;
+        ROUND_INCOMPLETE: segment.desc.coding = ERASE_CAUSE_INCOMPLETE;
+        default: segment.desc.coding = ERASE_CAUSE_HISTORY;
+      endcase
+    end
+
+    next = 0;
+    for (int beat = 0; beat < sent_beats; beat++) begin
+      word = '0;
+      for (int b = 0; b < 64; b++) begin
+        if (next < defects.size() && defects[next] == 64 * beat + b) begin
+          word.events[b] = 1'b1;
+          next++;
+        end
+      end
+      word.patch = KSC_PATCH_W'(patch);
+      word.round = KSC_ROUND_W'(tag);
+      word.distance = KSC_DIST_W'(code);
+      word.comp_mode = mode;
+      word.beat = KSC_BEAT_W'(beat);
+      word.first = (beat == 0);
+      word.has_events = 1'b1;
+      word.strobe_time = KSC_TX_TIME_W'(strobe);
+      // Status and reset count only on the last word
+      word.status = ksc_round_status_e'($urandom_range(3));
+      word.reset = $urandom_range(1);
+      if (beat == sent_beats - 1 && !closing) begin
+        word.last   = 1'b1;
+        word.status = status;
+        word.reset  = reset && (status == ROUND_OK);
+      end
+      drive_q.push_back(word);
+    end
+    if (closing) begin
+      word = '0;
+      word.patch = KSC_PATCH_W'(patch);
+      word.round = KSC_ROUND_W'(tag);
+      word.distance = KSC_DIST_W'(code);
+      word.comp_mode = mode;
+      word.beat = KSC_BEAT_W'(sent_beats);
+      word.last = 1'b1;
+      word.status = status;
+      word.strobe_time = KSC_TX_TIME_W'(strobe);
+      drive_q.push_back(word);
+    end
+
+    segment_q.push_back(segment);
+    accept_q.push_back(segment);
+    sizes_q.push_back(sizes);
+  endtask
+
+  function automatic void random_defects(input int code, input int density_ppm,
+                                         output int defects[$]);
+    defects.delete();
+    for (int index = 0; index < stabilizer_count(code); index++) begin
+      if ($urandom_range(999999) < density_ppm) defects.push_back(index);
+    end
+  endfunction
+
+  task automatic add_random_round(input int code, input int density_ppm, input int erasure_percent);
+    int defects[$];
+    byte unsigned none[$];
+    ksc_comp_mode_e mode;
+    ksc_round_status_e status;
+    int pick;
+    random_defects(code, density_ppm, defects);
+    pick   = $urandom_range(99);
+    mode   = (pick < 70) ? COMP_AUTO : ksc_comp_mode_e'($urandom_range(3));
+    status = ROUND_OK;
+    if ($urandom_range(99) < erasure_percent) status = ksc_round_status_e'($urandom_range(3, 1));
+    add_round(code, defects, mode, status, $urandom_range(1), $urandom_range(2), none);
+  endtask
+
+  task automatic wait_drained(input string name);
+    longint start;
+    start = cycle;
+    while (drive_q.size() > 0 || segment_q.size() > 0) begin
+      @(posedge clk);
+      if (cycle - start > TimeoutCycles) begin
+        fail($sformatf(
+             "%s: timed out with %0d words and %0d segments left",
+             name,
+             drive_q.size(),
+             segment_q.size()
+             ));
+        drive_q.delete();
+        segment_q.delete();
+        accept_q.delete();
+        sizes_q.delete();
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic start_phase();
+    phase_first_accept = -1;
+    phase_last_accept = -1;
+    phase_rounds = 0;
+    phase_words = 0;
+    worst_rate = 1.0e9;
+    worst_rate_defects = 0;
+    worst_rate_cycles = 0;
+    latency_min = 1 << 30;
+    rate_round = null;
+    latency_max = 0;
+  endtask
+
+  task automatic report_phase(input string name);
+    longint cycles;
+    cycles = phase_last_accept - phase_first_accept + 1;
+    if (phase_rounds == 0) return;
+    $display("%-28s rounds %5d  cycles/round %6.2f  words/cycle %4.2f  latency %0d..%0d%s", name,
+             phase_rounds, real'(cycles) / real'(phase_rounds), real'(phase_words) / real'(cycles),
+             latency_min, latency_max, (worst_rate < 1.0e8) ? $sformatf
+             ("  worst %0.2f defects/cycle (%0d in %0d)", worst_rate, worst_rate_defects,
+              worst_rate_cycles) : "");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Worked examples of the specification, section Payload codings
+  // ---------------------------------------------------------------------------
+
+  task automatic check_bytes(input string what, input byte unsigned got[$],
+                             input byte unsigned want[$]);
+    if (got != want) fail($sformatf("%s: %s, expected %s", what, hex_bytes(got), hex_bytes(want)));
+  endtask
+
+  task automatic worked_examples();
+    int few_defects[$];
+    int far_defects[$];
+    int bits[NumCodings];
+    byte unsigned payload[$];
+    byte unsigned none[$];
+    byte unsigned raw_large[$];
+
+    few_defects = '{2, 5};
+    far_defects = '{0, 311, 312, 623};
+
+    // Reference encoder against the published bytes
+    encode(1, few_defects, 3, payload);
+    check_bytes("d = 3 RICE3", payload, '{8'h44});
+    size_codings(12, far_defects, bits);
+    if (bytes_of(bits[4]) != 8 || bytes_of(bits[5]) != 6 || bytes_of(bits[6]) != 5) begin
+      fail("d = 25 Rice sizes");
+    end
+    encode(12, far_defects, 4, payload);
+    check_bytes("d = 25 RICE4", payload, '{8'hE0, 8'hFF, 8'hFF, 8'h0C, 8'hFC, 8'hFF, 8'h9F, 8'hFD});
+    encode(12, far_defects, 5, payload);
+    check_bytes("d = 25 RICE5", payload, '{8'hC0, 8'h7F, 8'h16, 8'hF8, 8'hCF, 8'hFE});
+
+    // Through the coder, in every compression mode
+    add_round(1, few_defects, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h24});
+    add_round(1, few_defects, COMP_RAW, ROUND_OK, 1'b0, 0, '{8'h24});
+    add_round(1, few_defects, COMP_SPARSE, ROUND_OK, 1'b1, 0, '{8'h2A});
+    add_round(1, few_defects, COMP_RICE, ROUND_OK, 1'b0, 0, '{8'hE4});
+    add_round(12, far_defects, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h00, 8'hDC, 8'h84, 8'hD3, 8'h9B});
+    add_round(12, far_defects, COMP_SPARSE, ROUND_OK, 1'b0, 0,
+              '{8'h00, 8'hDC, 8'h84, 8'hD3, 8'h9B});
+    add_round(12, far_defects, COMP_RICE, ROUND_OK, 1'b0, 0, '{8'h80, 8'h67, 8'h03, 8'h9E, 8'hFD});
+    raw_large = {8'h01};
+    for (int i = 1; i < 78; i++) raw_large.push_back(8'h00);
+    raw_large[311/8] = 8'h80;
+    raw_large[312/8] = 8'h01;
+    raw_large[623/8] = 8'h80;
+    add_round(12, far_defects, COMP_RAW, ROUND_OK, 1'b0, 0, raw_large);
+    // An empty round is SPARSE with no payload
+    few_defects.delete();
+    add_round(12, few_defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none);
+    add_round(1, few_defects, COMP_AUTO, ROUND_OK, 1'b1, 0, none);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    int rounds;
+    int codes[4];
+    int densities[4];
+    string density_names[4];
+
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 150;
+    codes = '{1, 2, 4, 12};
+    densities = '{0, 10000, 40000, 300000};
+    density_names = '{"0%", "1%", "4%", "30%"};
+
+    errors = 0;
+    cycle = 0;
+    phase = 0;
+    got_open = 1'b0;
+    input_gap_percent = 0;
+    output_ready_percent = 100;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    @(posedge clk);
+
+    start_phase();
+    worked_examples();
+    wait_drained("worked examples");
+    report_phase("worked examples");
+
+    // Full rate, distances by densities
+    phase = 1;
+    foreach (codes[c]) begin
+      foreach (densities[p]) begin
+        start_phase();
+        for (int r = 0; r < rounds; r++) add_random_round(codes[c], densities[p], 0);
+        wait_drained("random");
+        report_phase($sformatf("d = %0d, %s", 2 * codes[c] + 1, density_names[p]));
+      end
+    end
+
+    // Dense words, more than eight defects each
+    foreach (codes[c]) begin
+      if (codes[c] < 4) continue;
+      start_phase();
+      for (int r = 0; r < rounds / 2; r++) add_random_round(codes[c], 500000 + 450000 * (r % 2), 0);
+      wait_drained("dense");
+      report_phase($sformatf("d = %0d, 50%% and 95%%", 2 * codes[c] + 1));
+    end
+
+    // Every distance, erasures and stalls on both sides
+    start_phase();
+    input_gap_percent = 20;
+    output_ready_percent = 60;
+    for (int r = 0; r < 4 * rounds; r++) begin
+      add_random_round($urandom_range(12, 1), 1000 * $urandom_range(300), 20);
+    end
+    wait_drained("stalls");
+    report_phase("all distances, stalls");
+
+    // Long output stalls fill every queue
+    start_phase();
+    input_gap_percent = 0;
+    output_ready_percent = 5;
+    for (int r = 0; r < rounds; r++) add_random_round($urandom_range(12, 1), 40000, 10);
+    wait_drained("output stalls");
+    report_phase("output mostly stalled");
+
+    $display("codings sent (RAW SPARSE RICE2..6): directed %p, random %p", coding_seen[0],
+             coding_seen[1]);
+    for (int coding = 0; coding < NumCodings; coding++) begin
+      if (coding_seen[1][coding] == 0) fail($sformatf("coding %0d never sent", coding));
+    end
+    if (sizes_q.size() != 0) fail($sformatf("%0d sized rounds missing", sizes_q.size()));
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
