@@ -368,7 +368,9 @@ module ksc_tx_ingest
 
           // Event word and history access
           word_valid = 1'b1;
-          word_zero = round_zero;
+          // A round with an unusable history is erased anyway. Taking zero
+          // keeps unwritten history words out of the events.
+          word_zero = round_zero || round_hist_bad;
           word_mask = expect_last;
           word_mask_bits = last_beat_bits(round_distance);
           hist_addr             = HistAddrWidth'(dec_user_q.patch) * HistAddrWidth'(KSC_MAX_BEATS)
