@@ -28,7 +28,7 @@ module ksc_rx_lane
   // A waiting block start older than this is from a lane too far out to pair
   localparam logic [PtrW-1:0] StaleCount = PtrW'(KSC_MAX_DESKEW_WORDS + 2);
   localparam logic [4:0] WaitMax = 5'(KSC_MAX_DESKEW_WORDS + 2);
-  // The streaming lane waits only while its buffer has room for the whole wait
+  // The streaming lane starts a wait only if its buffer has room for all of it
   localparam logic [PtrW-1:0] WaitRoom = PtrW'(Depth - KSC_MAX_DESKEW_WORDS - 4);
 
   typedef struct packed {
@@ -226,7 +226,8 @@ module ksc_rx_lane
             paired_d = 1'b1;
             pop = '1;
             wait_d = '0;
-          end else if (other_usable && (wait_q < WaitMax) && (count[stream_lane] < WaitRoom)) begin
+          end else if (other_usable && (wait_q < WaitMax) &&
+                       ((wait_q != '0) || (count[stream_lane] < WaitRoom))) begin
             wait_d = wait_q + 1'b1;
           end else begin
             pop[stream_lane] = 1'b1;

@@ -4,8 +4,8 @@
 // walks the two bytes in order, can take a header wherever one ends: at the
 // expected place, or anywhere while searching after a header-check failure.
 // A search candidate must lie 0 to KSC_SEARCH_AHEAD - 1 numbers ahead of E;
-// if its CRC-32 then fails we search on from the byte after it, and a marker
-// with a pointer ends the search. Every segment end is handed on with a
+// if its CRC-32 then fails we search on from the byte after it. A marker
+// with a pointer ends the search at the byte it points to. Every segment end is handed on with a
 // snapshot of its header, CRC-32 result, buffer reservation and RAW count.
 `include "ksc_assert.svh"
 
@@ -207,6 +207,7 @@ module ksc_rx_segment_parse
   logic reserve_fire;
   logic [3:0] reserve_words;
 
+  logic [KSC_POINTER_W-1:0] skip_pointer_q;
   logic [Slots-1:0] take;
   logic [Slots-1:0] search_hit;
   logic [Slots-1:0][3:0] need_words;
@@ -287,9 +288,17 @@ module ksc_rx_segment_parse
             end
           end
           ParseSkip: begin
-            count_d = count_d - 1'b1;
-            if (count_d == '0) begin
-              state_d = ParseIdle;
+            // Only a header that straddles the marker can end in the first
+            // bytes of the block; any other candidate lies inside the segment
+            // in flight.
+            if (search_hit[j] && ((skip_pointer_q - count_d) < 10'(KSC_HEADER_BYTES - 1))) begin
+              take[j]  = 1'b1;
+              search_d = 1'b1;
+            end else begin
+              count_d = count_d - 1'b1;
+              if (count_d == '0) begin
+                state_d = ParseIdle;
+              end
             end
           end
           ParseBody: begin
@@ -354,6 +363,7 @@ module ksc_rx_segment_parse
       fits_q <= 1'b0;
       words_q <= '0;
       base_q <= '0;
+      skip_pointer_q <= '0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
@@ -366,6 +376,9 @@ module ksc_rx_segment_parse
       fits_q <= fits_d;
       words_q <= words_d;
       base_q <= base_d;
+      if (bytes_q.block_start) begin
+        skip_pointer_q <= bytes_q.pointer;
+      end
     end
   end
 
