@@ -1,0 +1,11 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_crc_pkg.sv
+rtl/common/ksc_fifo.sv
+rtl/common/ksc_lane_align.sv
+rtl/rx/ksc_rx_lane.sv
+rtl/rx/ksc_rx_segment_parse.sv
+rtl/rx/ksc_rx_segment_window.sv
+rtl/rx/ksc_rx_segbuf.sv
+rtl/rx/ksc_rx_segment.sv
+dv/unit/rxlink/tb_rxlink.sv
