@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_crc_pkg.sv
+rtl/common/ksc_lane_align.sv
+rtl/rx/ksc_rx_return_tx.sv
+dv/unit/rxlink/tb_rxlink_return.sv
