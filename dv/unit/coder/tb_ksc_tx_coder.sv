@@ -4,6 +4,8 @@
 module tb_ksc_tx_coder;
 
   import ksc_pkg::*;
+  import ksc_tx_coder_pkg::KSC_STORE_WORDS;
+  import ksc_tx_coder_pkg::KSC_ROUND_QUEUE;
 
   localparam int unsigned NumCodings = 7;
   localparam int unsigned TimeoutCycles = 400000;
@@ -195,6 +197,8 @@ module tb_ksc_tx_coder;
   int coding_seen[2][NumCodings];
 
   expected_segment rate_round;
+  int store_used_max;
+  int rounds_queued_max;
   byte unsigned got_payload[$];
   ksc_tx_seg_desc_t got_desc;
   bit got_open;
@@ -316,6 +320,16 @@ module tb_ksc_tx_coder;
     end
     if (got_desc.kind == SEG_DATA) coding_seen[want.phase][got_desc.coding]++;
   endtask
+
+  // Credit limits of pass one must be reached by the stalled phases
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(u_dut.u_size.used_q) > store_used_max) store_used_max = int'(u_dut.u_size.used_q);
+      if (int'(u_dut.u_size.rounds_q) > rounds_queued_max) begin
+        rounds_queued_max = int'(u_dut.u_size.rounds_q);
+      end
+    end
+  end
 
   // Bit counts of every coding, taken where pass one finishes a round
   always @(posedge clk) begin
@@ -515,13 +529,21 @@ module tb_ksc_tx_coder;
 
   task automatic report_phase(input string name);
     longint cycles;
+    string  worst;
     cycles = phase_last_accept - phase_first_accept + 1;
     if (phase_rounds == 0) return;
-    $display("%-28s rounds %5d  cycles/round %6.2f  words/cycle %4.2f  latency %0d..%0d%s", name,
+    worst = "";
+    if (worst_rate < 1.0e8) begin
+      worst = $sformatf(
+          "  worst %0.2f defects/cycle (%0d in %0d)",
+          worst_rate,
+          worst_rate_defects,
+          worst_rate_cycles
+      );
+    end
+    $display("%s: rounds %0d, cycles/round %0.2f, words/cycle %0.2f, latency %0d..%0d%s", name,
              phase_rounds, real'(cycles) / real'(phase_rounds), real'(phase_words) / real'(cycles),
-             latency_min, latency_max, (worst_rate < 1.0e8) ? $sformatf
-             ("  worst %0.2f defects/cycle (%0d in %0d)", worst_rate, worst_rate_defects,
-              worst_rate_cycles) : "");
+             latency_min, latency_max, worst);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -588,6 +610,8 @@ module tb_ksc_tx_coder;
     int densities[4];
     string density_names[4];
 
+    store_used_max = 0;
+    rounds_queued_max = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 150;
     codes = '{1, 2, 4, 12};
@@ -648,6 +672,31 @@ module tb_ksc_tx_coder;
     wait_drained("output stalls");
     report_phase("output mostly stalled");
 
+    // Reset in mid-traffic, then traffic again
+    input_gap_percent = 0;
+    output_ready_percent = 50;
+    for (int r = 0; r < rounds; r++) add_random_round($urandom_range(12, 1), 40000, 10);
+    repeat ($urandom_range(300, 50)) @(posedge clk);
+    @(negedge clk) rst_n = 1'b0;
+    drive_q.delete();
+    segment_q.delete();
+    accept_q.delete();
+    sizes_q.delete();
+    got_open = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    #0.1;
+    if (evt_ready !== 1'b1) fail("input not ready in the first cycle after reset");
+    start_phase();
+    output_ready_percent = 100;
+    for (int r = 0; r < rounds; r++) add_random_round($urandom_range(12, 1), 40000, 10);
+    wait_drained("after reset");
+    report_phase("after a reset in traffic");
+
+    $display("pass one peaks: %0d of %0d store words, %0d of %0d rounds", store_used_max,
+             KSC_STORE_WORDS, rounds_queued_max, KSC_ROUND_QUEUE);
+    if (store_used_max != KSC_STORE_WORDS) fail("word store never filled");
+    if (rounds_queued_max != KSC_ROUND_QUEUE) fail("round queue never filled");
     $display("codings sent (RAW SPARSE RICE2..6): directed %p, random %p", coding_seen[0],
              coding_seen[1]);
     for (int coding = 0; coding < NumCodings; coding++) begin
