@@ -226,7 +226,6 @@ module ksc_tx_ingest
 
   // Working values
   logic                                                   still_open;
-  logic                                                   skip_open;
   logic                                                   continues;
   logic            [     KSC_BEAT_W-1:0]                  beat_index;
   logic            [     KSC_BEAT_W-1:0]                  round_beats;
@@ -297,127 +296,120 @@ module ksc_tx_ingest
 
     // Strobe while a round is open
     still_open             = open_q;
-    skip_open              = skip_q;
     if (dec_strobe_q) begin
       strobe_time_d = dec_time_q;
       if (open_q) begin
         close_valid                = 1'b1;
         hist_state_d[open_patch_q] = HIST_INVALID;
         still_open                 = 1'b0;
-        skip_open                  = 1'b1;
-        skip_d                     = 1'b1;
-        skip_patch_d               = open_patch_q;
-        skip_tag_d                 = open_tag_q;
       end
     end
     open_d = still_open;
 
     if (dec_beat_q) begin
-      if (!dec_ctrl_enable_q) begin
+      if (!dec_ctrl_enable_q || !dec_patch_enable_q) begin
         discard = 1'b1;
-      end else if (skip_open && (dec_user_q.patch == skip_patch_d) &&
-                   (dec_user_q.round == skip_tag_d)) begin
-        // Rest of a round that already ended, up to its TLAST
+      end else if (skip_q && (dec_user_q.patch == skip_patch_q) &&
+                   (dec_user_q.round == skip_tag_q)) begin
+        // Rest of a round that lost its TLAST, up to the TLAST
         discard = 1'b1;
         if (dec_last_q) begin
           skip_d = 1'b0;
         end
       end else begin
         skip_d = 1'b0;
-        if (!dec_patch_enable_q) begin
-          discard = 1'b1;
-        end else begin
-          continues = still_open && (dec_user_q.patch == open_patch_q) &&
+        continues = still_open && (dec_user_q.patch == open_patch_q) &&
                       (dec_user_q.round == open_tag_q);
 
-          // Interleaved patch or tag
-          if (still_open && !continues) begin
-            close_valid                = 1'b1;
-            hist_state_d[open_patch_q] = HIST_INVALID;
-          end
+        // Interleaved patch or tag
+        if (still_open && !continues) begin
+          close_valid                = 1'b1;
+          hist_state_d[open_patch_q] = HIST_INVALID;
+        end
 
-          if (continues) begin
-            beat_index          = open_beat_q;
-            round_distance      = open_distance_q;
-            round_erasure       = open_erasure_q || dec_user_q.erasure;
-            round_zero          = open_zero_q;
-            round_hist_bad      = open_hist_bad_q;
-            round_time          = open_time_q;
-            word_meta.comp_mode = open_comp_mode_q;
-          end else begin
-            // First beat: history state after any close in this cycle
-            if (close_valid && (open_patch_q == dec_user_q.patch)) begin
-              patch_state = HIST_INVALID;
-            end
-            reset_pending = dec_use_new_q && dec_cfg_reset_q && !applied_q[dec_user_q.patch];
-            if (dec_use_new_q) begin
-              applied_d[dec_user_q.patch] = 1'b1;
-            end
-            beat_index = '0;
-            round_distance = dec_distance_q;
-            round_erasure = dec_user_q.erasure;
-            round_zero = reset_pending || (patch_state == HIST_RESET);
-            round_hist_bad = !round_zero && ((patch_state == HIST_INVALID) ||
+        if (continues) begin
+          beat_index          = open_beat_q;
+          round_distance      = open_distance_q;
+          round_erasure       = open_erasure_q || dec_user_q.erasure;
+          round_zero          = open_zero_q;
+          round_hist_bad      = open_hist_bad_q;
+          round_time          = open_time_q;
+          word_meta.comp_mode = open_comp_mode_q;
+        end else begin
+          // First beat: history state after any close in this cycle
+          if (close_valid && (open_patch_q == dec_user_q.patch)) begin
+            patch_state = HIST_INVALID;
+          end
+          reset_pending = dec_use_new_q && dec_cfg_reset_q && !applied_q[dec_user_q.patch];
+          if (dec_use_new_q) begin
+            applied_d[dec_user_q.patch] = 1'b1;
+          end
+          beat_index = '0;
+          round_distance = dec_distance_q;
+          round_erasure = dec_user_q.erasure;
+          round_zero = reset_pending || (patch_state == HIST_RESET);
+          round_hist_bad = !round_zero && ((patch_state == HIST_INVALID) ||
                              (next_tag_q[dec_user_q.patch] != dec_user_q.round));
-            word_meta.comp_mode = dec_comp_mode_q;
-          end
+          word_meta.comp_mode = dec_comp_mode_q;
+        end
 
-          round_beats = ksc_beats(round_distance);
-          expect_last = (beat_index == round_beats - 1'b1);
-          round_ends = dec_last_q || expect_last;
+        round_beats = ksc_beats(round_distance);
+        expect_last = (beat_index == round_beats - 1'b1);
+        round_ends = dec_last_q || expect_last;
 
-          // Event word and history access
-          word_valid = 1'b1;
-          // A round with an unusable history is erased anyway. Taking zero
-          // keeps unwritten history words out of the events.
-          word_zero = round_zero || round_hist_bad;
-          word_mask = expect_last;
-          word_mask_bits = last_beat_bits(round_distance);
-          hist_addr             = HistAddrWidth'(dec_user_q.patch) * HistAddrWidth'(KSC_MAX_BEATS)
+        // Event word and history access
+        word_valid = 1'b1;
+        // A round with an unusable history is erased anyway. Taking zero
+        // keeps unwritten history words out of the events.
+        word_zero = round_zero || round_hist_bad;
+        word_mask = expect_last;
+        word_mask_bits = last_beat_bits(round_distance);
+        hist_addr             = HistAddrWidth'(dec_user_q.patch) * HistAddrWidth'(KSC_MAX_BEATS)
                                   + HistAddrWidth'(beat_index);
-          word_meta.patch = dec_user_q.patch;
-          word_meta.round = dec_user_q.round;
-          word_meta.distance = round_distance;
-          word_meta.beat = beat_index;
-          word_meta.first = !continues;
-          word_meta.last = round_ends;
-          word_meta.has_events = 1'b1;
-          word_meta.strobe_time = round_time;
+        word_meta.patch = dec_user_q.patch;
+        word_meta.round = dec_user_q.round;
+        word_meta.distance = round_distance;
+        word_meta.beat = beat_index;
+        word_meta.first = !continues;
+        word_meta.last = round_ends;
+        word_meta.has_events = 1'b1;
+        word_meta.strobe_time = round_time;
 
-          if (round_ends) begin
-            open_d = 1'b0;
-            next_tag_d[dec_user_q.patch] = dec_tag_next_q;
-            if (dec_last_q != expect_last) begin
-              word_meta.status = ROUND_INCOMPLETE;
-              hist_state_d[dec_user_q.patch] = HIST_INVALID;
-              if (!dec_last_q) begin
-                skip_d       = 1'b1;
-                skip_patch_d = dec_user_q.patch;
-                skip_tag_d   = dec_user_q.round;
-              end
-            end else if (round_hist_bad) begin
-              word_meta.status = ROUND_HISTORY;
-              hist_state_d[dec_user_q.patch] = HIST_VALID;
-            end else if (round_erasure) begin
-              word_meta.status = ROUND_READOUT;
-              hist_state_d[dec_user_q.patch] = HIST_INVALID;
-            end else begin
-              word_meta.status = ROUND_OK;
-              word_meta.reset = round_zero;
-              hist_state_d[dec_user_q.patch] = HIST_VALID;
+        if (round_ends) begin
+          open_d = 1'b0;
+          next_tag_d[dec_user_q.patch] = dec_tag_next_q;
+          if (dec_last_q != expect_last) begin
+            word_meta.status = ROUND_INCOMPLETE;
+            hist_state_d[dec_user_q.patch] = HIST_INVALID;
+            if (!dec_last_q) begin
+              skip_d       = 1'b1;
+              skip_patch_d = dec_user_q.patch;
+              skip_tag_d   = dec_user_q.round;
             end
+          end else if (round_hist_bad) begin
+            // A flagged round leaves the history invalid here too, so no
+            // data is ever computed from results the readout distrusted.
+            word_meta.status = ROUND_HISTORY;
+            hist_state_d[dec_user_q.patch] = round_erasure ? HIST_INVALID : HIST_VALID;
+          end else if (round_erasure) begin
+            word_meta.status = ROUND_READOUT;
+            hist_state_d[dec_user_q.patch] = HIST_INVALID;
           end else begin
-            open_d           = 1'b1;
-            open_patch_d     = dec_user_q.patch;
-            open_tag_d       = dec_user_q.round;
-            open_beat_d      = beat_index + 1'b1;
-            open_distance_d  = round_distance;
-            open_comp_mode_d = word_meta.comp_mode;
-            open_time_d      = round_time;
-            open_erasure_d   = round_erasure;
-            open_zero_d      = round_zero;
-            open_hist_bad_d  = round_hist_bad;
+            word_meta.status = ROUND_OK;
+            word_meta.reset = round_zero;
+            hist_state_d[dec_user_q.patch] = HIST_VALID;
           end
+        end else begin
+          open_d           = 1'b1;
+          open_patch_d     = dec_user_q.patch;
+          open_tag_d       = dec_user_q.round;
+          open_beat_d      = beat_index + 1'b1;
+          open_distance_d  = round_distance;
+          open_comp_mode_d = word_meta.comp_mode;
+          open_time_d      = round_time;
+          open_erasure_d   = round_erasure;
+          open_zero_d      = round_zero;
+          open_hist_bad_d  = round_hist_bad;
         end
       end
     end
