@@ -220,9 +220,9 @@ The round tags number the rounds. The deadline reference of a patch round is the
 
 Each patch keeps a history state: *reset* (the next round is XORed against zero), *valid* or *invalid*. Every patch is in *reset* after a transmit reset. The outcome of a patch round is decided in this order:
 
-1. A beat for a patch that is disabled in the configuration version of its round tag is discarded and counted. Nothing is sent.
+1. A beat for a patch that is disabled in the configuration version of its round tag is discarded and counted. Nothing is sent, and the beat does not end another patch's open round.
 2. The round is *incomplete* if ``TLAST`` comes before beat ceil(n/64) − 1, if the expected last beat comes without ``TLAST``, if a beat of another patch or another round tag arrives before the round ends, or if ``round_strobe_i`` pulses while the round is open. An incomplete round is sent as an ERASURE segment with cause INCOMPLETE and leaves the history *invalid*. After a missing ``TLAST``, further beats of the same patch and tag up to and including ``TLAST`` are discarded.
-3. If the history was *invalid*, or the round tag is not the previous tag of the patch plus one (modulo 2^16) while the history is *valid*, the round is sent as an ERASURE with cause HISTORY. Its results are written to the history, which becomes *valid*.
+3. If the history was *invalid*, or the round tag is not the previous tag of the patch plus one (modulo 2^16) while the history is *valid*, the round is sent as an ERASURE with cause HISTORY. Its results are written to the history, which becomes *valid*, unless a beat of the round carried the readout erasure flag, in which case the history stays *invalid*.
 4. If any beat carried the readout erasure flag, the round is sent as an ERASURE with cause READOUT. Its results are written to the history, which becomes *invalid*, so the next round of the patch is an ERASURE with cause HISTORY. The results of a flagged round can't be trusted, and without this rule the next round would be delivered as data computed from them.
 5. Otherwise the round is sent as DATA. If the history was *reset* the segment carries the reset flag. The results are written and the history becomes *valid*.
 
