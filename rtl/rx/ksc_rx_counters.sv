@@ -1,0 +1,146 @@
+// Saturating 32-bit event counters held in a RAM. Each counter gathers its
+// increments in a small accumulator, and a round robin reads one counter per
+// cycle and writes back the RAM value plus its accumulator. A clear zeroes the
+// accumulator and marks the RAM value stale until the next write back, so the
+// RAM write port has one user. A register read takes the RAM read port in the
+// transfer's setup phase and adds the accumulator, so reads are exact.
+`include "ksc_assert.svh"
+
+module ksc_rx_counters #(
+    parameter int unsigned NUM_COUNTERS = 160,
+    localparam int unsigned IndexW = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic [NUM_COUNTERS-1:0] inc_i,
+    input  logic                    clear_valid_i,
+    input  logic [      IndexW-1:0] clear_index_i,
+    input  logic                    read_valid_i,
+    input  logic [      IndexW-1:0] read_index_i,
+    output logic [            31:0] read_data_o
+);
+
+  localparam int unsigned CountW = 32;
+  // A register read steals the read port at most every other cycle, so every
+  // counter is written back within 2 * NUM_COUNTERS + 1 cycles
+  localparam int unsigned MaxLag = 2 * NUM_COUNTERS + 1;
+  localparam int unsigned AccW = $clog2(MaxLag + 1);
+  localparam logic [IndexW-1:0] LastIndex = IndexW'(NUM_COUNTERS - 1);
+
+  function automatic logic [CountW-1:0] add_saturate(input logic [CountW-1:0] value,
+                                                     input logic [AccW-1:0] increment);
+    logic [CountW:0] sum;
+    sum = {1'b0, value} + (CountW + 1)'(increment);
+    return sum[CountW] ? '1 : sum[CountW-1:0];
+  endfunction
+
+  logic [NUM_COUNTERS-1:0][AccW-1:0] acc_q;
+  // Counters start stale, so the first write back initializes the RAM
+  logic [NUM_COUNTERS-1:0] stale_q;
+
+  // Read port: register reads first, then the round robin
+  logic read_taken;
+  logic read_taken_q;
+  logic [IndexW-1:0] robin_q;
+  logic fetch_valid_q;
+  logic [IndexW-1:0] fetch_index_q;
+  logic [CountW-1:0] ram_rdata;
+
+  assign read_taken = read_valid_i && !read_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_taken_q <= 1'b0;
+      robin_q <= '0;
+      fetch_valid_q <= 1'b0;
+      fetch_index_q <= '0;
+    end else begin
+      read_taken_q  <= read_taken;
+      fetch_valid_q <= !read_taken;
+      if (!read_taken) begin
+        fetch_index_q <= robin_q;
+        robin_q <= (robin_q == LastIndex) ? '0 : robin_q + 1'b1;
+      end
+    end
+  end
+
+  // Write back
+  logic [  AccW-1:0] fetch_acc;
+  logic [CountW-1:0] write_data;
+
+  assign fetch_acc = acc_q[fetch_index_q];
+  assign write_data = stale_q[fetch_index_q] ? CountW'(fetch_acc) : add_saturate(
+      ram_rdata, fetch_acc
+  );
+
+  ksc_ram_1r1w #(
+      .DEPTH(NUM_COUNTERS),
+      .WIDTH(CountW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (fetch_valid_q),
+      .waddr_i(fetch_index_q),
+      .wdata_i(write_data),
+      .re_i   (1'b1),
+      .raddr_i(read_taken ? read_index_i : robin_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // Accumulators
+  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : gen_acc
+    logic clear;
+    logic written;
+
+    assign clear   = clear_valid_i && (clear_index_i == IndexW'(k));
+    assign written = fetch_valid_q && (fetch_index_q == IndexW'(k));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acc_q[k]   <= '0;
+        stale_q[k] <= 1'b1;
+      end else if (clear) begin
+        acc_q[k]   <= '0;
+        stale_q[k] <= 1'b1;
+      end else if (written) begin
+        acc_q[k]   <= AccW'(inc_i[k]);
+        stale_q[k] <= 1'b0;
+      end else begin
+        acc_q[k] <= acc_q[k] + AccW'(inc_i[k]);
+      end
+    end
+
+    `KSC_ASSERT(AccumulatorBound, !(acc_q[k] == '1 && inc_i[k] && !clear && !written))
+  end
+
+  // Register read. The RAM returns the word from before a write back in the
+  // same cycle, and the accumulator is taken before that write back clears
+  // it, so the two add up to the count either way.
+  logic stale_read_q;
+  logic [AccW-1:0] acc_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_read_q <= 1'b0;
+      acc_read_q   <= '0;
+    end else if (read_taken) begin
+      stale_read_q <= stale_q[read_index_i];
+      acc_read_q   <= acc_q[read_index_i];
+    end
+  end
+
+  assign read_data_o = stale_read_q ? CountW'(acc_read_q) : add_saturate(ram_rdata, acc_read_q);
+
+  // Assertions
+  `KSC_ASSERT_KNOWN(IncrementsKnown, inc_i)
+  `KSC_ASSERT_KNOWN(ControlKnown, {clear_valid_i, read_valid_i})
+  `KSC_ASSERT(ClearIndexRange, clear_valid_i |-> clear_index_i <= LastIndex)
+  `KSC_ASSERT(ReadIndexRange, read_valid_i |-> read_index_i <= LastIndex)
+  `KSC_ASSERT(ReadsApart, read_valid_i |=> !read_valid_i)
+  `KSC_COVER(ReadDuringWriteBack, read_taken && fetch_valid_q && fetch_index_q == read_index_i)
+
+  if (NUM_COUNTERS < 2) begin : gen_size_check
+    $error("ksc_rx_counters needs at least two counters");
+  end
+
+endmodule
