@@ -1,0 +1,146 @@
+// Receive timebase: counts round strobes and keeps the strobe cycle and the
+// due cycle of the four open rounds, one round slot per round r mod 4. A
+// strobe loads the slot of its new round, and strobe_o follows one cycle
+// later, when round_o, ts_o and due_o all show that round. The due cycle and
+// slot validity are refreshed every cycle from the version, so they follow a
+// commit one cycle after it applies.
+`include "ksc_assert.svh"
+
+module ksc_rx_timebase
+  import ksc_pkg::*;
+(
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   round_strobe_i,
+    input  logic                                                   round_set_valid_i,
+    input  logic            [    KSC_ROUND_W-1:0]                  round_set_i,
+    input  ksc_rx_version_t                                        version_i,
+    output logic            [    KSC_CYCLE_W-1:0]                  cycle_o,
+    output logic            [    KSC_ROUND_W-1:0]                  round_o,
+    output logic                                                   round_valid_o,
+    output logic                                                   round_set_pending_o,
+    output logic                                                   strobe_o,
+    output logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts_o,
+    output logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_o,
+    output logic            [KSC_OPEN_ROUNDS-1:0]                  slot_valid_o
+);
+
+  localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
+  localparam int unsigned RsW = KSC_ROUND_SLOT_W;
+
+  logic [KSC_CYCLE_W-1:0] cycle_q;
+  logic [KSC_ROUND_W-1:0] round_q;
+  logic [KSC_ROUND_W-1:0] round_next;
+  logic round_valid_q;
+  logic strobe_q;
+  logic set_pending_q;
+  logic [KSC_ROUND_W-1:0] set_round_q;
+
+  // Cycle counter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  // Round counter. A set written in the cycle of a strobe is kept for the
+  // next strobe, and this strobe still follows the earlier rule.
+  assign round_next = set_pending_q ? set_round_q : round_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '1;
+      round_valid_q <= 1'b0;
+      strobe_q <= 1'b0;
+      set_pending_q <= 1'b0;
+      set_round_q <= '0;
+    end else begin
+      strobe_q <= round_strobe_i;
+      if (round_strobe_i) begin
+        round_q <= round_next;
+        round_valid_q <= 1'b1;
+      end
+      if (round_set_valid_i) begin
+        set_pending_q <= 1'b1;
+        set_round_q   <= round_set_i;
+      end else if (round_strobe_i) begin
+        set_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Round slots
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] ts_q;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] ts_d;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] slot_round_q;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] slot_round_d;
+  logic [Rounds-1:0] filled_q;
+  logic [Rounds-1:0] filled_d;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] due_q;
+  logic [Rounds-1:0] slot_valid_q;
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_slots
+    logic load;
+    logic use_new;
+    logic [KSC_LATENCY_W-1:0] latency;
+
+    assign load = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
+    assign ts_d[s] = load ? cycle_q : ts_q[s];
+    assign slot_round_d[s] = load ? round_next : slot_round_q[s];
+    assign filled_d[s] = load || filled_q[s];
+
+    // Version of the slot's round
+    assign use_new = version_i.new_valid && ksc_round_at_or_after(
+        slot_round_d[s], version_i.switch_round
+    );
+    assign latency = use_new ? version_i.timing_new.latency : version_i.timing_old.latency;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ts_q[s] <= '0;
+        slot_round_q[s] <= '0;
+        filled_q[s] <= 1'b0;
+        due_q[s] <= '0;
+        slot_valid_q[s] <= 1'b0;
+      end else begin
+        ts_q[s] <= ts_d[s];
+        slot_round_q[s] <= slot_round_d[s];
+        filled_q[s] <= filled_d[s];
+        due_q[s] <= ts_d[s] + KSC_CYCLE_W'(latency);
+        slot_valid_q[s] <= filled_d[s] && (use_new || version_i.old_valid);
+      end
+    end
+  end
+
+  assign cycle_o = cycle_q;
+  assign round_o = round_q;
+  assign round_valid_o = round_valid_q;
+  assign round_set_pending_o = set_pending_q;
+  assign strobe_o = strobe_q;
+  assign ts_o = ts_q;
+  assign due_o = due_q;
+  assign slot_valid_o = slot_valid_q;
+
+  // Assertions
+  logic [RsW-1:0] current_slot;
+  logic current_filled;
+  logic [KSC_ROUND_W-1:0] current_slot_round;
+  logic [KSC_CYCLE_W-1:0] current_ts;
+
+  assign current_slot = round_q[RsW-1:0];
+  assign current_filled = filled_q[current_slot];
+  assign current_slot_round = slot_round_q[current_slot];
+  assign current_ts = ts_q[current_slot];
+
+  `KSC_ASSERT_KNOWN(StrobeKnown, round_strobe_i)
+  `KSC_ASSERT_KNOWN(SetValidKnown, round_set_valid_i)
+  `KSC_ASSERT(SetKnown, round_set_valid_i |-> !$isunknown(round_set_i))
+  `KSC_ASSERT(StrobeSlotLoaded, strobe_q |-> current_filled && current_slot_round == round_q)
+  `KSC_ASSERT(StrobeCycle, strobe_q |-> current_ts == cycle_q - 1'b1)
+  `KSC_ASSERT(RoundValidAfterStrobe, strobe_q |-> round_valid_q)
+  `KSC_COVER(SetWithStrobe, round_set_valid_i && round_strobe_i)
+  `KSC_COVER(StrobeTakesSet, round_strobe_i && set_pending_q)
+
+endmodule
