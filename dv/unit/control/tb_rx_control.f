@@ -1,0 +1,10 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_ram_1r1w.sv
+rtl/rx/ksc_rx_control_pkg.sv
+rtl/rx/ksc_rx_timebase.sv
+rtl/rx/ksc_rx_forward.sv
+rtl/rx/ksc_rx_map.sv
+rtl/rx/ksc_rx_counters.sv
+rtl/rx/ksc_rx_control.sv
+dv/unit/control/tb_rx_control.sv

@@ -1,0 +1,837 @@
+// Receive registers and timebase over APB against a register model
+`timescale 1ns / 1ps
+
+module tb_rx_control;
+
+  import ksc_pkg::*;
+
+  parameter int unsigned NUM_LINKS = 8;
+  parameter int unsigned NUM_PORTS = 8;
+  parameter int unsigned COUNTER_CYCLES = 4000;
+
+  localparam int unsigned LinkW = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
+  localparam int unsigned Entries = NUM_LINKS * KSC_MAX_PATCHES;
+  localparam int unsigned ScanCycles = Entries + 4;
+
+  logic clk;
+  logic rst_n;
+  int errors;
+
+  // APB
+  logic [11:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Timebase
+  logic round_strobe;
+  logic round_set_valid;
+  logic [KSC_ROUND_W-1:0] round_set;
+  logic [KSC_CYCLE_W-1:0] cycle;
+  logic [KSC_ROUND_W-1:0] round;
+  logic round_valid;
+  logic round_set_pending;
+  logic strobe;
+  logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts;
+  logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due;
+  logic [KSC_OPEN_ROUNDS-1:0] slot_valid;
+
+  // Control
+  ksc_rx_cfg_t cfg;
+  ksc_rx_version_t version;
+  ksc_link_map_t [NUM_LINKS-1:0] map_old;
+  ksc_link_map_t [NUM_LINKS-1:0] map_new;
+  logic [NUM_PORTS-1:0][KSC_SLOTS-1:0] slots_old;
+  logic [NUM_PORTS-1:0][KSC_SLOTS-1:0] slots_new;
+  logic [NUM_LINKS-1:0][1:0] lane_allow;
+  logic [NUM_LINKS-1:0] fwd_valid;
+  logic [NUM_LINKS-1:0] fwd_ready;
+  logic [NUM_LINKS-1:0][7:0] fwd_tag;
+  logic [NUM_LINKS-1:0][7:0] fwd_addr;
+  logic [NUM_LINKS-1:0][31:0] fwd_data;
+  logic [NUM_LINKS-1:0] ack_valid;
+  logic [NUM_LINKS-1:0][7:0] ack_tag;
+  logic [NUM_LINKS-1:0][7:0] ack_status;
+  logic [NUM_LINKS-1:0] txstat_valid;
+  logic [NUM_LINKS-1:0][63:0] txstat;
+  logic [NUM_LINKS-1:0][KSC_LINK_COUNTERS-1:0] link_count;
+  logic [NUM_PORTS-1:0][KSC_PORT_COUNTERS-1:0] port_count;
+  logic [NUM_LINKS-1:0][1:0] lane_up;
+  logic [NUM_LINKS-1:0] restart;
+  logic [NUM_LINKS-1:0] numbering;
+  logic [NUM_PORTS-1:0] decoder_fault;
+
+  ksc_rx_timebase u_timebase (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .round_strobe_i     (round_strobe),
+      .round_set_valid_i  (round_set_valid),
+      .round_set_i        (round_set),
+      .version_i          (version),
+      .cycle_o            (cycle),
+      .round_o            (round),
+      .round_valid_o      (round_valid),
+      .round_set_pending_o(round_set_pending),
+      .strobe_o           (strobe),
+      .ts_o               (ts),
+      .due_o              (due),
+      .slot_valid_o       (slot_valid)
+  );
+
+  ksc_rx_control #(
+      .NUM_LINKS(NUM_LINKS),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_control (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .paddr_i            (paddr),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (3'b000),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr),
+      .irq_o              (irq),
+      .cycle_i            (cycle),
+      .round_i            (round),
+      .round_set_pending_i(round_set_pending),
+      .round_set_valid_o  (round_set_valid),
+      .round_set_o        (round_set),
+      .cfg_o              (cfg),
+      .version_o          (version),
+      .map_old_o          (map_old),
+      .map_new_o          (map_new),
+      .slots_old_o        (slots_old),
+      .slots_new_o        (slots_new),
+      .lane_allow_o       (lane_allow),
+      .fwd_valid_o        (fwd_valid),
+      .fwd_ready_i        (fwd_ready),
+      .fwd_tag_o          (fwd_tag),
+      .fwd_addr_o         (fwd_addr),
+      .fwd_data_o         (fwd_data),
+      .ack_valid_i        (ack_valid),
+      .ack_tag_i          (ack_tag),
+      .ack_status_i       (ack_status),
+      .txstat_valid_i     (txstat_valid),
+      .txstat_i           (txstat),
+      .link_count_i       (link_count),
+      .port_count_i       (port_count),
+      .lane_up_i          (lane_up),
+      .restart_i          (restart),
+      .numbering_i        (numbering),
+      .decoder_fault_i    (decoder_fault)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.389 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks and APB transfers
+  // ---------------------------------------------------------------------------
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strb;
+    snapshot_counters();
+    @(negedge clk);
+    penable = 1'b1;
+    #0.1;
+    check(pready === 1'b1, "pready low in the access phase");
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #0.1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, input bit expect_err);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, data, 4'hF, rdata, err);
+    check(err === expect_err, $sformatf(
+          "write 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] value, input bit expect_err);
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, value, err);
+    check(err === expect_err, $sformatf(
+          "read 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask);
+    logic [31:0] value;
+    read_reg(addr, value, 1'b0);
+    check((value & mask) === (expected & mask), $sformatf(
+          "read 0x%03h: 0x%08h, expected 0x%08h (mask 0x%08h)", addr, value, expected, mask));
+  endtask
+
+  logic [KSC_CYCLE_W-1:0] last_strobe_cycle;
+
+  task automatic strobe_round();
+    @(negedge clk);
+    round_strobe = 1'b1;
+    last_strobe_cycle = cycle;
+    @(negedge clk);
+    round_strobe = 1'b0;
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter model
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NumCounters =
+      NUM_LINKS * KSC_LINK_COUNTERS + NUM_PORTS * KSC_PORT_COUNTERS;
+
+  longint unsigned model_count[NumCounters];
+  longint unsigned snapshot[NumCounters];
+  bit counters_random;
+  int unsigned counter_density;
+
+  function automatic int counter_of_address(input logic [11:0] addr);
+    int unsigned a;
+    a = addr;
+    if (a[1:0] != 0) return -1;
+    if (a >= 'h800 && a < 'h800 + 64 * NUM_LINKS &&
+        ((a - 'h800) % 64) / 4 < KSC_LINK_COUNTERS) begin
+      return ((a - 'h800) / 64) * KSC_LINK_COUNTERS + ((a - 'h800) % 64) / 4;
+    end
+    if (a >= 'hC00 && a < 'hC00 + 32 * NUM_PORTS &&
+        ((a - 'hC00) % 32) / 4 < KSC_PORT_COUNTERS) begin
+      return NUM_LINKS * KSC_LINK_COUNTERS + ((a - 'hC00) / 32) * KSC_PORT_COUNTERS +
+          ((a - 'hC00) % 32) / 4;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [11:0] counter_address(input int unsigned k);
+    if (k < NUM_LINKS * KSC_LINK_COUNTERS) begin
+      return 12'('h800 + 64 * (k / KSC_LINK_COUNTERS) + 4 * (k % KSC_LINK_COUNTERS));
+    end
+    k -= NUM_LINKS * KSC_LINK_COUNTERS;
+    return 12'('hC00 + 32 * (k / KSC_PORT_COUNTERS) + 4 * (k % KSC_PORT_COUNTERS));
+  endfunction
+
+  function automatic void snapshot_counters();
+    for (int k = 0; k < NumCounters; k++) snapshot[k] = model_count[k];
+  endfunction
+
+  always @(posedge clk) begin
+    int clear;
+    logic [NumCounters-1:0] inc;
+    inc   = {port_count, link_count};
+    clear = -1;
+    if (psel && penable && pwrite && pstrb == 4'hF) clear = counter_of_address(paddr);
+    for (int k = 0; k < NumCounters; k++) begin
+      if (k == clear) begin
+        model_count[k] = 0;
+      end else if (inc[k] && model_count[k] < 64'hFFFF_FFFF) begin
+        model_count[k] = model_count[k] + 1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (counters_random) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        for (int i = 0; i < KSC_LINK_COUNTERS; i++)
+        link_count[l][i] = ($urandom % 100) < counter_density;
+      end
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int i = 0; i < KSC_PORT_COUNTERS; i++)
+        port_count[o][i] = ($urandom % 100) < counter_density;
+      end
+    end else begin
+      link_count = '0;
+      port_count = '0;
+    end
+  end
+
+  task automatic check_counter(input int unsigned k);
+    logic [31:0] value;
+    read_reg(counter_address(k), value, 1'b0);
+    check(value === 32'(snapshot[k]), $sformatf(
+          "counter %0d at 0x%03h: %0d, expected %0d", k, counter_address(k), value, snapshot[k]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Map model
+  // ---------------------------------------------------------------------------
+
+  logic [8:0] staged[Entries];
+
+  function automatic logic [11:0] map_address(input int unsigned link, input int unsigned patch);
+    return 12'('h100 + 4 * (16 * link + patch));
+  endfunction
+
+  function automatic ksc_map_entry_t entry_of(input logic [8:0] value);
+    ksc_map_entry_t entry;
+    entry.enable = value[0];
+    entry.bitmap = value[1];
+    entry.slot   = value[5:2];
+    entry.port   = value[8:6];
+    return entry;
+  endfunction
+
+  // Used slots of a map, or a clash
+  function automatic bit slots_of(output logic [NUM_PORTS-1:0][KSC_SLOTS-1:0] used);
+    bit clash;
+    used  = '0;
+    clash = 0;
+    for (int e = 0; e < Entries; e++) begin
+      ksc_map_entry_t entry;
+      entry = entry_of(staged[e]);
+      if (entry.enable) begin
+        if (entry.port >= NUM_PORTS || used[entry.port][entry.slot]) clash = 1;
+        else used[entry.port][entry.slot] = 1'b1;
+      end
+    end
+    return clash;
+  endfunction
+
+  // A random map without clashes: enabled patches take the free slots of a
+  // random port in order
+  task automatic program_clean_map(input int unsigned enabled_percent);
+    int unsigned next_slot[NUM_PORTS];
+    for (int o = 0; o < NUM_PORTS; o++) next_slot[o] = 0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
+        int unsigned port;
+        logic [8:0] value;
+        port  = $urandom % NUM_PORTS;
+        value = '0;
+        if (($urandom % 100) < enabled_percent && next_slot[port] < KSC_SLOTS) begin
+          value = {3'(port), 4'(next_slot[port]), 1'($urandom), 1'b1};
+          next_slot[port]++;
+        end else begin
+          value = {3'(port), 4'($urandom), 1'($urandom), 1'b0};
+        end
+        staged[16*l+p] = value;
+        write_reg(map_address(l, p), 32'(value), 1'b0);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Forwarding return-lane side
+  // ---------------------------------------------------------------------------
+
+  bit fwd_ready_random;
+
+  always @(negedge clk) begin
+    for (int l = 0; l < NUM_LINKS; l++) fwd_ready[l] = fwd_ready_random ? 1'($urandom) : 1'b1;
+  end
+
+  task automatic send_ack(input int unsigned link, input logic [7:0] tag, input logic [7:0] status);
+    @(negedge clk);
+    ack_valid[link] = 1'b1;
+    ack_tag[link] = tag;
+    ack_status[link] = status;
+    @(negedge clk);
+    ack_valid[link] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset_values();
+    logic [31:0] lane_allow_reset;
+    lane_allow_reset = 32'((64'd1 << (2 * NUM_LINKS)) - 1);
+    expect_reg(KSC_REG_ID, 32'h4B53_4331, '1);
+    expect_reg(KSC_REG_CTRL, 32'd0, '1);
+    expect_reg(KSC_REG_PERIOD, 32'd360, '1);
+    expect_reg(KSC_REG_LATENCY, 32'd1024, '1);
+    expect_reg(KSC_REG_ROUND, 32'h0000_FFFF, '1);
+    expect_reg(KSC_REG_RETRY_BUDGET, 32'd512, '1);
+    expect_reg(KSC_REG_LANE_CFG, 32'h0000_4023, '1);
+    expect_reg(KSC_REG_LANE_ALLOW, lane_allow_reset, '1);
+    expect_reg(KSC_REG_VOQ_CAP, 32'd256, '1);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'd0, '1);
+    expect_reg(KSC_REG_IRQ_ENABLE, 32'd0, '1);
+    expect_reg(KSC_REG_COMMIT, 32'd0, '1);
+    expect_reg(KSC_REG_LANE_STATUS, 32'd0, '1);
+    expect_reg(KSC_REG_FWD_CFG, 32'h0003_1000, '1);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      expect_reg(12'('h400 + 16 * l), 32'd0, '1);
+      expect_reg(12'('h404 + 16 * l), 32'd0, '1);
+      expect_reg(12'('h408 + 16 * l), 32'd0, '1);
+      expect_reg(12'('h40C + 16 * l), 32'd0, '1);
+    end
+    for (int k = 0; k < NumCounters; k++) check_counter(k);
+    check(cfg.enable == 1'b0 && cfg.period == 13'd360 && cfg.latency == 14'd1024,
+          "cfg after reset");
+    check(version == '0 && slot_valid == '0, "no version after reset");
+    check(irq == 1'b0, "irq after reset");
+  endtask
+
+  task automatic test_access_rules();
+    logic [31:0] value;
+    logic err;
+    // Unmapped and misaligned reads
+    read_reg(12'h03C, value, 1'b1);
+    check(value == 0, "unmapped read returns 0");
+    read_reg(12'h0FC, value, 1'b1);
+    read_reg(12'h006, value, 1'b1);
+    read_reg(12'(32'h100 + 64 * NUM_LINKS), value, 1'b1);
+    read_reg(12'(32'h400 + 16 * NUM_LINKS), value, 1'b1);
+    read_reg(12'h838, value, 1'b1);
+    read_reg(12'hC18, value, 1'b1);
+    read_reg(12'(32'h800 + 64 * NUM_LINKS), value, 1'b1);
+    read_reg(12'(32'hC00 + 32 * NUM_PORTS), value, 1'b1);
+    read_reg(12'hFFC, value, 1'b1);
+    // Read-only registers
+    write_reg(KSC_REG_ID, 32'h1234, 1'b1);
+    write_reg(KSC_REG_LANE_STATUS, 32'h1, 1'b1);
+    write_reg(KSC_REG_CYCLE, 32'h1, 1'b1);
+    write_reg(12'h408, 32'h1, 1'b1);
+    write_reg(12'h40C, 32'h1, 1'b1);
+    write_reg(12'h03C, 32'h1, 1'b1);
+    expect_reg(KSC_REG_ID, 32'h4B53_4331, '1);
+    // Partial strobes are refused and change nothing
+    apb(1'b1, KSC_REG_PERIOD, 32'd500, 4'h3, value, err);
+    check(err === 1'b1, "partial strobe write answered without pslverr");
+    expect_reg(KSC_REG_PERIOD, 32'd360, '1);
+    apb(1'b1, KSC_REG_CTRL, 32'd1, 4'h0, value, err);
+    check(err === 1'b1, "zero strobe write answered without pslverr");
+    expect_reg(KSC_REG_CTRL, 32'd0, '1);
+    // Read and write back of every RW field
+    write_reg(KSC_REG_CTRL, 32'hFFFF_FFFF, 1'b0);
+    expect_reg(KSC_REG_CTRL, 32'd1, '1);
+    check(cfg.enable, "cfg enable");
+    write_reg(KSC_REG_PERIOD, 32'hFFFF_F123, 1'b0);
+    expect_reg(KSC_REG_PERIOD, 32'h1123, '1);
+    write_reg(KSC_REG_LATENCY, 32'hFFFF_F123, 1'b0);
+    expect_reg(KSC_REG_LATENCY, 32'h3123, '1);
+    write_reg(KSC_REG_RETRY_BUDGET, 32'hABCD_1234, 1'b0);
+    expect_reg(KSC_REG_RETRY_BUDGET, 32'h1234, '1);
+    check(cfg.retry_budget == 16'h1234, "cfg retry budget");
+    write_reg(KSC_REG_LANE_CFG, 32'hFFFF_A5C7, 1'b0);
+    expect_reg(KSC_REG_LANE_CFG, 32'hA5C7, '1);
+    check(cfg.bad_markers == 4'h7 && cfg.good_markers == 4'hC && cfg.invalid_cycles == 8'hA5,
+          "cfg lane");
+    write_reg(KSC_REG_LANE_ALLOW, 32'h5555_5555, 1'b0);
+    expect_reg(KSC_REG_LANE_ALLOW, 32'((64'h5555_5555) & ((64'd1 << (2 * NUM_LINKS)) - 1)), '1);
+    check(lane_allow[0] == 2'b01, "lane allow out");
+    write_reg(KSC_REG_VOQ_CAP, 32'hFFFF_FE10, 1'b0);
+    expect_reg(KSC_REG_VOQ_CAP, 32'h010, '1);
+    check(cfg.voq_cap == 9'h010, "cfg voq cap");
+    write_reg(KSC_REG_FWD_CFG, 32'hFFF2_0040, 1'b0);
+    expect_reg(KSC_REG_FWD_CFG, 32'h0002_0040, '1);
+    // Back to the values the later tests use
+    write_reg(KSC_REG_PERIOD, 32'd360, 1'b0);
+    write_reg(KSC_REG_LATENCY, 32'd1024, 1'b0);
+    write_reg(KSC_REG_LANE_ALLOW, '1, 1'b0);
+  endtask
+
+  task automatic test_cycle_and_round();
+    logic [31:0] first;
+    logic [31:0] second;
+    read_reg(KSC_REG_CYCLE, first, 1'b0);
+    idle(10);
+    read_reg(KSC_REG_CYCLE, second, 1'b0);
+    // A read takes two cycles, and ten idle cycles lie between the reads
+    check(second - first == 12, $sformatf("cycle counter moved %0d", second - first));
+    check(round_valid == 1'b0, "round valid before a strobe");
+    // The first strobe starts round 0
+    strobe_round();
+    check(round == 16'd0 && round_valid, "first strobe gives round 0");
+    expect_reg(KSC_REG_ROUND, 32'd0, '1);
+    strobe_round();
+    expect_reg(KSC_REG_ROUND, 32'd1, '1);
+    // A set goes to the next strobe
+    write_reg(KSC_REG_ROUND, 32'hFFFF_0100, 1'b0);
+    expect_reg(KSC_REG_ROUND, 32'h0001_0001, '1);
+    strobe_round();
+    expect_reg(KSC_REG_ROUND, 32'h0000_0100, '1);
+    strobe_round();
+    expect_reg(KSC_REG_ROUND, 32'h0000_0101, '1);
+    // A set and a strobe in one cycle: the strobe counts on, the set waits
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = KSC_REG_ROUND;
+    pwdata = 32'h0000_0200;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    round_strobe = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    round_strobe = 1'b0;
+    expect_reg(KSC_REG_ROUND, 32'h0001_0102, '1);
+    strobe_round();
+    expect_reg(KSC_REG_ROUND, 32'h0000_0200, '1);
+    // Strobe cycle of the current round
+    check(ts[round[1:0]] == last_strobe_cycle, "strobe cycle recorded");
+    check(slot_valid == '0, "no slot valid before the first commit");
+  endtask
+
+  task automatic wait_commit_decided(input int unsigned limit);
+    logic [31:0] value;
+    int unsigned waited;
+    waited = 0;
+    do begin
+      read_reg(KSC_REG_COMMIT, value, 1'b0);
+      waited++;
+    end while (value[16] && waited < limit);
+    check(!value[16], "commit still pending");
+  endtask
+
+  task automatic test_commits();
+    logic [NUM_PORTS-1:0][KSC_SLOTS-1:0] used;
+    logic [31:0] value;
+    bit clash;
+    int unsigned first_round;
+    ksc_link_map_t [NUM_LINKS-1:0] first_map;
+
+    // Staged map read-back
+    program_clean_map(60);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int p = 0; p < KSC_MAX_PATCHES; p++)
+      expect_reg(map_address(l, p), 32'(staged[16*l+p]), '1);
+    end
+    clash = slots_of(used);
+    check(!clash, "clean map has no clash");
+
+    // First commit: no wait, applies after the scan
+    first_round = round + 3;
+    write_reg(KSC_REG_COMMIT, 32'(first_round), 1'b0);
+    expect_reg(KSC_REG_COMMIT, 32'h0001_0000 | first_round, '1);
+    // A second commit while pending is refused
+    write_reg(KSC_REG_COMMIT, 32'(first_round + 1), 1'b1);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | first_round, '1);
+    check(version.new_valid && !version.old_valid, "first version active");
+    check(version.switch_round == 16'(first_round), "switch round");
+    check(version.timing_new.period == 13'd360 && version.timing_new.latency == 14'd1024,
+          "new timing");
+    check(slots_new == used, "used slots of the new version");
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
+        check(map_new[l][p] == entry_of(staged[16*l+p]), $sformatf(
+              "map_new link %0d patch %0d", l, p));
+      end
+    end
+    first_map = map_new;
+    check(irq == 0 && !u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "no configuration error");
+
+    // Rounds before the switch round are invalid, rounds from it on valid
+    while (round != 16'(first_round)) strobe_round();
+    idle(2);
+    check(slot_valid[first_round%4] == 1'b1, "switch round slot valid");
+    check(due[first_round%4] == ts[first_round%4] + 24'd1024, "due cycle of the switch round");
+    check(slot_valid[(first_round+3)%4] == 1'b0, "round before the switch is not valid");
+
+    // Second commit, new timing and a changed map, is held four rounds
+    staged[0] = {3'd0, 4'd15, 1'b0, 1'b1};
+    write_reg(map_address(0, 0), 32'(staged[0]), 1'b0);
+    for (int e = 1; e < Entries; e++) begin
+      if (entry_of(
+              staged[e]
+          ).enable && entry_of(
+              staged[e]
+          ).port == 0 && entry_of(
+              staged[e]
+          ).slot == 15) begin
+        staged[e] = '0;
+        write_reg(map_address(e / 16, e % 16), 32'(staged[e]), 1'b0);
+      end
+    end
+    clash = slots_of(used);
+    check(!clash, "changed map has no clash");
+    write_reg(KSC_REG_LATENCY, 32'd1000, 1'b0);
+    write_reg(KSC_REG_PERIOD, 32'd400, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(first_round + 6), 1'b0);
+    idle(ScanCycles + 10);
+    expect_reg(KSC_REG_COMMIT, 32'h0005_0000 | (first_round + 6), '1);
+    strobe_round();
+    strobe_round();
+    strobe_round();
+    idle(4);
+    expect_reg(KSC_REG_COMMIT, 32'h0005_0000 | (first_round + 6), '1);
+    check(map_new == first_map, "held commit left the new map alone");
+    strobe_round();
+    idle(4);
+    expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | (first_round + 6), '1);
+    check(version.old_valid && version.new_valid, "two versions active");
+    check(version.timing_old.latency == 14'd1024 && version.timing_new.latency == 14'd1000,
+          "timing versions");
+    check(map_old == first_map, "old map is the first map");
+    check(map_new[0][0] == entry_of(staged[0]), "new map entry");
+    check(slots_new == used && slots_new[0][15], "new used slots");
+    check(slot_valid[round[1:0]] && due[round[1:0]] == ts[round[1:0]] + 24'd1024,
+          "open round keeps its latency");
+
+    // Refusals, each once the previous switch round has settled
+    repeat (6) strobe_round();
+    // Slot clash
+    staged[1] = staged[0];
+    write_reg(map_address(0, 1), 32'(staged[1]), 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    check(u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "clash raises the configuration error");
+    check(version.switch_round == 16'(first_round + 6), "refused commit left the version");
+    staged[1] = '0;
+    write_reg(map_address(0, 1), 32'(staged[1]), 1'b0);
+    // L > 3P
+    write_reg(KSC_REG_PERIOD, 32'd360, 1'b0);
+    write_reg(KSC_REG_LATENCY, 32'd1081, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    // L = 3P is legal
+    write_reg(KSC_REG_LATENCY, 32'd1080, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | (round + 5), '1);
+    check(version.timing_new.latency == 14'd1080, "L = 3P applied");
+    repeat (10) strobe_round();
+    // L below 64
+    write_reg(KSC_REG_LATENCY, 32'd63, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    // P outside 360 to 4096
+    write_reg(KSC_REG_LATENCY, 32'd1000, 1'b0);
+    write_reg(KSC_REG_PERIOD, 32'd359, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    write_reg(KSC_REG_PERIOD, 32'd4097, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    // R not after the current round
+    write_reg(KSC_REG_PERIOD, 32'd4096, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(round), 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | round, '1);
+    write_reg(KSC_REG_PERIOD, 32'd400, 1'b0);
+  endtask
+
+  task automatic test_forwarding();
+    logic [31:0] value;
+    logic [7:0] tag;
+    int unsigned sends;
+    int unsigned link;
+    link = NUM_LINKS - 1;
+    write_reg(KSC_REG_FWD_CFG, 32'h0002_0020, 1'b0);
+    write_reg(12'('h400 + 16 * link), 32'hDEAD_BEEF, 1'b0);
+    write_reg(12'('h404 + 16 * link), 32'h0000_0104, 1'b0);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    tag = value[15:8];
+    check(value[0] && value[19:16] == 1 && tag == 8'd1, $sformatf(
+          "status after the first send 0x%08h", value));
+    check(fwd_addr[link] == 8'h04 && fwd_data[link] == 32'hDEAD_BEEF && fwd_tag[link] == tag,
+          "write fields");
+    expect_reg(12'('h404 + 16 * link), 32'h04, '1);
+    expect_reg(12'('h400 + 16 * link), 32'hDEAD_BEEF, '1);
+    // Busy queue refuses both registers
+    write_reg(12'('h400 + 16 * link), 32'h1, 1'b1);
+    write_reg(12'('h404 + 16 * link), 32'h1, 1'b1);
+    expect_reg(12'('h400 + 16 * link), 32'hDEAD_BEEF, '1);
+    // Another link proceeds
+    if (NUM_LINKS > 1) begin
+      write_reg(12'h404, 32'h0000_0001, 1'b0);
+      read_reg(12'h408, value, 1'b0);
+      send_ack(0, value[15:8], 8'd0);
+      idle(2);
+      expect_reg(12'h408, 32'h0001_0102, '1);
+    end
+    // No acknowledgement: one send and two retries, then failure
+    sends = 0;
+    fork
+      begin
+        repeat (400) begin
+          @(posedge clk);
+          if (fwd_valid[link] && fwd_ready[link]) sends++;
+        end
+      end
+    join
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    check(sends == 2, $sformatf("%0d resends seen, expected 2", sends));
+    check(value == {12'd0, 4'd3, tag, 4'd0, 4'b0100}, $sformatf("failed status 0x%08h", value));
+    check(u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "failure raises its interrupt");
+    // Acknowledgement with a refusal, under a stalling return lane
+    fwd_ready_random = 1;
+    write_reg(12'('h404 + 16 * link), 32'h0000_0004, 1'b0);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    tag = value[15:8];
+    check(tag == 8'd2, "tags count up");
+    send_ack(link, tag + 8'd1, 8'd0);
+    idle(2);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    check(value[0], "ack with another tag ignored");
+    send_ack(link, tag, 8'd2);
+    idle(20);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    check(value[3:0] == 4'b1010 && value[15:8] == tag, $sformatf("refused status 0x%08h", value));
+    fwd_ready_random = 0;
+    // STATUS capture
+    @(negedge clk);
+    txstat_valid[link] = 1'b1;
+    txstat[link] = 64'h8877_6655_4433_2211;
+    @(negedge clk);
+    txstat_valid[link] = 1'b0;
+    expect_reg(12'('h40C + 16 * link), 32'h4433_0011, '1);
+  endtask
+
+  task automatic test_interrupts();
+    logic [31:0] value;
+    write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'd0, '1);
+    // Each source
+    @(negedge clk);
+    restart[0] = 1'b1;
+    numbering[NUM_LINKS-1] = 1'b1;
+    decoder_fault[NUM_PORTS-1] = 1'b1;
+    lane_up[0] = 2'b01;
+    @(negedge clk);
+    restart = '0;
+    numbering = '0;
+    decoder_fault = '0;
+    expect_reg(KSC_REG_IRQ_STATUS, 32'h4D, '1);
+    expect_reg(KSC_REG_LANE_STATUS, 32'h1, '1);
+    check(irq == 1'b0, "irq masked");
+    write_reg(KSC_REG_IRQ_ENABLE, 32'h08, 1'b0);
+    check(irq == 1'b1, "irq enabled");
+    lane_up[0] = 2'b00;
+    idle(2);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'h4F, '1);
+    // W1C clears only the written bits
+    write_reg(KSC_REG_IRQ_STATUS, 32'h08, 1'b0);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'h47, '1);
+    check(irq == 1'b0, "irq follows the cleared bit");
+    // A clear and a new event on one bit in one cycle: the bit stays set
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = KSC_REG_IRQ_STATUS;
+    pwdata = 32'h7F;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    decoder_fault[0] = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    decoder_fault = '0;
+    expect_reg(KSC_REG_IRQ_STATUS, 32'h08, '1);
+    check(irq == 1'b1, "irq after set-wins");
+    write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
+    write_reg(KSC_REG_IRQ_ENABLE, 32'h0, 1'b0);
+  endtask
+
+  task automatic test_counters();
+    // Every counter every cycle, with reads back to back
+    counters_random = 1;
+    counter_density = 100;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < NumCounters; k++) check_counter(k);
+    end
+    // Random events, random clears and reads
+    counter_density = 30;
+    for (int t = 0; t < COUNTER_CYCLES / 4; t++) begin
+      int unsigned k;
+      k = $urandom % NumCounters;
+      if (($urandom % 4) == 0) write_reg(counter_address(k), $urandom, 1'b0);
+      else check_counter(k);
+    end
+    // Clears of every counter under full load, then a quiet read of all
+    counter_density = 100;
+    for (int k = 0; k < NumCounters; k++) write_reg(counter_address(k), 32'd0, 1'b0);
+    counters_random = 0;
+    idle(4 * NumCounters);
+    for (int k = 0; k < NumCounters; k++) check_counter(k);
+  endtask
+
+  initial begin
+    errors = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    round_strobe = 0;
+    ack_valid = '0;
+    ack_tag = '0;
+    ack_status = '0;
+    txstat_valid = '0;
+    txstat = '0;
+    link_count = '0;
+    port_count = '0;
+    lane_up = '0;
+    restart = '0;
+    numbering = '0;
+    decoder_fault = '0;
+    counters_random = 0;
+    counter_density = 0;
+    fwd_ready_random = 0;
+    for (int k = 0; k < NumCounters; k++) model_count[k] = 0;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    check(pready === 1'b0, "pready high in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_access_rules();
+    test_cycle_and_round();
+    test_commits();
+    test_forwarding();
+    test_interrupts();
+    test_counters();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule
