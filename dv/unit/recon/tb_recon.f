@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/rx/ksc_rx_recon_decode.sv
+rtl/rx/ksc_rx_recon.sv
+dv/unit/recon/tb_ksc_rx_recon.sv
