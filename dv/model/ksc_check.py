@@ -17,25 +17,46 @@ class CheckError(Exception):
 
 
 # File reading
-def read_rows(path, types, required=True):
+def read_columns(path, types, required=True):
+    """Reads a whitespace-separated file into one list per column, hex where types has 'h'."""
     if not os.path.exists(path):
         if required:
             raise CheckError(f"missing file {path}")
         return None
-    rows = []
     with open(path) as handle:
-        for number, line in enumerate(handle, start=1):
-            fields = line.split()
-            if not fields:
-                continue
-            if len(fields) != len(types):
-                raise CheckError(f"{path}:{number}: expected {len(types)} fields, got {len(fields)}")
-            try:
-                rows.append(tuple(int(f, 16) if t == "h" else (f if t == "s" else int(f))
-                                  for f, t in zip(fields, types)))
-            except ValueError as exc:
-                raise CheckError(f"{path}:{number}: {exc}") from None
-    return rows
+        text = handle.read()
+    tokens = text.split()
+    lines = sum(1 for line in text.splitlines() if line.strip())
+    width = len(types)
+    if len(tokens) != lines * width:
+        for number, line in enumerate(text.splitlines(), start=1):
+            if line.strip() and len(line.split()) != width:
+                raise CheckError(f"{path}: line {number} has {len(line.split())} fields, expected {width}")
+        raise CheckError(f"{path}: can't split into {width} fields per line")
+    columns = [tokens[i::width] for i in range(width)]
+    out = []
+    try:
+        for column, kind in zip(columns, types):
+            if kind == "h":
+                out.append(list(map(lambda x: int(x, 16), column)))
+            elif kind == "s":
+                out.append(list(column))
+            else:
+                out.append(list(map(int, column)))
+    except ValueError as exc:
+        raise CheckError(f"{path}: {exc}") from None
+    return out
+
+
+def read_rows(path, types, required=True):
+    columns = read_columns(path, types, required)
+    if columns is None:
+        return None
+    return list(zip(*columns))
+
+
+def read_arrays(path, types):
+    return [np.array(c, dtype=np.int64) for c in read_columns(path, types)]
 
 
 def read_config(outdir):
@@ -45,16 +66,14 @@ def read_config(outdir):
     return config
 
 
-def dense(rows, size, idle, with_valid=False, valid_default=0):
+def dense(columns, size, idle, with_valid=False, valid_default=0):
     data = np.full(size, idle, dtype=np.int64)
     valid = np.full(size, valid_default, dtype=np.int64) if with_valid else None
-    if rows:
-        arr = np.array(rows, dtype=np.int64)
-        inside = arr[:, 0] < size
-        arr = arr[inside]
-        data[arr[:, 0]] = arr[:, 1]
-        if with_valid:
-            valid[arr[:, 0]] = arr[:, 2]
+    cycles = columns[0]
+    inside = cycles < size
+    data[cycles[inside]] = columns[1][inside]
+    if with_valid:
+        valid[cycles[inside]] = columns[2][inside]
     return data, valid
 
 
@@ -105,10 +124,10 @@ class Checker:
 
         self.strobes = [r[0] for r in read_rows(self.path("dump_strobe.txt"), "d")]
         self.ingest = [read_rows(self.path(f"dump_ingest_{l}.txt"), "dddddh") for l in range(self.links)]
-        self.lane_tx = [read_rows(self.path(f"dump_lane_tx_{l}.txt"), "dh") for l in range(self.links)]
-        self.lane_rx = [read_rows(self.path(f"dump_lane_rx_{l}.txt"), "dhd") for l in range(self.links)]
-        self.ret_tx = [read_rows(self.path(f"dump_ret_tx_{l}.txt"), "dh") for l in range(self.links)]
-        self.ret_rx = [read_rows(self.path(f"dump_ret_rx_{l}.txt"), "dhd") for l in range(self.links)]
+        self.lane_tx = [read_arrays(self.path(f"dump_lane_tx_{l}.txt"), "dh") for l in range(self.links)]
+        self.lane_rx = [read_arrays(self.path(f"dump_lane_rx_{l}.txt"), "dhd") for l in range(self.links)]
+        self.ret_tx = [read_arrays(self.path(f"dump_ret_tx_{l}.txt"), "dh") for l in range(self.links)]
+        self.ret_rx = [read_arrays(self.path(f"dump_ret_rx_{l}.txt"), "dhd") for l in range(self.links)]
         self.port_dump = [read_rows(self.path(f"dump_port_{o}.txt"), "dddddh") for o in range(self.ports)]
         self.apb = read_rows(self.path("dump_apb.txt"), "dshhhh")
 

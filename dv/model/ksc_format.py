@@ -179,20 +179,6 @@ def segment_bytes(header, payload):
 
 
 # Bit streams, least significant bit first
-class BitWriter:
-    def __init__(self):
-        self.bits = []
-
-    def put(self, value, width):
-        self.bits.extend((value >> i) & 1 for i in range(width))
-
-    def to_bytes(self, pad):
-        bits = list(self.bits)
-        while len(bits) % 8:
-            bits.append(pad)
-        return [sum(bits[8 * b + i] << i for i in range(8)) for b in range(len(bits) // 8)]
-
-
 def stream_bits(payload):
     return [(byte >> i) & 1 for byte in payload for i in range(8)]
 
@@ -210,12 +196,19 @@ def decode_raw(code, payload):
     return [i for i in range(n) if bits[i]]
 
 
+def _pack(value, bits, pad):
+    total = -(-bits // 8) * 8
+    if pad:
+        value |= ((1 << (total - bits)) - 1) << bits
+    return list(value.to_bytes(total // 8, "little"))
+
+
 def encode_sparse(code, defects):
-    writer = BitWriter()
     width = index_width(code)
-    for index in defects:
-        writer.put(index, width)
-    return writer.to_bytes(0)
+    value = 0
+    for position, index in enumerate(defects):
+        value |= index << (width * position)
+    return _pack(value, width * len(defects), 0)
 
 
 def decode_sparse(code, payload):
@@ -233,15 +226,17 @@ def decode_sparse(code, payload):
 
 
 def encode_rice(k, defects):
-    writer = BitWriter()
+    value = 0
+    bits = 0
     previous = -1
+    low_mask = (1 << k) - 1
     for index in defects:
         gap = index - previous - 1
-        writer.bits.extend([1] * (gap >> k))
-        writer.bits.append(0)
-        writer.put(gap & ((1 << k) - 1), k)
+        quotient = gap >> k
+        value |= (((1 << quotient) - 1) | ((gap & low_mask) << (quotient + 1))) << bits
+        bits += quotient + 1 + k
         previous = index
-    return writer.to_bytes(1)
+    return _pack(value, bits, 1)
 
 
 def decode_rice(k, payload):

@@ -42,7 +42,7 @@ TOP_DEFAULTS = {
     "lane_cfg": None, "send_deadline": None, "retry_horizon": 65535, "density": 0.01,
     "bursts": None, "missing": 0.0, "incomplete": 0.0, "readout": 0.0, "patches": None,
     "channel": None, "channels": None, "events": None, "random_init": 0, "checks": None,
-    "initial_results": "random",
+    "initial_results": "zero",
 }
 PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto", "density": None,
                   "port": 0, "slot": None, "bitmap": False, "enable": True}

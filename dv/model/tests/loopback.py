@@ -197,6 +197,7 @@ def run(sc, outdir, mask=3):
         for o, slots in version_map.items():
             records = 0
             cursor = T + 1
+            used = 0
             beats_out = []
             for slot in sorted(slots):
                 link, patch, bitmap = slots[slot]
@@ -216,6 +217,12 @@ def run(sc, outdir, mask=3):
                         rec = kf.REC_LATE
                     else:
                         rec = seg.record()
+                    if rec in (kf.REC_DATA, kf.REC_DATA_RESET):
+                        need = 1 + (kf.beats(seg.code) if bitmap else -(-len(seg.defects) // 2))
+                        if used + need > sc["period"] - 1:
+                            rec = kf.REC_OVERFLOW
+                        else:
+                            used += need
                     if rec in (kf.REC_DATA, kf.REC_DATA_RESET):
                         beats_out.append((kf.BEAT_PATCH, 0 if (seg.defects or bitmap) else 1,
                                           kf.patch_beat(link, patch, r, seg.code, slot, seg.reset, bitmap,
