@@ -203,6 +203,7 @@ class Checker:
                     data[link] = wdata
                 elif op == "W" and offset == 4 and not err:
                     pending[link] = (cycle, wdata & 0xFF, data.get(link, 0))
+                # The write is taken as applied when the acknowledgement poll ends
                 elif op == "P" and offset == 8 and link in pending:
                     _issued, taddr, tdata = pending.pop(link)
                     writes[link].append((cycle, taddr, tdata))
@@ -232,6 +233,7 @@ class Checker:
     def check_lanes(self):
         self.clean_copies = 0
         self.hit_copies = 0
+        self.naks = {}
         for link in range(self.links):
             tx_words, _ = dense(self.lane_tx[link], self.size, 0xFFFF)
             rx_words, rx_valid = dense(self.lane_rx[link], self.size, 0xFFFF, True, 3)
@@ -242,8 +244,42 @@ class Checker:
             for index, (first, last) in enumerate(zip(bounds, ends)):
                 parser.parse_epoch(first, last, index)
             self.stats["blocks"] += parser.blocks
+            self.check_return(link)
             self.match_copies(link, parser.copies)
             self.mark_clean(link, parser.copies, rx_words, rx_valid)
+
+    def check_return(self, link):
+        words, _ = dense(self.ret_tx[link], self.size, kf.IDLE)
+        bounds = [0] + [b for _a, b in self.rx_resets]
+        ends = [a for a, _b in self.rx_resets] + [self.size]
+        naks = 0
+        for first, last in zip(bounds, ends):
+            for _cycle, msg in ksc_link.parse_return(link, words, first, last, self.errors):
+                self.stats[f"return_{msg[0]:02x}"] += 1
+                naks += msg[0] == kf.MSG_NAK
+        self.naks[link] = naks
+
+        # Return channel
+        got, got_valid = dense(self.ret_rx[link], self.size, kf.IDLE, True, 1)
+        want = words.copy()
+        valid = np.ones(self.size, dtype=np.int64)
+        for cycle, mask in self.flips[(link, 1, 0)]:
+            if cycle < self.size:
+                want[cycle] ^= mask
+        for start, end, mode in self.losses[(link, 1, 0)]:
+            want[start:end] = 0
+            if mode == 0:
+                valid[start:end] = 0
+        delay = self.ret_delay[link]
+        shifted = np.full(self.size, kf.IDLE, dtype=np.int64)
+        shifted_valid = np.ones(self.size, dtype=np.int64)
+        shifted[delay:] = want[:self.size - delay]
+        shifted_valid[delay:] = valid[:self.size - delay]
+        bad = np.flatnonzero((got != shifted) | (got_valid != shifted_valid))
+        if bad.size:
+            c = int(bad[0])
+            self.error(f"link {link} return lane: received byte at cycle {c} is {got[c]:02x}/{got_valid[c]}, "
+                       f"the channel should give {shifted[c]:02x}/{shifted_valid[c]} ({bad.size} cycles differ)")
 
     def check_channel(self, link, tx_words, rx_words, rx_valid):
         for lane in range(2):
@@ -326,6 +362,7 @@ class Checker:
                     want = seg.header()
                     got_key = h.key()
                     want_key = want.key()
+                    # The reset flag of an ERASURE is not specified, so it is not compared
                     if seg.kind == kf.KIND_ERASURE:
                         got_key = got_key[:2] + got_key[3:]
                         want_key = want_key[:2] + want_key[3:]
@@ -625,6 +662,7 @@ class Checker:
                     self.error(f"port {port} round {r} slot {slot} (link {link} patch {patch}): {name}, "
                                f"the model allows {sorted(kf.REC_NAMES[a] for a in allowed)} ({reason})")
                 continue
+            # An OVERFLOW slot adds no beats, so a smaller later slot may still fit
             if rec == kf.REC_OVERFLOW:
                 justified = seg is not None and seg.kind == kf.KIND_DATA and used + nbeats > budget
                 if not justified and not self.sc["checks"]["allow_overflow"]:
@@ -649,6 +687,7 @@ class Checker:
                 self.error(f"port {port}: patch round {key} delivered twice")
             self.delivered.add(key)
             self.stats["data_delivered"] += 1
+            # The count field holds the defect count in bitmap mode too
             want = [kf.patch_beat(link, patch, r, seg.code, slot, seg.reset, bitmap, len(seg.defects))]
             kinds = [kf.BEAT_PATCH]
             if bitmap:
@@ -698,6 +737,10 @@ class Checker:
             self.notes.append("counter comparison skipped: the receiver was reset during the run")
             return
         for link in range(self.links):
+            naks = values.get(ks.reg_link_counter(link, 5))
+            if naks is not None and naks != self.naks.get(link, 0):
+                self.error(f"link {link}: NAK_SENT counter {naks}, the return lane carried {self.naks.get(link, 0)} NAKs")
+            # Whether the restart after the first reset of both builds is counted is open
             restart = values.get(ks.reg_link_counter(link, 11))
             if restart is None:
                 self.error(f"link {link}: RESTART counter was not read")
@@ -717,6 +760,7 @@ class Checker:
         lines += [f"blocks parsed         {s['blocks']}",
                   f"segments clean / hit  {self.clean_copies} / {self.hit_copies}",
                   f"replays sent          {s['replays_sent']}",
+                  f"return messages       NAK {s['return_01']}, WRITE {s['return_02']}, LANE {s['return_03']}",
                   f"drops sent            {s['drops_sent']}",
                   f"control segments      {s['control_segments']}",
                   f"late beats            {s['late_beats']}",

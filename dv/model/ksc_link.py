@@ -190,6 +190,7 @@ class LinkParser:
                 after = spans[span_index][1] - s
                 if after < length:
                     expected = {after}
+                # A segment ending on the block's last byte: either reading is taken
                 elif after == length:
                     expected = {after, kf.POINTER_NONE}
                 else:

@@ -211,6 +211,8 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
         if not state.ctrl:
             stats["discarded_ctrl"] += 1
             continue
+        # A beat of a disabled patch is dropped before the completeness rules, so we let it
+        # leave an open round of another patch untouched (the specification does not say).
         cfg = state.config(tag, patch)
         if not cfg.enable:
             stats["discarded_disabled"] += 1
@@ -222,6 +224,7 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
                     state.discard = None
                 continue
             state.discard = None
+        # The beat that cuts a round short starts a round of its own
         if state.open is not None and (state.open.patch, state.open.tag) != (patch, tag):
             build(state.open, cycle, True)
             state.open = None
