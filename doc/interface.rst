@@ -226,6 +226,8 @@ Each patch keeps a history state: *reset* (the next round is XORed against zero)
 4. If any beat carried the readout erasure flag, the round is sent as an ERASURE with cause READOUT. Its results are written to the history, which becomes *invalid*, so the next round of the patch is an ERASURE with cause HISTORY. The results of a flagged round can't be trusted, and without this rule the next round would be delivered as data computed from them.
 5. Otherwise the round is sent as DATA. If the history was *reset* the segment carries the reset flag. The results are written and the history becomes *valid*.
 
+The reset flag is set only on DATA segments. A strobe in the same cycle as the beat that carries ``TLAST`` does not cut that round short.
+
 A history reset named in a configuration commit, or a change of the patch's distance, puts the patch in *reset* for its first round whose tag is at or after the commit's switch round.
 
 Link byte stream
@@ -263,7 +265,7 @@ Logical bytes are segments and idle fill. The idle byte is ``0xFF``, which can n
      - 7:0
      - check, CRC-8 of bytes 0 to 2
 
-The pointer counts logical bytes from the first logical byte of the block. It points to the first byte after the segment in flight at the block start, which is a header or an idle byte. If no segment is in flight the pointer is 0. If the segment in flight does not end within the block, the pointer is ``0x3FF``. A receiver that lost its place uses the pointer to find the next header. For example, if 40 bytes of a 60-byte segment were sent before the block starts, the pointer is 20.
+The pointer counts logical bytes from the first logical byte of the block. It points to the first byte after the segment in flight at the block start, which is a header or an idle byte. If no segment is in flight the pointer is 0. If the first byte after the segment in flight is not within the block, the pointer is ``0x3FF``. A receiver that lost its place uses the pointer to find the next header. For example, if 40 bytes of a 60-byte segment were sent before the block starts, the pointer is 20.
 
 The CRC-8 has the polynomial x⁸ + x² + x + 1, initial value 0, no reflection and no final XOR, and takes bytes most significant bit first. For example, the marker of lane 0 in a two-lane block with no segment in flight is ``F6 60 00 E4``.
 
@@ -537,13 +539,13 @@ After the release word, in every cycle that carries no release word, the port se
    * - 31
      - bitmap mode
    * - 30:21
-     - defect count
+     - defect count (also in bitmap mode)
    * - 20:0
      - 0
 
 A defect beat holds two 32-bit records, the first in bits [31:0]. A record is valid [31], type [30], patch [29:26], round [25:10], y [9:5], x [4:0]. Records are in ascending stabilizer index. In an odd count the second record of the last beat is all zero. A bitmap beat holds 64 event bits in the RAW layout, zero above n.
 
-A port can send at most P − 1 beats between two release words. At the cut-off, the release unit adds up the beats of the DATA slots in slot order. A slot whose beats would not end before the next release word is announced as OVERFLOW, and its data is freed and counted (``PCNT_BUDGET``). At the 4% design point a round needs about 225 beats, so this happens only in bursts.
+A port can send at most P − 1 beats between two release words. At the cut-off, the release unit adds up the beats of the DATA slots in slot order. A slot whose beats would not end before the next release word is announced as OVERFLOW, and its data is freed and counted (``PCNT_BUDGET``). An OVERFLOW slot uses no beats, so a smaller slot after it can still be sent. At the 4% design point a round needs about 225 beats, so this happens only in bursts.
 
 Data that reaches the release store after its cut-off is freed, and a late beat (``ksc_late_beat_t``: link [63:61], patch [60:57], round [56:41], slot [40:37], status [36:33]) is sent in the next cycle that carries no release word and no data beat.
 
@@ -700,7 +702,7 @@ Each link has a one-deep forwarding queue at ``0x400`` + 16 x link.
      - RO
      - bytes 0, 2 and 3 of the link's last STATUS payload in [7:0], [31:16]
 
-A write to FWD_ADDR takes a new tag and sends a WRITE message. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set.
+A write to FWD_ADDR takes a new tag and sends a WRITE message. The transmitter applies the write before it sends the acknowledgement, so once the acknowledged bit is set the write has taken effect. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set.
 
 Counters
 ~~~~~~~~
@@ -748,7 +750,7 @@ Counters are 32 bits and saturate. A write of any value clears a counter. If a c
      - lane-down events
    * - 11
      - RESTART
-     - restart flags seen (one per transmitter reset)
+     - restart flags seen, one per transmitter reset including the first after power-up
    * - 12
      - BUFFER
      - segments lost because the segment buffer was full
