@@ -9,7 +9,11 @@
 
 module ksc_tx_framer
   import ksc_pkg::*;
-(
+#(
+    // Start a segment on the lanes as soon as its first word is stored. Only
+    // for a coder that sends the words of a segment on consecutive cycles.
+    parameter bit CUT_THROUGH = 1'b0
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     // Coded segments
@@ -55,6 +59,8 @@ module ksc_tx_framer
   logic [PtrW-1:0] commit_ptr_q;
   logic [KSC_WORD_W-1:0] tail_word_q;
   logic [KSC_SEQ_W-1:0] built_seq_q;
+  logic [KSC_SEQ_W-1:0] complete_seq_q;
+  logic [KSC_SEQ_W-1:0] ready_seq;
   logic [PtrW-1:0] space_q;
   logic [KSC_SEQ_W-1:0] send_seq;
   logic [KSC_SEQ_W-1:0] unsent;
@@ -74,6 +80,7 @@ module ksc_tx_framer
   logic [KSC_WORD_W-1:0] store_rdata;
 
   assign unsent = built_seq_q - send_seq;
+  assign ready_seq = CUT_THROUGH ? built_seq_q : complete_seq_q;
   assign seg_ready_o = space_q >= ReadySpace && unsent < UnsentLimit;
   assign accept = seg_valid_i && seg_ready_o;
   assign bytes_in = accept ? seg_i.bytes : '0;
@@ -109,10 +116,11 @@ module ksc_tx_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q  <= '0;
+      write_ptr_q <= '0;
       commit_ptr_q <= '0;
-      tail_word_q  <= '0;
-      built_seq_q  <= '0;
+      tail_word_q <= '0;
+      built_seq_q <= '0;
+      complete_seq_q <= '0;
     end else begin
       if (bytes_in != '0) begin
         write_ptr_q <= write_ptr_q + PtrW'(bytes_in);
@@ -129,6 +137,9 @@ module ksc_tx_framer
       end
       if (accept && seg_i.first) begin
         built_seq_q <= built_seq_q + 1'b1;
+      end
+      if (accept && seg_i.last) begin
+        complete_seq_q <= complete_seq_q + 1'b1;
       end
     end
   end
@@ -211,6 +222,7 @@ module ksc_tx_framer
       .ack_addr_i     (ack_addr_i),
       .ack_status_i   (ack_status_i),
       .built_seq_i    (built_seq_q),
+      .ready_seq_i    (ready_seq),
       .write_ptr_i    (write_ptr_q),
       .send_seq_o     (send_seq),
       .new_ptr_o      (new_ptr),
@@ -291,9 +303,7 @@ module ksc_tx_framer
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.patch_old, cfg_i.patch_new, cfg_i.switch_round, cfg_i.switch_valid};
 
-  // Segment framing as the coder promises it. The emitter may start a segment
-  // before its last word is written, so a segment's words must come on
-  // consecutive cycles unless the store itself is full.
+  // Segment framing as the coder promises it
   logic in_segment_q;
   logic [KSC_LEN_W-1:0] segment_bytes_q;
 
@@ -309,7 +319,10 @@ module ksc_tx_framer
 
   // Assertions
   `KSC_ASSERT(FirstStartsSegment, accept |-> seg_i.first == !in_segment_q)
-  `KSC_ASSERT(SegmentContiguous, in_segment_q && seg_ready_o |-> seg_valid_i)
+  if (CUT_THROUGH) begin : gen_cut_through_check
+    `KSC_ASSERT(SegmentContiguous, in_segment_q && seg_ready_o |-> seg_valid_i)
+  end
+  `KSC_COVER(SegmentGap, in_segment_q && seg_ready_o && !seg_valid_i)
   `KSC_ASSERT(
       SegmentLength,
       accept && seg_i.last |-> (seg_i.first ? '0 : segment_bytes_q) + KSC_LEN_W'(seg_i.bytes) == seg_i.desc.length)

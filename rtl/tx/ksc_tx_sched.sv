@@ -37,6 +37,7 @@ module ksc_tx_sched
     input  logic            [              7:0] ack_status_i,
     // Store state
     input  logic            [    KSC_SEQ_W-1:0] built_seq_i,
+    input  logic            [    KSC_SEQ_W-1:0] ready_seq_i,
     input  logic            [        PTR_W-1:0] write_ptr_i,
     output logic            [    KSC_SEQ_W-1:0] send_seq_o,
     output logic            [        PTR_W-1:0] new_ptr_o,
@@ -127,7 +128,7 @@ module ksc_tx_sched
   logic [KSC_SEQ_W-1:0] unsent;
   logic new_pending;
 
-  assign unsent = built_seq_i - send_seq_q;
+  assign unsent = ready_seq_i - send_seq_q;
   assign new_pending = unsent != '0;
 
   // NAK and copy queues
@@ -414,7 +415,7 @@ module ksc_tx_sched
         take_job = 1'b1;
         header.kind = SEG_CONTROL;
         header.coding = CONTROL_WRITE_ACK;
-        header.seq = built_seq_i;
+        header.seq = ready_seq_i;
         header.length = KSC_LEN_W'(KSC_WRITE_ACK_PAYLOAD);
         control[31:0] = {8'h00, ack_status_i, ack_addr_i, ack_tag_i};
       end else if (status_due_q) begin
@@ -422,7 +423,7 @@ module ksc_tx_sched
         take_job = 1'b1;
         header.kind = SEG_CONTROL;
         header.coding = CONTROL_STATUS;
-        header.seq = built_seq_i;
+        header.seq = ready_seq_i;
         header.length = KSC_LEN_W'(KSC_STATUS_PAYLOAD);
         control = {
           replays_q,

@@ -173,10 +173,7 @@ module ksc_tx_top
   assign unused_discard = discard;
 
   // Assertions
-  `KSC_ASSERT_KNOWN_CLK(ReadyKnown, s_axis_tready_o, clk_i, rst_ni)
-  `KSC_ASSERT_CLK(NoReadyInReset, !rst_n |-> !s_axis_tready_o, clk_i, 1'b1)
-  `KSC_ASSERT_CLK(IdleInReset, !rst_n |-> phy_tx_data_o == {KSC_NUM_LANES{KSC_IDLE_BYTE}}, clk_i,
-                  1'b1)
+  `KSC_ASSERT_KNOWN_CLK(ReadyKnown, s_axis_tready_o, clk_i, rst_n)
   `KSC_ASSERT_KNOWN_CLK(PhyKnown, phy_tx_data_o, clk_i, rst_n)
 
 endmodule

@@ -5,7 +5,7 @@ module tb_txlink;
   import ksc_pkg::*;
 
   localparam int unsigned Segments = 300;
-  localparam time ClockPeriod = 2.78ns;
+  localparam realtime ClockPeriod = 2.78ns;
 
   logic clk;
   logic rst_n;
@@ -602,7 +602,9 @@ module tb_txlink;
     stale_strobe = 1'b0;
     worst_latency = 0;
     next_original = 0;
-    rst_n = 1'b0;
+    // The reset falls before the first edge, so two-state flops see it too
+    rst_n = 1'b1;
+    #0.5ns rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 

@@ -1,0 +1,458 @@
+// Transmit build end to end: measurement rounds in, link bytes decoded back to defect sets
+`timescale 1ns / 1ps
+
+module tb_txlink_top;
+  import ksc_pkg::*;
+
+  localparam realtime ClockPeriod = 2.78ns;
+  localparam int unsigned Patches = 16;
+  localparam int unsigned Distance = 12;
+  localparam int unsigned Stabilizers = 624;
+  localparam int unsigned Beats = 10;
+  localparam int unsigned IndexWidth = 10;
+  localparam int unsigned Period = 360;
+
+  logic clk;
+  logic rst_n;
+  int unsigned errors;
+  longint unsigned cycle = 0;
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Independent CRCs
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
+    logic [39:0] dividend;
+    dividend = {fields, 7'b0};
+    for (int i = 39; i >= 7; i--) begin
+      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
+    end
+    return dividend[6:0];
+  endfunction
+
+  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
+    logic [8:0] window;
+    window = '0;
+    foreach (message[n]) begin
+      for (int i = 7; i >= 0; i--) begin
+        window = {window[7:0], message[n][i]};
+        if (window[8]) window = window ^ 9'h107;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      window = {window[7:0], 1'b0};
+      if (window[8]) window = window ^ 9'h107;
+    end
+    return window[7:0];
+  endfunction
+
+  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
+    logic [31:0] remainder;
+    remainder = 32'hFFFF_FFFF;
+    foreach (message[n]) begin
+      for (int i = 0; i < 8; i++) begin
+        logic top;
+        top = remainder[31] ^ message[n][i];
+        remainder = {remainder[30:0], 1'b0};
+        if (top) remainder = remainder ^ 32'h04C1_1DB7;
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      logic bit_low;
+      bit_low = remainder[i];
+      remainder[i] = remainder[31-i];
+      remainder[31-i] = bit_low;
+    end
+    return ~remainder;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  logic round_strobe;
+  logic s_valid;
+  logic s_ready;
+  logic [63:0] s_data;
+  logic s_last;
+  ksc_ingest_user_t s_user;
+  logic [1:0][7:0] phy;
+  logic [7:0] ret_data;
+  logic ret_valid;
+
+  ksc_tx_top u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .round_strobe_i (round_strobe),
+      .s_axis_tvalid_i(s_valid),
+      .s_axis_tready_o(s_ready),
+      .s_axis_tdata_i (s_data),
+      .s_axis_tlast_i (s_last),
+      .s_axis_tuser_i (s_user),
+      .phy_tx_data_o  (phy),
+      .ret_rx_data_i  (ret_data),
+      .ret_rx_valid_i (ret_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Return lane
+  // ---------------------------------------------------------------------------
+
+  byte unsigned return_queue[$];
+  int unsigned  return_word;
+
+  task automatic send_write(input byte unsigned tag, input byte unsigned address,
+                            input logic [31:0] data);
+    byte unsigned message[$];
+    message = '{8'h02, tag, address, data[7:0], data[15:8], data[23:16], data[31:24]};
+    message.push_back(ref_crc8(message));
+    foreach (message[i]) return_queue.push_back(message[i]);
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_data <= 8'hFF;
+      ret_valid <= 1'b0;
+      return_word <= 0;
+    end else begin
+      byte unsigned marker[$];
+      ret_valid <= 1'b1;
+      marker = '{8'hF6, 8'h20, 8'h00};
+      marker.push_back(ref_crc8(marker));
+      if (return_word < 4) ret_data <= marker[return_word];
+      else if (return_queue.size() != 0) ret_data <= return_queue.pop_front();
+      else ret_data <= 8'hFF;
+      return_word <= (return_word + 1) % 256;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Measurement source: results flip with a set probability each round
+  // ---------------------------------------------------------------------------
+
+  logic [Patches-1:0][Beats*64-1:0] results;
+  int unsigned flip_per_mille;
+  int unsigned expected[int unsigned][$];  // key patch * 65536 + round: defect indices
+  longint unsigned last_beat[int unsigned];
+  int unsigned rounds_sent;
+
+  task automatic send_round(input int unsigned round);
+    round_strobe <= 1'b1;
+    @(posedge clk);
+    round_strobe <= 1'b0;
+    for (int p = 0; p < Patches; p++) begin
+      logic [Beats*64-1:0] previous;
+      int unsigned key;
+      previous = results[p];
+      for (int i = 0; i < Stabilizers; i++) begin
+        if ($urandom_range(0, 999) < flip_per_mille) results[p][i] = ~results[p][i];
+      end
+      key = p * 65536 + round;
+      expected[key] = {};
+      for (int i = 0; i < Stabilizers; i++) begin
+        if (results[p][i] != previous[i]) expected[key].push_back(i);
+      end
+      for (int b = 0; b < Beats; b++) begin
+        s_valid <= 1'b1;
+        s_data <= results[p][64*b+:64];
+        s_last <= (b == Beats - 1);
+        s_user.erasure <= 1'b0;
+        s_user.patch <= 4'(p);
+        s_user.round <= 16'(round);
+        @(posedge clk);
+        while (!s_ready) @(posedge clk);
+      end
+      last_beat[key] = cycle - 1;
+      s_valid <= 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Link monitor and payload decoder
+  // ---------------------------------------------------------------------------
+
+  bit aligned;
+  int unsigned block_word;
+  logic [1:0] block_mask;
+  byte unsigned current[$];
+  int unsigned expected_total;
+  bit in_segment;
+  int unsigned next_seq;
+  int unsigned data_segments;
+  int unsigned other_segments;
+  longint unsigned worst_latency;
+  longint unsigned latency_sum;
+  int unsigned latency_count;
+  int unsigned rounds_seen[int unsigned];
+  longint unsigned coded[int unsigned];
+  longint unsigned worst_framing;
+  longint unsigned framing_sum;
+
+  // Coder output, for the share of the latency spent in the framer and lanes
+  always @(posedge clk) begin
+    if (u_dut.seg_valid && u_dut.seg_ready && u_dut.seg.last) begin
+      coded[u_dut.seg.desc.patch*65536+u_dut.seg.desc.round] = cycle;
+    end
+  end
+
+  function automatic bit stream_bit(input byte unsigned payload[$], input int unsigned k);
+    return payload[k/8][k%8];
+  endfunction
+
+  function automatic void decode(input logic [39:0] header, input byte unsigned payload[$],
+                                 output int unsigned defects[$]);
+    int unsigned bits;
+    int unsigned coding;
+    bits = payload.size() * 8;
+    coding = header[37:35];
+    defects = {};
+    if (coding == 0) begin
+      for (int i = 0; i < Stabilizers; i++) if (stream_bit(payload, i)) defects.push_back(i);
+    end else if (coding == 1) begin
+      int unsigned k;
+      k = 0;
+      while (k + IndexWidth <= bits) begin
+        int unsigned value;
+        value = 0;
+        for (int j = 0; j < IndexWidth; j++) value |= stream_bit(payload, k + j) << j;
+        if (defects.size() != 0 && value <= defects[$]) break;
+        defects.push_back(value);
+        k += IndexWidth;
+      end
+    end else begin
+      int unsigned k;
+      int unsigned rice;
+      int unsigned position;
+      rice = coding;
+      k = 0;
+      position = 0;
+      forever begin
+        int unsigned quotient;
+        int unsigned gap;
+        quotient = 0;
+        while (k < bits && stream_bit(
+            payload, k
+        )) begin
+          quotient++;
+          k++;
+        end
+        if (k >= bits) break;
+        k++;
+        if (k + rice > bits) break;
+        gap = quotient << rice;
+        for (int j = 0; j < rice; j++) gap |= stream_bit(payload, k + j) << j;
+        k += rice;
+        position += gap;
+        defects.push_back(position);
+        position++;
+      end
+    end
+  endfunction
+
+  task automatic segment_done(input byte unsigned bytes[$]);
+    logic [39:0] header;
+    byte unsigned payload[$];
+    logic [31:0] crc;
+    int unsigned total;
+    total = bytes.size();
+    header = {bytes[0], bytes[1], bytes[2], bytes[3], bytes[4]};
+    crc = {bytes[total-1], bytes[total-2], bytes[total-3], bytes[total-4]};
+    if (ref_crc32(bytes[0:total-5]) != crc) begin
+      $error("CRC-32 failed on %h", header);
+      errors++;
+    end
+    payload = bytes[5:total-5];
+    if (header[39:38] == 2'd3) begin
+      other_segments++;
+      return;
+    end
+    if (header[20:14] != 7'(next_seq)) begin
+      $error("sequence %0d, expected %0d", header[20:14], next_seq % 128);
+      errors++;
+    end
+    next_seq++;
+    if (header[39:38] != 2'd0) begin
+      $error("unexpected segment kind in %h", header);
+      errors++;
+      other_segments++;
+      return;
+    end
+    data_segments++;
+    begin
+      int unsigned patch;
+      int unsigned round;
+      int unsigned key;
+      int unsigned defects[$];
+      patch = header[32:29];
+      round = rounds_sent - 1;
+      // Extend the 4-bit round to the latest round sent with those low bits
+      while (round[3:0] != header[24:21]) round--;
+      key = patch * 65536 + round;
+      if (!expected.exists(key)) begin
+        $error("segment %h names patch %0d round %0d, which was not sent", header, patch, round);
+        errors++;
+        return;
+      end
+      if (rounds_seen.exists(key)) begin
+        $error("patch %0d round %0d arrived twice", patch, round);
+        errors++;
+      end
+      rounds_seen[key] = 1;
+      if (header[28:25] != 4'(Distance) || header[33] != (round == 0)) begin
+        $error("header %h: distance or reset flag wrong for round %0d", header, round);
+        errors++;
+      end
+      decode(header, payload, defects);
+      if (defects != expected[key]) begin
+        $error("patch %0d round %0d coding %0d: decoded %p, expected %p", patch, round,
+               header[37:35], defects, expected[key]);
+        errors++;
+      end
+      if (last_beat.exists(key)) begin
+        longint unsigned latency;
+        latency = cycle - last_beat[key];
+        latency_sum += latency;
+        latency_count++;
+        if (latency > worst_latency) worst_latency = latency;
+      end
+      if (coded.exists(key)) begin
+        longint unsigned framing;
+        framing = cycle - coded[key];
+        framing_sum += framing;
+        if (framing > worst_framing) worst_framing = framing;
+      end
+    end
+  endtask
+
+  task automatic parse_byte(input byte unsigned value);
+    if (!in_segment) begin
+      if (value == 8'hFF) return;
+      in_segment = 1'b1;
+      current = {};
+      expected_total = 0;
+    end
+    current.push_back(value);
+    if (current.size() == 5) begin
+      logic [39:0] header;
+      header = {current[0], current[1], current[2], current[3], current[4]};
+      if (ref_crc7(header[39:7]) != header[6:0]) begin
+        $error("header check failed: %h", header);
+        errors++;
+        in_segment = 1'b0;
+        return;
+      end
+      expected_total = 9 + header[13:7];
+    end
+    if (expected_total != 0 && current.size() == expected_total) begin
+      segment_done(current);
+      in_segment = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (!aligned && phy[0] == 8'hF6 && phy[1] == 8'hF6) begin
+        aligned = 1'b1;
+        block_word = 0;
+      end
+      if (aligned) begin
+        if (block_word == 1) block_mask = phy[0][6:5];
+        if (block_word >= 4) begin
+          if (block_mask == 2'b11) begin
+            parse_byte(phy[0]);
+            parse_byte(phy[1]);
+          end else begin
+            parse_byte(phy[block_mask[0]?0 : 1]);
+          end
+        end
+        block_word = (block_word + 1) % 256;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  task automatic run_rounds(input int unsigned count);
+    for (int r = 0; r < count; r++) begin
+      longint unsigned start;
+      start = cycle;
+      rounds_sent++;
+      send_round(rounds_sent - 1);
+      while (cycle < start + Period) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+  endtask
+
+  initial begin
+    errors = 0;
+    round_strobe = 1'b0;
+    s_valid = 1'b0;
+    s_data = '0;
+    s_last = 1'b0;
+    s_user = '0;
+    results = '0;
+    rounds_sent = 0;
+    next_seq = 0;
+    worst_latency = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    worst_framing = 0;
+    framing_sum = 0;
+`ifdef VERILATOR
+    // Two-state flops start at zero, so the synchronized reset has to rise
+    // before it can fall and reset the flops behind it
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #0.1ns rst_n = 1'b0;
+`else
+    rst_n = 1'b0;
+`endif
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Configure every patch at distance 25 through the return lane
+    while (!u_dut.ret_locked) @(posedge clk);
+    for (int p = 0; p < Patches; p++) send_write(8'(p), 8'(8'h10 + p), 32'(1 | (Distance << 1)));
+    send_write(8'h40, 8'h04, 32'h0);
+    send_write(8'h41, 8'h00, 32'h1);
+    repeat (400) @(posedge clk);
+
+    flip_per_mille = 10;
+    run_rounds(20);
+    $display("1%% density: %0d DATA segments, %0d others", data_segments, other_segments);
+    $display("1%% density: last beat to last byte on the lane: worst %0d, mean %0d cycles",
+             worst_latency, latency_count != 0 ? latency_sum / latency_count : 0);
+    $display("1%% density: last coder word to last byte on the lane: worst %0d, mean %0d cycles",
+             worst_framing, latency_count != 0 ? framing_sum / latency_count : 0);
+
+    flip_per_mille = 40;
+    worst_framing = 0;
+    worst_latency = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    run_rounds(20);
+    $display("4%% density: %0d DATA segments, worst latency %0d cycles", data_segments,
+             worst_latency);
+
+    if (data_segments != Patches * rounds_sent) begin
+      $error("%0d DATA segments for %0d patch rounds", data_segments, Patches * rounds_sent);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $error("time-out");
+    $finish;
+  end
+
+endmodule
