@@ -1,6 +1,8 @@
 // Store-and-forward segment buffer of one link: 256 payload bytes in flops as
 // 32 words, and a queue of descriptors in segment order. A segment reserves
-// its words when its header is taken and writes its payload as it arrives.
+// its words when its header is taken and writes its payload as it arrives; a
+// second search candidate writes its payload beyond the reserved words at the
+// same time and reserves them only if it is kept.
 // Its descriptor comes after the CRC-32 and the window, and either sends the
 // words to reconstruction or only frees them, so a segment that fails leaves
 // no hole behind.
@@ -9,26 +11,26 @@
 module ksc_rx_segbuf
   import ksc_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Reservation and payload writes
-    input  logic                        reserve_valid_i,
-    input  logic             [3:0]      reserve_words_i,
-    output logic             [4:0]      reserve_base_o,
-    output logic             [5:0]      free_words_o,
-    output logic                        descriptor_room_o,
-    input  logic             [1:0]      write_valid_i,
-    input  logic             [1:0][7:0] write_addr_i,
-    input  logic             [1:0][7:0] write_data_i,
+    input  logic                             reserve_valid_i,
+    input  logic             [3:0]           reserve_words_i,
+    output logic             [4:0]           reserve_base_o,
+    output logic             [5:0]           free_words_o,
+    output logic                             descriptor_room_o,
+    input  logic             [1:0][1:0]      write_valid_i,
+    input  logic             [1:0][1:0][7:0] write_addr_i,
+    input  logic             [1:0][7:0]      write_data_i,
     // Descriptors
-    input  logic                        push_valid_i,
-    input  logic                        push_deliver_i,
-    input  ksc_rx_seg_desc_t            push_desc_i,
-    input  logic             [3:0]      push_words_i,
+    input  logic                             push_valid_i,
+    input  logic                             push_deliver_i,
+    input  ksc_rx_seg_desc_t                 push_desc_i,
+    input  logic             [3:0]           push_words_i,
     // Reconstruction
-    output logic                        seg_valid_o,
-    input  logic                        seg_ready_i,
-    output ksc_rx_payload_t             seg_o
+    output logic                             seg_valid_o,
+    input  logic                             seg_ready_i,
+    output ksc_rx_payload_t                  seg_o
 );
 
   localparam int unsigned Words = KSC_SEGBUF_BYTES / KSC_BYTES_PER_WORD;
@@ -50,10 +52,13 @@ module ksc_rx_segbuf
   // Payload words
   logic [Words-1:0][KSC_WORD_W-1:0] store_q;
 
+  // Two writers, each with both bytes of the cycle
   always_ff @(posedge clk_i) begin
-    for (int j = 0; j < 2; j++) begin
-      if (write_valid_i[j]) begin
-        store_q[write_addr_i[j][7:3]][8*write_addr_i[j][2:0]+:8] <= write_data_i[j];
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        if (write_valid_i[k][j]) begin
+          store_q[write_addr_i[k][j][7:3]][8*write_addr_i[k][j][2:0]+:8] <= write_data_i[j];
+        end
       end
     end
   end

@@ -44,8 +44,8 @@ module ksc_rx_segment
   logic [4:0] reserve_base;
   logic reserve_valid;
   logic [3:0] reserve_words;
-  logic [1:0] write_valid;
-  logic [1:0][7:0] write_addr;
+  logic [1:0][1:0] write_valid;
+  logic [1:0][1:0][7:0] write_addr;
   logic [1:0][7:0] write_data;
   logic end_valid;
   ksc_seg_header_t end_header;
@@ -144,7 +144,7 @@ module ksc_rx_segment
       .seg_o            (seg_o)
   );
 
-  // Counter events; the header count of the framing stage and of the window never meet
+  // Counter events
   logic [KSC_LINK_COUNTERS-1:0] count_q;
   logic restart_q;
 

@@ -1,46 +1,49 @@
 // Segment framing of one link, up to two logical bytes per cycle. The first
 // stage checks a five-byte header candidate ending at every byte (CRC-7, field
-// rules and the CRC-32 state after the header), so the second stage, which
-// walks the two bytes in order, can take a header wherever one ends: at the
-// expected place, or anywhere while searching after a header-check failure.
-// A search candidate must lie 0 to KSC_SEARCH_AHEAD - 1 numbers ahead of E;
-// if its CRC-32 then fails we search on from the byte after it. A marker
-// with a pointer ends the search at the byte it points to. Every segment end is handed on with a
-// snapshot of its header, CRC-32 result, buffer reservation and RAW count.
+// rules and the CRC-32 state after the header), so the second stage can take a
+// header wherever one ends: at the expected place, or anywhere while searching
+// after a header-check failure, if it lies 0 to KSC_SEARCH_AHEAD - 1 numbers
+// ahead of E. A search candidate is only confirmed by its CRC-32, so while one
+// is open a second tracker keeps searching from the candidate's second byte and
+// follows the next candidate in parallel. When one of them passes, the other is
+// dropped; when the older one fails, the younger one takes over. A marker with
+// a pointer ends a search that has no candidate open.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_parse
   import ksc_pkg::*;
   import ksc_crc_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  ksc_rx_bytes_t                          bytes_i,
-    input  logic            [  KSC_SEQ_W-1:0]      expected_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  ksc_rx_bytes_t                               bytes_i,
+    input  logic            [  KSC_SEQ_W-1:0]           expected_i,
     // Segment buffer reservation and writes
-    input  logic            [            5:0]      free_words_i,
-    input  logic                                   descriptor_room_i,
-    input  logic            [            4:0]      reserve_base_i,
-    output logic                                   reserve_valid_o,
-    output logic            [            3:0]      reserve_words_o,
-    output logic            [            1:0]      write_valid_o,
-    output logic            [            1:0][7:0] write_addr_o,
-    output logic            [            1:0][7:0] write_data_o,
+    input  logic            [            5:0]           free_words_i,
+    input  logic                                        descriptor_room_i,
+    input  logic            [            4:0]           reserve_base_i,
+    output logic                                        reserve_valid_o,
+    output logic            [            3:0]           reserve_words_o,
+    output logic            [            1:0][1:0]      write_valid_o,
+    output logic            [            1:0][1:0][7:0] write_addr_o,
+    output logic            [            1:0][7:0]      write_data_o,
     // Segment ends
-    output logic                                   end_valid_o,
-    output ksc_seg_header_t                        end_header_o,
-    output logic                                   end_crc_ok_o,
-    output logic                                   end_search_o,
-    output logic                                   end_fits_o,
-    output logic            [            3:0]      end_words_o,
-    output logic            [KSC_COUNT_W-1:0]      end_raw_count_o,
-    output logic            [ KSC_WORD_W-1:0]      end_payload_o,
+    output logic                                        end_valid_o,
+    output ksc_seg_header_t                             end_header_o,
+    output logic                                        end_crc_ok_o,
+    output logic                                        end_search_o,
+    output logic                                        end_fits_o,
+    output logic            [            3:0]           end_words_o,
+    output logic            [KSC_COUNT_W-1:0]           end_raw_count_o,
+    output logic            [ KSC_WORD_W-1:0]           end_payload_o,
     // Events
-    output logic                                   header_bad_o,
-    output logic                                   restart_o
+    output logic                                        header_bad_o,
+    output logic                                        restart_o
 );
 
   localparam int unsigned Slots = 2;
+  localparam int unsigned Trackers = 2;
+  localparam int unsigned BodyW = $clog2(KSC_MAX_PAYLOAD + KSC_CRC_BYTES + 1);
   localparam int unsigned HistoryBytes = KSC_HEADER_BYTES - 1;
   // CRC-32 register after a whole segment including its own CRC bytes
   localparam logic [Crc32Width-1:0] Crc32Residue = 32'hDEBB_20E3;
@@ -172,45 +175,76 @@ module ksc_rx_segment_parse
   // Framing stage
   // ---------------------------------------------------------------------------
 
+  // One segment body in progress. Only the lead tracker holds a reservation in
+  // the segment buffer. The other one runs only while the lead is an unconfirmed
+  // search candidate; it writes past the lead's words without reserving them
+  // and reserves its own when it takes the lead.
+  typedef struct packed {
+    logic                   active;
+    logic                   search;
+    logic                   fits;
+    logic [3:0]             words;
+    logic [4:0]             base;
+    logic [BodyW-1:0]       left;
+    logic [KSC_LEN_W-1:0]   index;
+    logic [KSC_COUNT_W-1:0] raw_count;
+    logic [KSC_WORD_W-1:0]  payload;
+    logic [Crc32Width-1:0]  crc;
+    ksc_seg_header_t        header;
+  } tracker_t;
+
+  typedef struct packed {
+    ksc_seg_header_t        header;
+    logic                   crc_ok;
+    logic                   search;
+    logic                   fits;
+    logic [3:0]             words;
+    logic [KSC_COUNT_W-1:0] raw_count;
+    logic [KSC_WORD_W-1:0]  payload;
+  } seg_end_t;
+
+  function automatic seg_end_t end_of(input tracker_t tracker, input logic crc_ok);
+    seg_end_t result;
+    logic unused_fields;
+    unused_fields = ^{tracker.active, tracker.base, tracker.left, tracker.index, tracker.crc};
+    result.header = tracker.header;
+    result.crc_ok = crc_ok;
+    result.search = tracker.search;
+    result.fits = tracker.fits;
+    result.words = tracker.fits ? tracker.words : 4'd0;
+    result.raw_count = tracker.raw_count;
+    result.payload = tracker.payload;
+    return result;
+  endfunction
+
+  function automatic tracker_t consume(input tracker_t tracker, input logic [7:0] data);
+    tracker_t result;
+    result = tracker;
+    if (tracker.index < tracker.header.length) begin
+      result.raw_count = tracker.raw_count + KSC_COUNT_W'(popcount8(data));
+      if (tracker.index < KSC_LEN_W'(KSC_BYTES_PER_WORD)) begin
+        result.payload[8*tracker.index[2:0]+:8] = data;
+      end
+      result.index = tracker.index + 1'b1;
+    end
+    result.crc  = crc32_update_byte(tracker.crc, data);
+    result.left = tracker.left - 1'b1;
+    return result;
+  endfunction
+
   parse_state_e state_q;
   parse_state_e state_d;
   logic [KSC_POINTER_W-1:0] count_q;
   logic [KSC_POINTER_W-1:0] count_d;
-  logic [KSC_LEN_W-1:0] index_q;
-  logic [KSC_LEN_W-1:0] index_d;
-  logic [Crc32Width-1:0] crc_q;
-  logic [Crc32Width-1:0] crc_d;
-  logic [KSC_COUNT_W-1:0] raw_count_q;
-  logic [KSC_COUNT_W-1:0] raw_count_d;
-  logic [KSC_WORD_W-1:0] payload_q;
-  logic [KSC_WORD_W-1:0] payload_d;
-  ksc_seg_header_t header_q;
-  ksc_seg_header_t header_d;
-  logic search_q;
-  logic search_d;
-  logic fits_q;
-  logic fits_d;
-  logic [3:0] words_q;
-  logic [3:0] words_d;
-  logic [4:0] base_q;
-  logic [4:0] base_d;
-
-  logic end_fire;
-  ksc_seg_header_t end_header;
-  logic end_crc_ok;
-  logic end_search;
-  logic end_fits;
-  logic [3:0] end_words;
-  logic [KSC_COUNT_W-1:0] end_raw_count;
-  logic [KSC_WORD_W-1:0] end_payload;
-  logic header_bad;
-  logic reserve_fire;
-  logic [3:0] reserve_words;
-
   logic [KSC_POINTER_W-1:0] skip_pointer_q;
-  logic [Slots-1:0] take;
+  tracker_t [Trackers-1:0] track_q;
+  tracker_t [Trackers-1:0] track_d;
+  logic lead_q;
+  logic lead_d;
+
   logic [Slots-1:0] search_hit;
   logic [Slots-1:0][3:0] need_words;
+  tracker_t [Slots-1:0] fresh;
 
   for (genvar j = 0; j < Slots; j++) begin : gen_search
     logic [KSC_SEQ_W-1:0] ahead;
@@ -218,34 +252,59 @@ module ksc_rx_segment_parse
     assign search_hit[j] = cand_good_q[j] && (ahead < SearchAhead);
     assign need_words[j] = (cand_header_q[j].kind == SEG_CONTROL) ? 4'd0 :
         4'((cand_header_q[j].length + 7'd7) >> 3);
+
+    // A tracker that starts on the header ending in this slot
+    always_comb begin
+      fresh[j] = '0;
+      fresh[j].active = 1'b1;
+      fresh[j].words = need_words[j];
+      fresh[j].left = BodyW'(cand_header_q[j].length) + BodyW'(KSC_CRC_BYTES);
+      fresh[j].crc = cand_crc_q[j];
+      fresh[j].header = cand_header_q[j];
+    end
   end
+
+  logic [1:0] end_count;
+  logic [1:0] end_fire;
+  seg_end_t [1:0] end_record;
+  logic header_bad;
+  logic reserve_fire;
+  logic [3:0] reserve_words;
+  logic reserve_twice;
+  logic promote_pending;
+  logic promoted;
+  logic [Trackers-1:0] done;
+  logic [Trackers-1:0] pass;
+  logic body_byte;
+  logic skip_take;
+  logic lead;
+  logic other;
+  logic [5:0] free_left;
+  logic [4:0] base_next;
 
   always_comb begin
     state_d = state_q;
     count_d = count_q;
-    index_d = index_q;
-    crc_d = crc_q;
-    raw_count_d = raw_count_q;
-    payload_d = payload_q;
-    header_d = header_q;
-    search_d = search_q;
-    fits_d = fits_q;
-    words_d = words_q;
-    base_d = base_q;
-    end_fire = 1'b0;
-    end_header = header_q;
-    end_crc_ok = 1'b0;
-    end_search = 1'b0;
-    end_fits = 1'b0;
-    end_words = '0;
-    end_raw_count = '0;
-    end_payload = '0;
+    track_d = track_q;
+    lead_d = lead_q;
+    end_count = '0;
+    end_fire = '0;
+    end_record = '0;
     header_bad = 1'b0;
     reserve_fire = 1'b0;
     reserve_words = '0;
+    reserve_twice = 1'b0;
+    promote_pending = 1'b0;
+    promoted = 1'b0;
+    done = '0;
+    pass = '0;
+    body_byte = 1'b0;
+    skip_take = 1'b0;
+    lead = lead_q;
+    other = !lead_q;
     write_valid_o = '0;
     write_addr_o = '0;
-    write_data_o = '0;
+    write_data_o = bytes_q.data;
 
     // A marker pointer ends a search
     if (bytes_q.block_start && ((state_q == ParseSearch) || (state_q == ParseSkip)) &&
@@ -258,95 +317,145 @@ module ksc_rx_segment_parse
       end
     end
 
-    take = '0;
     for (int j = 0; j < Slots; j++) begin
       if (bytes_q.valid[j]) begin
-        unique case (state_d)
-          ParseIdle: begin
-            if (bytes_q.data[j] != KSC_IDLE_BYTE) begin
-              state_d = ParseHeader;
-              count_d = 10'd1;
-            end
-          end
-          ParseHeader: begin
-            if (count_d == 10'(KSC_HEADER_BYTES - 1)) begin
-              if (cand_good_q[j]) begin
-                take[j]  = 1'b1;
-                search_d = 1'b0;
-              end else begin
-                header_bad = 1'b1;
-                state_d = ParseSearch;
-              end
-            end else begin
-              count_d = count_d + 1'b1;
-            end
-          end
-          ParseSearch: begin
-            if (search_hit[j]) begin
-              take[j]  = 1'b1;
-              search_d = 1'b1;
-            end
-          end
-          ParseSkip: begin
-            // Only a header that straddles the marker can end in the first
-            // bytes of the block; any other candidate lies inside the segment
-            // in flight.
-            if (search_hit[j] && ((skip_pointer_q - count_d) < 10'(KSC_HEADER_BYTES - 1))) begin
-              take[j]  = 1'b1;
-              search_d = 1'b1;
-            end else begin
-              count_d = count_d - 1'b1;
-              if (count_d == '0) begin
-                state_d = ParseIdle;
-              end
-            end
-          end
-          ParseBody: begin
-            if (index_d < header_d.length) begin
-              raw_count_d = raw_count_d + KSC_COUNT_W'(popcount8(bytes_q.data[j]));
-              if (index_d < 7'(KSC_BYTES_PER_WORD)) begin
-                payload_d[8*index_d[2:0]+:8] = bytes_q.data[j];
-              end
-              if (fits_d && (words_d != '0)) begin
-                write_valid_o[j] = 1'b1;
-                write_addr_o[j]  = {base_d, 3'b000} + 8'(index_d);
-                write_data_o[j]  = bytes_q.data[j];
-              end
-              index_d = index_d + 1'b1;
-            end
-            crc_d   = crc32_update_byte(crc_d, bytes_q.data[j]);
-            count_d = count_d - 1'b1;
-            if (count_d == '0) begin
-              end_fire = 1'b1;
-              end_header = header_d;
-              end_crc_ok = (crc_d == Crc32Residue);
-              end_search = search_d;
-              end_fits = fits_d;
-              end_words = fits_d ? words_d : 4'd0;
-              end_raw_count = raw_count_d;
-              end_payload = payload_d;
-              state_d = (search_d && !end_crc_ok) ? ParseSearch : ParseIdle;
-            end
-          end
-          default: state_d = ParseIdle;
-        endcase
+        // Room after what was reserved earlier in this cycle
+        free_left = free_words_i - (reserve_fire ? 6'(reserve_words) : 6'd0);
+        base_next = reserve_base_i + (reserve_fire ? 5'(reserve_words) : 5'd0);
+        lead = lead_d;
+        other = !lead_d;
+        skip_take = 1'b0;
 
-        // Header taken: reserve the buffer words and start the body
-        if (take[j]) begin
-          header_d = cand_header_q[j];
-          crc_d = cand_crc_q[j];
-          index_d = '0;
-          raw_count_d = '0;
-          payload_d = '0;
-          count_d = 10'(cand_header_q[j].length) + 10'(KSC_CRC_BYTES);
-          words_d = need_words[j];
-          fits_d = (6'(need_words[j]) <= free_words_i) && descriptor_room_i;
-          base_d = reserve_base_i;
-          reserve_fire = fits_d && (need_words[j] != '0);
+        // Body bytes
+        body_byte = track_d[lead].active;
+        for (int k = 0; k < Trackers; k++) begin
+          done[k] = 1'b0;
+          pass[k] = 1'b0;
+          if (track_d[k].active) begin
+            if (track_d[k].fits && (track_d[k].words != '0) &&
+                (track_d[k].index < track_d[k].header.length)) begin
+              write_valid_o[k][j] = 1'b1;
+              write_addr_o[k][j]  = {track_d[k].base, 3'b000} + 8'(track_d[k].index);
+            end
+            track_d[k] = consume(track_d[k], bytes_q.data[j]);
+            done[k] = (track_d[k].left == '0);
+            pass[k] = (track_d[k].crc == Crc32Residue);
+          end
+        end
+
+        // Segment ends
+        if (body_byte) begin
+          if (done[lead] && (pass[lead] || !track_d[lead].search)) begin
+            end_record[end_count[0]] = end_of(track_d[lead], pass[lead]);
+            end_fire[end_count[0]] = 1'b1;
+            end_count = end_count + 1'b1;
+            track_d[0].active = 1'b0;
+            track_d[1].active = 1'b0;
+            state_d = ParseIdle;
+          end else if (done[lead] || (track_d[other].active && done[other] && pass[other])) begin
+            // The lead was a false candidate: free its words, if it has any yet
+            if (promote_pending) begin
+              promote_pending = 1'b0;
+            end else if (track_d[lead].fits && (track_d[lead].words != '0)) begin
+              end_record[end_count[0]] = end_of(track_d[lead], 1'b0);
+              end_fire[end_count[0]] = 1'b1;
+              end_count = end_count + 1'b1;
+            end
+            track_d[lead].active = 1'b0;
+            if (track_d[other].active && done[other] && pass[other]) begin
+              reserve_twice = reserve_fire;
+              reserve_fire = track_d[other].fits && (track_d[other].words != '0);
+              reserve_words = track_d[other].words;
+              end_record[end_count[0]] = end_of(track_d[other], 1'b1);
+              end_fire[end_count[0]] = 1'b1;
+              end_count = end_count + 1'b1;
+              track_d[other].active = 1'b0;
+              state_d = ParseIdle;
+            end else if (track_d[other].active && !done[other]) begin
+              lead_d = other;
+              promote_pending = track_d[other].fits && (track_d[other].words != '0);
+              promoted = 1'b1;
+            end else begin
+              track_d[other].active = 1'b0;
+              state_d = ParseSearch;
+            end
+          end else if (track_d[other].active && done[other]) begin
+            track_d[other].active = 1'b0;
+          end
+        end
+
+        // Bytes outside a body, and header takes
+        if (!body_byte) begin
+          unique case (state_d)
+            ParseIdle: begin
+              if (bytes_q.data[j] != KSC_IDLE_BYTE) begin
+                state_d = ParseHeader;
+                count_d = 10'd1;
+              end
+            end
+            ParseHeader: begin
+              if (count_d == 10'(KSC_HEADER_BYTES - 1)) begin
+                if (cand_good_q[j]) begin
+                  track_d[0] = fresh[j];
+                  track_d[0].search = 1'b0;
+                  track_d[0].fits = (6'(need_words[j]) <= free_left) && descriptor_room_i;
+                  track_d[0].base = base_next;
+                  lead_d = 1'b0;
+                  reserve_twice = reserve_fire;
+                  reserve_fire = track_d[0].fits && (need_words[j] != '0);
+                  reserve_words = need_words[j];
+                  state_d = ParseBody;
+                end else begin
+                  header_bad = 1'b1;
+                  state_d = ParseSearch;
+                end
+              end else begin
+                count_d = count_d + 1'b1;
+              end
+            end
+            ParseSkip: begin
+              // Only a header that straddles the marker can end in the first
+              // bytes of the block; any other candidate lies inside the segment
+              // in flight.
+              if (search_hit[j] && ((skip_pointer_q - count_d) < 10'(KSC_HEADER_BYTES - 1))) begin
+                skip_take = 1'b1;
+              end else begin
+                count_d = count_d - 1'b1;
+                if (count_d == '0) begin
+                  state_d = ParseIdle;
+                end
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        if (search_hit[j] && ((state_d == ParseSearch) || skip_take)) begin
+          track_d[0] = fresh[j];
+          track_d[0].search = 1'b1;
+          track_d[0].fits = (6'(need_words[j]) <= free_left) && descriptor_room_i;
+          track_d[0].base = base_next;
+          lead_d = 1'b0;
+          reserve_twice = reserve_fire;
+          reserve_fire = track_d[0].fits && (need_words[j] != '0);
           reserve_words = need_words[j];
           state_d = ParseBody;
+        end else if (search_hit[j] && (state_d == ParseBody) && track_d[lead_d].search &&
+                     !track_d[!lead_d].active && !promoted) begin
+          // Second candidate while the lead is unconfirmed
+          track_d[!lead_d] = fresh[j];
+          track_d[!lead_d].search = 1'b1;
+          track_d[!lead_d].fits = (6'(need_words[j]) <= free_left) && descriptor_room_i;
+          track_d[!lead_d].base = base_next;
         end
       end
+    end
+
+    // A lead taken over in this cycle reserves its words now
+    if (promote_pending) begin
+      reserve_twice = reserve_fire;
+      reserve_fire  = 1'b1;
+      reserve_words = track_d[lead_d].words;
     end
   end
 
@@ -354,64 +463,42 @@ module ksc_rx_segment_parse
     if (!rst_ni) begin
       state_q <= ParseIdle;
       count_q <= '0;
-      index_q <= '0;
-      crc_q <= Crc32Init;
-      raw_count_q <= '0;
-      payload_q <= '0;
-      header_q <= '0;
-      search_q <= 1'b0;
-      fits_q <= 1'b0;
-      words_q <= '0;
-      base_q <= '0;
       skip_pointer_q <= '0;
+      track_q <= '0;
+      lead_q <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
-      index_q <= index_d;
-      crc_q <= crc_d;
-      raw_count_q <= raw_count_d;
-      payload_q <= payload_d;
-      header_q <= header_d;
-      search_q <= search_d;
-      fits_q <= fits_d;
-      words_q <= words_d;
-      base_q <= base_d;
+      track_q <= track_d;
+      lead_q  <= lead_d;
       if (bytes_q.block_start) begin
         skip_pointer_q <= bytes_q.pointer;
       end
     end
   end
 
-  // Segment end snapshot
+  // Segment ends, oldest first; a second end in one cycle waits one cycle
   logic end_valid_q;
-  ksc_seg_header_t end_header_q;
-  logic end_crc_ok_q;
-  logic end_search_q;
-  logic end_fits_q;
-  logic [3:0] end_words_q;
-  logic [KSC_COUNT_W-1:0] end_raw_count_q;
-  logic [KSC_WORD_W-1:0] end_payload_q;
+  seg_end_t end_q;
+  logic hold_valid_q;
+  seg_end_t hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_valid_q <= 1'b0;
-      end_header_q <= '0;
-      end_crc_ok_q <= 1'b0;
-      end_search_q <= 1'b0;
-      end_fits_q <= 1'b0;
-      end_words_q <= '0;
-      end_raw_count_q <= '0;
-      end_payload_q <= '0;
+      end_q <= '0;
+      hold_valid_q <= 1'b0;
+      hold_q <= '0;
     end else begin
-      end_valid_q <= end_fire;
-      if (end_fire) begin
-        end_header_q <= end_header;
-        end_crc_ok_q <= end_crc_ok;
-        end_search_q <= end_search;
-        end_fits_q <= end_fits;
-        end_words_q <= end_words;
-        end_raw_count_q <= end_raw_count;
-        end_payload_q <= end_payload;
+      end_valid_q  <= hold_valid_q || end_fire[0];
+      hold_valid_q <= end_fire[1];
+      if (hold_valid_q) begin
+        end_q <= hold_q;
+      end else if (end_fire[0]) begin
+        end_q <= end_record[0];
+      end
+      if (end_fire[1]) begin
+        hold_q <= end_record[1];
       end
     end
   end
@@ -419,13 +506,13 @@ module ksc_rx_segment_parse
   assign reserve_valid_o = reserve_fire;
   assign reserve_words_o = reserve_words;
   assign end_valid_o = end_valid_q;
-  assign end_header_o = end_header_q;
-  assign end_crc_ok_o = end_crc_ok_q;
-  assign end_search_o = end_search_q;
-  assign end_fits_o = end_fits_q;
-  assign end_words_o = end_words_q;
-  assign end_raw_count_o = end_raw_count_q;
-  assign end_payload_o = end_payload_q;
+  assign end_header_o = end_q.header;
+  assign end_crc_ok_o = end_q.crc_ok;
+  assign end_search_o = end_q.search;
+  assign end_fits_o = end_q.fits;
+  assign end_words_o = end_q.words;
+  assign end_raw_count_o = end_q.raw_count;
+  assign end_payload_o = end_q.payload;
 
   // ---------------------------------------------------------------------------
   // Restart flag
@@ -464,10 +551,23 @@ module ksc_rx_segment_parse
   `KSC_ASSERT_KNOWN(BytesKnown, {bytes_i.valid, bytes_i.block_start})
   `KSC_ASSERT(SlotZeroFirst, bytes_i.valid != 2'b10)
   `KSC_ASSERT(NoBytesAtBlockStart, bytes_i.block_start |-> bytes_i.valid == 2'b00)
-  `KSC_ASSERT(EndsApart, end_valid_q |-> !end_fire)
-  `KSC_ASSERT(BodyFits, (state_q == ParseBody) |-> count_q <= 10'(KSC_MAX_PAYLOAD + KSC_CRC_BYTES))
+  `KSC_ASSERT(HoldFree, hold_valid_q |-> !end_fire[0])
+  `KSC_ASSERT(OneReservation, !reserve_twice)
+  `KSC_ASSERT(
+      BodyFits,
+      (state_q == ParseBody) |-> track_q[lead_q].active && (track_q[lead_q].left <= BodyW'(KSC_MAX_PAYLOAD + KSC_CRC_BYTES)))
+  `KSC_ASSERT(SecondNeedsSearchLead,
+              track_q[!lead_q].active |-> (state_q == ParseBody) && track_q[lead_q].search)
+  `KSC_ASSERT(TakeOverAtBase,
+              reserve_fire && promote_pending |-> track_d[lead_d].base == reserve_base_i)
+  `KSC_ASSERT(
+      WritesApart,
+      !(write_valid_o[0][0] && write_valid_o[1][0] && (write_addr_o[0][0] == write_addr_o[1][0])))
   `KSC_COVER(SearchCover, state_q == ParseSearch)
   `KSC_COVER(SearchTakeCover, (state_q == ParseSearch) && (state_d == ParseBody))
   `KSC_COVER(SkipCover, state_q == ParseSkip)
+  `KSC_COVER(SecondCover, track_q[!lead_q].active)
+  `KSC_COVER(TakeOverCover, promoted)
+  `KSC_COVER(TwoEndsCover, end_fire[1])
 
 endmodule

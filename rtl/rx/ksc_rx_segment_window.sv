@@ -1,10 +1,10 @@
 // Sequence window, round extension and NAK decision of one link. Each segment
 // end from the framing stage is decided in one cycle: the window (E and the
 // 64 entries below it, received, pending or missing) is read and written in
-// that same cycle, and segment ends are at least four cycles apart, so no
-// bypass is needed. Numbers marked missing queue a NAK request each; the
-// requests leave one per handshake, oldest number first, through an output
-// register that is loaded only when it is empty or taken.
+// that same cycle, so ends in consecutive cycles need no bypass. Numbers
+// marked missing queue a NAK request each; the requests leave one per
+// handshake, oldest number first, through an output register that is loaded
+// only when it is empty or taken.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_window
@@ -205,8 +205,8 @@ module ksc_rx_segment_window
           events[LCNT_DUPLICATE] = 1'b1;
         end
       end else if (end_search_i) begin
-        // Search candidate not confirmed
-        events[LCNT_HEADER_BAD] = 1'b1;
+        // A search candidate that was not confirmed only frees its words. The
+        // search itself goes on and was counted once, when it started.
       end else begin
         // Rule 3
         events[LCNT_CRC_BAD] = 1'b1;
