@@ -113,8 +113,11 @@ module tb_txlink_top;
     foreach (message[i]) return_queue.push_back(message[i]);
   endtask
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The far end is not reset with the transmitter
+  logic far_rst_n;
+
+  always @(posedge clk or negedge far_rst_n) begin
+    if (!far_rst_n) begin
       ret_data <= 8'hFF;
       ret_valid <= 1'b0;
       return_word <= 0;
@@ -139,6 +142,8 @@ module tb_txlink_top;
   int unsigned expected[int unsigned][$];  // key patch * 65536 + round: defect indices
   longint unsigned last_beat[int unsigned];
   int unsigned rounds_sent;
+  logic [Patches-1:0] fresh;
+  int unsigned reset_round;
 
   task automatic send_round(input int unsigned round);
     round_strobe <= 1'b1;
@@ -147,7 +152,8 @@ module tb_txlink_top;
     for (int p = 0; p < Patches; p++) begin
       logic [Beats*64-1:0] previous;
       int unsigned key;
-      previous = results[p];
+      previous = fresh[p] ? '0 : results[p];
+      fresh[p] = 1'b0;
       for (int i = 0; i < Stabilizers; i++) begin
         if ($urandom_range(0, 999) < flip_per_mille) results[p][i] = ~results[p][i];
       end
@@ -176,6 +182,7 @@ module tb_txlink_top;
   // ---------------------------------------------------------------------------
 
   bit aligned;
+  int unsigned blocks_seen;
   int unsigned block_word;
   logic [1:0] block_mask;
   byte unsigned current[$];
@@ -302,7 +309,7 @@ module tb_txlink_top;
         errors++;
       end
       rounds_seen[key] = 1;
-      if (header[28:25] != 4'(Distance) || header[33] != (round == 0)) begin
+      if (header[28:25] != 4'(Distance) || header[33] != (round == reset_round)) begin
         $error("header %h: distance or reset flag wrong for round %0d", header, round);
         errors++;
       end
@@ -360,7 +367,14 @@ module tb_txlink_top;
         block_word = 0;
       end
       if (aligned) begin
-        if (block_word == 1) block_mask = phy[0][6:5];
+        if (block_word == 1) begin
+          block_mask = phy[0][6:5];
+          if (phy[0][7] != (blocks_seen < 8)) begin
+            $error("restart flag %0d in block %0d after reset", phy[0][7], blocks_seen);
+            errors++;
+          end
+          blocks_seen++;
+        end
         if (block_word >= 4) begin
           if (block_mask == 2'b11) begin
             parse_byte(phy[0]);
@@ -389,8 +403,54 @@ module tb_txlink_top;
     repeat (2000) @(posedge clk);
   endtask
 
+  task automatic configure();
+    while (!u_dut.ret_locked) @(posedge clk);
+    for (int p = 0; p < Patches; p++) send_write(8'(p), 8'(8'h10 + p), 32'(1 | (Distance << 1)));
+    send_write(8'h40, 8'h04, 32'h0);
+    send_write(8'h41, 8'h00, 32'h1);
+    repeat (400) @(posedge clk);
+    fresh = '1;
+    reset_round = rounds_sent;
+  endtask
+
+  // A reset of the transmitter in mid-round: no transfer and idle lanes while
+  // it is held and during the two synchronizer cycles
+  task automatic reset_in_traffic();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (12) begin
+      @(posedge clk);
+      #0.1ns;
+      if (s_ready !== 1'b0 || phy !== 16'hFFFF) begin
+        $error("in reset: tready %b lanes %h", s_ready, phy);
+        errors++;
+      end
+    end
+    rst_n <= 1'b1;
+    aligned = 1'b0;
+    in_segment = 1'b0;
+    blocks_seen = 0;
+    next_seq = 0;
+    for (int c = 0; c < 2; c++) begin
+      if (c != 0) @(posedge clk);
+      #0.1ns;
+      if (s_ready !== 1'b0 || phy !== 16'hFFFF) begin
+        $error("in the synchronizer cycles: tready %b lanes %h", s_ready, phy);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
+    blocks_seen = 0;
+    fresh = '0;
+    reset_round = 0;
+    far_rst_n = 1'b0;
+    #1ns far_rst_n = 1'b1;
+  end
+
+  initial begin
     round_strobe = 1'b0;
     s_valid = 1'b0;
     s_data = '0;
@@ -416,12 +476,8 @@ module tb_txlink_top;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Configure every patch at distance 25 through the return lane
-    while (!u_dut.ret_locked) @(posedge clk);
-    for (int p = 0; p < Patches; p++) send_write(8'(p), 8'(8'h10 + p), 32'(1 | (Distance << 1)));
-    send_write(8'h40, 8'h04, 32'h0);
-    send_write(8'h41, 8'h00, 32'h1);
-    repeat (400) @(posedge clk);
+    // Every patch at distance 25, configured through the return lane
+    configure();
 
     flip_per_mille = 10;
     run_rounds(20);
@@ -443,6 +499,30 @@ module tb_txlink_top;
     if (data_segments != Patches * rounds_sent) begin
       $error("%0d DATA segments for %0d patch rounds", data_segments, Patches * rounds_sent);
       errors++;
+    end
+
+    // Reset in mid-round, then the link starts again from sequence 0
+    fork
+      run_rounds(2);
+      begin
+        repeat (Period + 90) @(posedge clk);
+        reset_in_traffic();
+      end
+    join
+    configure();
+    begin
+      int unsigned data_before;
+      int unsigned rounds_before;
+      data_before = data_segments;
+      rounds_before = rounds_sent;
+      flip_per_mille = 10;
+      run_rounds(5);
+      if (data_segments - data_before != Patches * (rounds_sent - rounds_before)) begin
+        $error("after reset: %0d DATA segments for %0d patch rounds", data_segments - data_before,
+               Patches * (rounds_sent - rounds_before));
+        errors++;
+      end
+      $display("after reset: %0d DATA segments", data_segments - data_before);
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
