@@ -1,58 +1,43 @@
 #!/usr/bin/env python3
-"""Runs one back-to-back case: stimulus from the reference model, the simulation, then the model's check.
+"""Runs one back-to-back case by hand, as the test runner does for a test line with case=.
 
-Usage: run_case.py FOLDER -- SIMULATOR COMMAND ... +case=NAME [+case_rounds=N] [+tx_only]
+Usage: run_case.py [--rounds N] [--tx-only] SCENARIO.json FOLDER -- SIMULATOR COMMAND ...
 
-The simulator command is run as given, with +case_dir=FOLDER/case added. NAME is a scenario in
-dv/tests/cases/ (without .json) or a path to one. +case_rounds shortens the scenario, and +tx_only
-checks the transmit side alone (strobes, ingest, lanes and every segment) for a run built with
-KSC_TB_TX_ONLY. TEST PASSED is printed only if the testbench and the model both passed.
+The reference model writes the stimulus into FOLDER/case, the simulator command runs with
++case=FOLDER/case added, and the model checks the dumps. --rounds shortens the scenario, for
+bring-up. --tx-only checks the transmit side alone (strobes, ingest, the sent lanes and every
+segment) for a run built with KSC_TB_TX_ONLY, in which the receiver is a stand-in. The last line
+is CASE PASSED only if the simulator exited with 0, the testbench printed TEST PASSED and the
+model check passed.
 """
 
+import argparse
 import json
-import os
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 MODEL = ROOT / "dv" / "model"
-CASES = ROOT / "dv" / "tests" / "cases"
-TESTBENCH_LINE = "TESTBENCH PASSED"
+CLOSING_LINE = "TEST PASSED"
 
 
-def plusarg(command, name):
-    prefix = f"+{name}="
-    values = [word[len(prefix):] for word in command if word.startswith(prefix)]
-    return values[-1] if values else None
-
-
-def resolve_case(name, folder, rounds):
-    path = Path(name)
-    if not path.suffix:
-        path = CASES / f"{name}.json"
-    elif not path.is_absolute():
-        path = ROOT / path
-    if not path.is_file():
-        raise FileNotFoundError(f"no scenario {path}")
-    if rounds is None:
-        return path
-    scenario = json.loads(path.read_text())
-    scenario["rounds"] = int(rounds)
-    derived = folder / "case.json"
+def shortened(case, folder, rounds):
+    scenario = json.loads(case.read_text())
+    scenario["rounds"] = rounds
+    derived = folder / "scenario.json"
     derived.write_text(json.dumps(scenario, indent=1) + "\n")
     return derived
 
 
 def simulate(command, case_dir):
-    """Runs the simulator, passing its output through; returns (exit status, testbench line seen)."""
+    """Runs the simulator with its output passed through; returns (exit status, closing line seen)."""
     seen = False
-    process = subprocess.Popen(command + [f"+case_dir={case_dir}"], cwd=ROOT, stdout=subprocess.PIPE,
+    process = subprocess.Popen(command + [f"+case={case_dir}"], cwd=ROOT, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace")
     for line in process.stdout:
         sys.stdout.write(line)
-        if line.strip() == TESTBENCH_LINE:
-            seen = True
+        seen = seen or line.strip() == CLOSING_LINE
     sys.stdout.flush()
     return process.wait(), seen
 
@@ -74,15 +59,15 @@ def check_transmit_only(case, case_dir):
     except ksc_check.CheckError as error:
         print(f"MODEL CHECK FAILED: {error}")
         return False
-    expected = sum(len(epoch.segments) for epochs in checker.epochs.values() for epoch in epochs)
-    sent = sum(1 for epochs in checker.epochs.values() for epoch in epochs for segment in epoch.segments
-               if segment.copies)
+    segments = [segment for epochs in checker.epochs.values() for epoch in epochs for segment in epoch.segments]
+    found = sum(1 for segment in segments if segment.copies)
     print(f"{scenario['name']} (transmit side only):")
     print(f"  blocks parsed         {checker.stats['blocks']}")
-    print(f"  segments expected     {expected}, found on the lanes {sent}")
+    print(f"  segments expected     {len(segments)}, found on the lanes {found}")
     print(f"  segments clean / hit  {checker.clean_copies} / {checker.hit_copies}")
     print(f"  control segments      {checker.stats['control_segments']}")
     print(f"  drops sent            {checker.stats['drops_sent']}")
+    print(f"  lost to a reset       {checker.stats['lost_to_reset']}")
     for note in checker.notes:
         print(f"  note: {note}")
     if checker.errors:
@@ -90,7 +75,7 @@ def check_transmit_only(case, case_dir):
             print(f"ERROR: {text}")
         print(f"MODEL CHECK FAILED: {len(checker.errors)} mismatches")
         return False
-    if expected == 0:
+    if not segments:
         print("MODEL CHECK FAILED: the case sent no segment to check")
         return False
     print("MODEL CHECK PASSED")
@@ -98,34 +83,38 @@ def check_transmit_only(case, case_dir):
 
 
 def main():
-    arguments = sys.argv[1:]
-    if len(arguments) < 3 or arguments[1] != "--":
+    if "--" not in sys.argv:
         print(__doc__)
-        print("TEST FAILED (bad arguments)")
+        print("CASE FAILED (no simulator command after --)")
         return 1
-    folder = Path(arguments[0]).resolve()
-    command = arguments[2:]
-    name = plusarg(command, "case")
-    if name is None:
-        print("TEST FAILED (the command has no +case=NAME)")
+    split = sys.argv.index("--")
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--rounds", type=int)
+    parser.add_argument("--tx-only", action="store_true")
+    parser.add_argument("case")
+    parser.add_argument("folder")
+    arguments = parser.parse_args(sys.argv[1:split])
+    command = sys.argv[split + 1:]
+
+    case = Path(arguments.case).resolve()
+    folder = Path(arguments.folder).resolve()
+    if not case.is_file():
+        print(f"CASE FAILED (no scenario {case})")
         return 1
     folder.mkdir(parents=True, exist_ok=True)
+    if arguments.rounds is not None:
+        case = shortened(case, folder, arguments.rounds)
     case_dir = folder / "case"
-    try:
-        case = resolve_case(name, folder, plusarg(command, "case_rounds"))
-    except (FileNotFoundError, ValueError) as error:
-        print(f"TEST FAILED ({error})")
-        return 1
 
     generate = subprocess.run([sys.executable, str(MODEL / "ksc_model.py"), "gen", str(case), str(case_dir)],
                               cwd=ROOT)
     if generate.returncode != 0:
-        print(f"TEST FAILED (stimulus generation exit status {generate.returncode})")
+        print(f"CASE FAILED (stimulus generation exit status {generate.returncode})")
         return 1
 
     status, seen = simulate(command, case_dir)
 
-    if "+tx_only" in command:
+    if arguments.tx_only:
         model_ok = check_transmit_only(case, case_dir)
     else:
         verdict = subprocess.run([sys.executable, str(MODEL / "ksc_model.py"), "check", str(case),
@@ -136,13 +125,13 @@ def main():
     if status != 0:
         reasons.append(f"simulator exit status {status}")
     if not seen:
-        reasons.append(f"no '{TESTBENCH_LINE}' line")
+        reasons.append(f"no '{CLOSING_LINE}' line")
     if not model_ok:
         reasons.append("model check failed")
     if reasons:
-        print(f"TEST FAILED ({', '.join(reasons)})")
+        print(f"CASE FAILED ({', '.join(reasons)})")
         return 1
-    print("TEST PASSED")
+    print("CASE PASSED")
     return 0
 
 

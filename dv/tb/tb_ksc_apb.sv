@@ -141,6 +141,10 @@ module tb_ksc_apb
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic err, output longint done_cycle);
     longint waited;
+    longint low_cycles;
+    longint first_low;
+    low_cycles = 0;
+    first_low = 0;
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -161,14 +165,20 @@ module tb_ksc_apb
         break;
       end
       if (!scenario.rx_down(cycle_i)) begin
-        fail($sformatf("cycle %0d: pready_o is low in an access phase to %03h (no wait states)", cycle_i,
-                       addr));
+        if (low_cycles == 0) begin
+          first_low = cycle_i;
+        end
+        low_cycles++;
       end
       waited++;
       if (waited > PREADY_LIMIT) begin
         fail($sformatf("cycle %0d: pready_o never came for %03h", cycle_i, addr));
         break;
       end
+    end
+    if (low_cycles != 0) begin
+      fail($sformatf("cycle %0d: pready_o was low in %0d cycles of an access phase to %03h from cycle %0d (no wait states)",
+                     cycle_i, low_cycles, addr, first_low));
     end
     rdata = prdata_i;
     err = pslverr_i;

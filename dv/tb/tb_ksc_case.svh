@@ -50,8 +50,8 @@ class tb_ksc_case;
   endfunction
 
   function void load();
-    if (!$value$plusargs("case_dir=%s", dir)) begin
-      $fatal(1, "tb: +case_dir=FOLDER is required (the folder of the generated stimulus)");
+    if (!$value$plusargs("case=%s", dir)) begin
+      $fatal(1, "tb: +case=FOLDER is required (the folder of the generated stimulus)");
     end
     load_config();
     load_channel();

@@ -1,6 +1,6 @@
 // Back-to-back top-level testbench: NUM_LINKS transmit builds and one receive build on one clock.
 // The stimulus and the dumps follow the top-level test formats of the reference model; the case
-// folder comes in as +case_dir. Define KSC_TB_TX_ONLY to run the transmitters against a stand-in
+// folder comes in as +case. Define KSC_TB_TX_ONLY to run the transmitters against a stand-in
 // receiver that only forwards register writes.
 module tb_ksc_top
   import tb_ksc_pkg::*;
@@ -151,7 +151,7 @@ module tb_ksc_top
       $display("TEST FAILED %0d errors", errors);
       $fatal(1, "tb: %0d testbench checks failed", errors);
     end
-    $display("TESTBENCH PASSED");
+    $display("TEST PASSED");
     $finish;
   endtask
 
