@@ -9,6 +9,7 @@
 
 module ksc_tx_emit
   import ksc_pkg::*;
+  import ksc_crc_pkg::*;
 #(
     parameter  int unsigned PTR_W  = 13,
     localparam int unsigned AheadW = 8
@@ -84,6 +85,7 @@ module ksc_tx_emit
   logic [OffsetW-1:0] data_offset_q;
 
   // Push selection
+  logic [PushW-1:0] crc_count_q;
   logic [PushW-1:0] push_count;
   logic [PushMax-1:0][7:0] push_bytes;
   logic push_payload;
@@ -150,7 +152,7 @@ module ksc_tx_emit
         end
       end
       EmitCheck: begin
-        if (space >= CountW'(CheckBytes)) begin
+        if (space >= CountW'(CheckBytes) && crc_count_q == '0) begin
           push_count = PushW'(CheckBytes);
           push_bytes[CheckBytes-1:0] = crc;
           load_job = job_valid_i;
@@ -163,27 +165,39 @@ module ksc_tx_emit
 
   assign job_ready_o = load_job;
 
-  // Running CRC-32 over header and payload
-  logic [PushMax-1:0] crc_valid;
-  logic [31:0] crc_state;
+  // Running CRC-32 over header and payload. The pushed bytes are registered
+  // first, because the push selection and the eight-byte update do not fit in
+  // one cycle together, and the check bytes wait until the register is empty.
+  // The update is computed for every byte count and then selected, which
+  // keeps the per-byte enables out of the XOR trees.
+  logic crc_start_q;
+  logic [PushMax-1:0][7:0] crc_data_q;
+  logic [31:0] crc_q;
+  logic [31:0] crc_seed;
+  logic [PushMax:0][31:0] crc_after;
 
-  always_comb begin
-    for (int b = 0; b < PushMax; b++) begin
-      crc_valid[b] = push_payload && PushW'(b) < push_count;
+  assign crc_seed = crc_start_q ? Crc32Init : crc_q;
+  assign crc_after[0] = crc_seed;
+
+  for (genvar b = 0; b < PushMax; b++) begin : gen_crc_byte
+    assign crc_after[b+1] = crc32_update_byte(crc_after[b], crc_data_q[b]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_start_q <= 1'b0;
+      crc_count_q <= '0;
+      crc_data_q <= '0;
+      crc_q <= Crc32Init;
+    end else begin
+      crc_start_q <= push_start;
+      crc_count_q <= push_payload ? push_count : '0;
+      crc_data_q <= push_bytes;
+      crc_q <= crc_after[crc_count_q];
     end
   end
 
-  ksc_crc32 #(
-      .BYTES(PushMax)
-  ) u_crc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(push_start),
-      .valid_i(crc_valid),
-      .data_i (push_bytes),
-      .state_o(crc_state),
-      .crc_o  (crc)
-  );
+  assign crc = crc32_finalize(crc_q);
 
   // Payload reads, one word per cycle while the queue has room for it. The
   // first read goes out with the header push, because a short segment
@@ -305,8 +319,6 @@ module ksc_tx_emit
   assign ahead_o = ahead_q;
   assign pointer_o = KSC_POINTER_W'(pointer_q);
 
-  logic unused;
-  assign unused = ^crc_state;
 
   // Assertions
   `KSC_ASSERT_KNOWN(JobValidKnown, job_valid_i)

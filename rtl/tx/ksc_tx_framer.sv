@@ -50,8 +50,9 @@ module ksc_tx_framer
   localparam int unsigned IndexW = PtrW + $bits(ksc_tx_seg_desc_t) - KSC_ROUND_W + KSC_ROUND_TAG_W;
   localparam int unsigned AheadW = 8;
   localparam logic [PtrW-1:0] StoreLimit = PtrW'(StoreBytes);
-  // The free space is one cycle old, so one more word may have been written
-  localparam logic [PtrW-1:0] ReadySpace = PtrW'(2 * KSC_BYTES_PER_WORD);
+  // The free space takes two cycles to compute, so two more words may have
+  // been written since
+  localparam logic [PtrW-1:0] ReadySpace = PtrW'(3 * KSC_BYTES_PER_WORD);
   localparam logic [KSC_SEQ_W-1:0] UnsentLimit = KSC_SEQ_W'(KSC_SEQ_WINDOW - 2);
 
   // Writer
@@ -267,34 +268,38 @@ module ksc_tx_framer
   );
 
   // Free space behind the oldest byte still needed: the next unsent payload,
-  // the decided segment and the one being read
+  // the decided segment and the one being read. The distances are registered
+  // before the largest is taken, to keep the subtractions out of one cycle.
   logic [PtrW-1:0] used_new_raw;
-  logic [PtrW-1:0] used_new;
-  logic [PtrW-1:0] used_job;
-  logic [PtrW-1:0] used_read;
+  logic [PtrW-1:0] used_new_q;
+  logic [PtrW-1:0] used_job_q;
+  logic [PtrW-1:0] used_read_q;
   logic [PtrW-1:0] used;
 
   // A segment cut through to the lanes moves the next unsent payload ahead of
   // the writer, which counts as nothing used
   assign used_new_raw = write_ptr_q - new_ptr;
-  assign used_new = used_new_raw[PtrW-1] ? '0 : used_new_raw;
-  assign used_job = (job_valid && job_from_ram) ? write_ptr_q - job_start : '0;
-  assign used_read = read_active ? write_ptr_q - read_ptr : '0;
 
   always_comb begin
-    used = used_new;
-    if (used_job > used) begin
-      used = used_job;
+    used = used_new_q;
+    if (used_job_q > used) begin
+      used = used_job_q;
     end
-    if (used_read > used) begin
-      used = used_read;
+    if (used_read_q > used) begin
+      used = used_read_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      used_new_q <= '0;
+      used_job_q <= '0;
+      used_read_q <= '0;
       space_q <= '0;
     end else begin
+      used_new_q <= used_new_raw[PtrW-1] ? '0 : used_new_raw;
+      used_job_q <= (job_valid && job_from_ram) ? write_ptr_q - job_start : '0;
+      used_read_q <= read_active ? write_ptr_q - read_ptr : '0;
       space_q <= StoreLimit - used;
     end
   end

@@ -63,9 +63,9 @@ module ksc_tx_sched
   localparam int unsigned StoreBytes = KSC_TXBUF_WORDS * KSC_BYTES_PER_WORD;
   // A replay's protection stalls the writer, so the replay must leave room for
   // the rest of a segment that is being cut through to the lanes while it is
-  // written, or that segment would run dry. The writer also runs up to three
+  // written, or that segment would run dry. The writer also runs up to four
   // cycles past a decision before it sees the protection.
-  localparam int unsigned IntactMargin = KSC_MAX_PAYLOAD + 4 * KSC_BYTES_PER_WORD;
+  localparam int unsigned IntactMargin = KSC_MAX_PAYLOAD + 5 * KSC_BYTES_PER_WORD;
   localparam logic [PTR_W-1:0] IntactLimit = PTR_W'(StoreBytes - IntactMargin);
   localparam logic [KSC_SEQ_W-1:0] SeqWindow = KSC_SEQ_W'(KSC_SEQ_WINDOW);
   // Cycles from a decision to its first byte on the lane, and one marker
