@@ -48,9 +48,10 @@ module ksc_tx_lane
   assign in_marker = word_q <= MarkerLastWord;
   assign two_lane = block_mask_q == BothLanes;
 
-  // Pointer of the block about to start
+  // Pointer of the block about to start; a segment that ends on the last byte
+  // of the block has its next byte outside it
   assign capacity = (wanted_mask_q == BothLanes) ? TwoLaneCapacity : OneLaneCapacity;
-  assign pointer = (pointer_i > capacity) ? KSC_POINTER_NONE : pointer_i;
+  assign pointer = (pointer_i >= capacity) ? KSC_POINTER_NONE : pointer_i;
 
   // Block state
   always_ff @(posedge clk_i or negedge rst_ni) begin
