@@ -1,8 +1,9 @@
 // Receive control: the APB4 completer, global registers, interrupts and the
 // forwarding, map and counter blocks behind it. A transfer is decoded in its
-// setup phase, where its read data and its error are registered, and a write
-// takes effect at the end of its access phase, so the completer never waits.
-// Counter reads are the exception: their RAM word arrives in the access phase.
+// setup phase, where its read data and error are registered (a counter's RAM
+// word follows in the access phase), and a write takes effect at the end of
+// its access phase. No transfer waits, except one whose setup phase fell in
+// the last cycle of reset.
 `include "ksc_assert.svh"
 
 module ksc_rx_control
@@ -277,6 +278,15 @@ module ksc_rx_control
   logic error_q;
   logic [31:0] rdata_q;
   logic counter_read_q;
+  logic captured_q;
+  logic late;
+  logic capture;
+
+  // A setup phase that fell in the last cycle of reset was not captured. Its
+  // access phase then waits one cycle while it is decoded, so it is not
+  // completed with stale data.
+  assign late = access && !captured_q;
+  assign capture = setup || late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,23 +297,27 @@ module ksc_rx_control
       error_q <= 1'b0;
       rdata_q <= '0;
       counter_read_q <= 1'b0;
-    end else if (setup) begin
-      target_q <= target;
-      link_q <= sel_link;
-      patch_q <= sel_patch;
-      counter_q <= sel_counter;
-      error_q <= error;
-      rdata_q <= pwrite_i ? '0 : rdata;
-      counter_read_q <= !pwrite_i && (target == TARGET_COUNTER);
+      captured_q <= 1'b0;
+    end else begin
+      if (capture) begin
+        target_q <= target;
+        link_q <= sel_link;
+        patch_q <= sel_patch;
+        counter_q <= sel_counter;
+        error_q <= error;
+        rdata_q <= pwrite_i ? '0 : rdata;
+        counter_read_q <= !pwrite_i && (target == TARGET_COUNTER);
+      end
+      captured_q <= capture;
     end
   end
 
   logic write;
 
-  assign write = access && pwrite_i && !error_q;
+  assign write = access && captured_q && pwrite_i && !error_q;
 
-  assign pready_o = rst_ni;
-  assign pslverr_o = access && error_q;
+  assign pready_o = rst_ni && !late;
+  assign pslverr_o = access && captured_q && error_q;
   assign prdata_o = counter_read_q ? counter_read : rdata_q;
 
   // Global register writes
@@ -473,7 +487,7 @@ module ksc_rx_control
       .inc_i        (counter_inc),
       .clear_valid_i(write && target_q == TARGET_COUNTER),
       .clear_index_i(counter_q),
-      .read_valid_i (setup && !pwrite_i && target == TARGET_COUNTER),
+      .read_valid_i (capture && !pwrite_i && target == TARGET_COUNTER),
       .read_index_i (sel_counter),
       .read_data_o  (counter_read)
   );
@@ -489,6 +503,7 @@ module ksc_rx_control
   `KSC_ASSERT(SetupThenAccess, setup |=> access)
   `KSC_ASSERT(AccessStable, access |-> $stable({paddr_i, pwrite_i}))
   `KSC_ASSERT_KNOWN(IrqKnown, irq_o)
+  `KSC_COVER(LateSetup, late)
   `KSC_COVER(WriteRefused, access && pwrite_i && error_q)
   `KSC_COVER(IrqSetAndClear, |(irq_event & irq_clear))
 

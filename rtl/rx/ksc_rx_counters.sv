@@ -64,14 +64,34 @@ module ksc_rx_counters #(
     end
   end
 
+  // Accumulator selection. The counter count need not be a power of two, so
+  // the selection is an AND-OR over the counters that gives zero past the end.
+  logic [AccW-1:0] fetch_acc;
+  logic fetch_stale;
+  logic [AccW-1:0] read_acc;
+  logic read_stale;
+
+  always_comb begin
+    fetch_acc = '0;
+    fetch_stale = 1'b0;
+    read_acc = '0;
+    read_stale = 1'b0;
+    for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
+      if (fetch_index_q == IndexW'(k)) begin
+        fetch_acc   = acc_q[k];
+        fetch_stale = stale_q[k];
+      end
+      if (read_index_i == IndexW'(k)) begin
+        read_acc   = acc_q[k];
+        read_stale = stale_q[k];
+      end
+    end
+  end
+
   // Write back
-  logic [  AccW-1:0] fetch_acc;
   logic [CountW-1:0] write_data;
 
-  assign fetch_acc = acc_q[fetch_index_q];
-  assign write_data = stale_q[fetch_index_q] ? CountW'(fetch_acc) : add_saturate(
-      ram_rdata, fetch_acc
-  );
+  assign write_data = fetch_stale ? CountW'(fetch_acc) : add_saturate(ram_rdata, fetch_acc);
 
   ksc_ram_1r1w #(
       .DEPTH(NUM_COUNTERS),
@@ -124,8 +144,8 @@ module ksc_rx_counters #(
       stale_read_q <= 1'b0;
       acc_read_q   <= '0;
     end else if (read_taken) begin
-      stale_read_q <= stale_q[read_index_i];
-      acc_read_q   <= acc_q[read_index_i];
+      stale_read_q <= read_stale;
+      acc_read_q   <= read_acc;
     end
   end
 
