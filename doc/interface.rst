@@ -10,7 +10,7 @@ Clocks and resets
 
 Each build has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``) whose release is synchronized inside the build. The two builds never share a clock or a reset, and each can be reset alone.
 
-While a build is in reset and during the two cycles of its reset synchronizer, none of its ports accepts or offers a transfer: ``s_axis_tready_o``, ``pready_o`` and every ``m_axis_tvalid_o`` are low, and lane outputs carry idle bytes (``0xFF``). In the first cycle after the synchronized release every port works normally, and a transfer offered in that cycle is taken.
+While a build is in reset and during the two cycles of its reset synchronizer, none of its ports accepts or offers a transfer: ``s_axis_tready_o``, ``pready_o`` and every ``m_axis_tvalid_o`` are low, and lane outputs carry idle bytes (``0xFF``). In the first cycle after the synchronized release every port works normally, and a transfer offered in that cycle is taken: a stream beat with its valid high in that cycle is accepted, and an APB transfer whose setup phase is in that cycle completes in the next one.
 
 What a reset of one build alone does is described in `Reset of one build`_.
 
@@ -566,7 +566,7 @@ Status that reaches the release store for one patch round is combined: DATA or D
 Receive registers
 -----------------
 
-The APB4 completer has no wait states (``pready_o`` is high outside reset). Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
+The APB4 completer decodes a transfer in its setup phase and answers in the access phase with no wait state. The one exception is a transfer whose setup phase falls while the receive build is still in reset: its access phase gets one wait state, because the setup was not seen. A transfer whose setup phase comes in the first cycle after the synchronized release completes in the next cycle. Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
 
 .. list-table:: Global registers
    :header-rows: 1
