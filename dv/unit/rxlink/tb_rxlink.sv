@@ -14,6 +14,30 @@ module tb_rxlink;
   bit restart_test = 1'b0;
   bit budget_fail = 1'b0;
   int unsigned ready_percent = 85;
+  bit round_test = 1'b0;
+  bit enable_test = 1'b0;
+  int unsigned good_markers = 2;
+  int unsigned bad_markers = 3;
+
+  // Lane loss and relock: the lanes in use are lost from block outage_first on,
+  // by PHY valid low until block valid_block or by bad_markers bad markers, and
+  // their data comes back with block outage_resume.
+  typedef enum int {
+    OutageNone,
+    OutagePhy,
+    OutageMarker,
+    OutageMidSegment
+  } outage_e;
+  outage_e outage = OutageNone;
+  int unsigned outage_first;
+  int unsigned valid_block;
+  int unsigned outage_resume;
+  int unsigned down_blocks = 3;
+  int unsigned lost_originals = 3;
+
+  // Mask change: lane 1 is lost and comes back while the return lane steers the
+  // transmitter from two lanes to one and back
+  bit mask_test = 1'b0;
 
   logic clk;
   logic rst_n;
@@ -81,7 +105,8 @@ module tb_rxlink;
     SendClean,
     SendLost,
     SendHeaderHit,
-    SendPayloadHit
+    SendPayloadHit,
+    SendCut
   } fate_e;
 
   class segment_c;
@@ -130,10 +155,18 @@ module tb_rxlink;
   // Model events in stream order
   typedef enum int {
     EventSegment,
-    EventRestart
+    EventRestart,
+    EventDisable,
+    EventEnable
   } event_e;
   event_e event_kind[$];
   segment_c event_segment[$];
+
+  // Stream positions where the transmitter changes the receiver's enable, and
+  // where it holds the stream for a lane change
+  int unsigned toggle_at[$];
+  bit toggle_value[$];
+  int unsigned hold_at[$];
 
   int unsigned restart_blocks[$];
   int unsigned header_hits;
@@ -176,6 +209,10 @@ module tb_rxlink;
     seg.replay = 1'b0;
     seg.fate = SendClean;
     seg.round_tag = 4'(round_now[3:0] - 4'($urandom_range(0, 3)));
+    if (round_test && kind != 3 && $urandom_range(0, 7) == 0) begin
+      // Too old for the window, or ahead of its strobe
+      seg.round_tag = 4'(round_now[3:0] - 4'($urandom_range(4, 15)));
+    end
     if (kind == 3) begin
       seg.coding = $urandom_range(0, 1);
       seg.patch = 0;
@@ -238,11 +275,20 @@ module tb_rxlink;
     segment_c replay_queue[$];
     int unsigned made;
     bit after_hit;
+    bit outage_planned;
+    bit disabled_once;
+    bit enabled_again;
+    bit mask_planned;
 
     next_seq = 0;
+    outage_planned = 1'b0;
+    disabled_once = 1'b0;
+    enabled_again = 1'b0;
+    mask_planned = 1'b0;
     made = 0;
     after_hit = 1'b0;
-    append_idle(3 * block_bytes);
+    // Idle until every lane has locked
+    append_idle(((good_markers > 2) ? good_markers + 1 : 3) * block_bytes);
     event_kind.push_back(EventRestart);
     event_segment.push_back(null);
 
@@ -261,6 +307,99 @@ module tb_rxlink;
         history.delete();
         replay_due.delete();
         replay_queue.delete();
+      end
+
+      // Receiver disabled for a stretch, with idle around both changes
+      if (enable_test && !disabled_once && made >= segments / 3) begin
+        disabled_once = 1'b1;
+        append_idle(250);
+        toggle_at.push_back(stream.size());
+        toggle_value.push_back(1'b0);
+        event_kind.push_back(EventDisable);
+        event_segment.push_back(null);
+        append_idle(250);
+      end
+      if (enable_test && !enabled_again && made >= segments / 2) begin
+        enabled_again = 1'b1;
+        append_idle(250);
+        toggle_at.push_back(stream.size());
+        toggle_value.push_back(1'b1);
+        event_kind.push_back(EventEnable);
+        event_segment.push_back(null);
+        append_idle(250);
+      end
+
+      // Lane 1 lost and back again; the transmitter waits at each hold
+      if (mask_test && !mask_planned && made >= segments / 3) begin
+        mask_planned = 1'b1;
+        append_idle(4);
+        hold_at.push_back(stream.size());
+        append_idle(4);
+      end
+      if (mask_test && mask_planned && hold_at.size() == 1 && made >= 2 * segments / 3) begin
+        append_idle(4);
+        hold_at.push_back(stream.size());
+        append_idle(4);
+      end
+
+      // Lane loss: the outage starts two blocks ahead
+      if (outage != OutageNone && !outage_planned && !after_hit && made >= 2 * segments / 5) begin
+        int unsigned cut_at;
+        outage_planned = 1'b1;
+        outage_first   = stream.size() / block_bytes + 2;
+        if (outage == OutageMarker) begin
+          outage_resume = outage_first + bad_markers + good_markers - 1;
+        end else begin
+          valid_block   = outage_first + down_blocks;
+          outage_resume = valid_block + good_markers;
+        end
+        cut_at = outage_first * block_bytes;
+
+        // A lost and a hit original whose NAKs come before the loss and whose
+        // replays come after the relock, so they need the window kept
+        for (int i = 0; i < 2; i++) begin
+          seg = new_segment(0, next_seq);
+          next_seq = (next_seq + 1) % 128;
+          seg.fate = (i == 0) ? SendLost : SendPayloadHit;
+          append_segment(seg);
+          replay_queue.push_back(replay_of(seg));
+          replay_due.push_back(made + lost_originals + 2);
+          made++;
+          append_idle(2);
+        end
+
+        // A segment cut by the loss after its header
+        if (outage == OutageMidSegment) begin
+          byte unsigned bytes[$];
+          int unsigned received;
+          do begin
+            seg = new_segment(0, next_seq);
+            seg.link_bytes(bytes);
+          end while (bytes.size() < 16);
+          next_seq = (next_seq + 1) % 128;
+          received = $urandom_range(6, bytes.size() - 2);
+          append_idle(cut_at - received - stream.size());
+          seg.fate = SendCut;
+          append_segment(seg);
+          replay_queue.push_back(replay_of(seg));
+          replay_due.push_back(made + lost_originals + 3);
+          made++;
+        end
+
+        // Idle through the loss and the first block after it; the originals
+        // sent meanwhile never arrive
+        append_idle((outage_resume + 1) * block_bytes - stream.size());
+        repeat (lost_originals) begin
+          seg = new_segment($urandom_range(0, 2), next_seq);
+          next_seq = (next_seq + 1) % 128;
+          seg.fate = SendLost;
+          append_segment(seg);
+          replay_queue.push_back(replay_of(seg));
+          replay_due.push_back(made + $urandom_range(2, 6));
+          made++;
+        end
+        after_hit = 1'b0;
+        continue;
       end
 
       // Replays that have fallen due go first
@@ -341,12 +480,21 @@ module tb_rxlink;
     return REC_HISTORY;
   endfunction
 
+  function automatic int unsigned age_of(input segment_c seg);
+    return 4'(round_now[3:0] - 4'(seg.round_tag));
+  endfunction
+
   task automatic model_deliver(input segment_c seg, input bit corrupted);
     expect_c item;
     int unsigned age;
     int unsigned ones;
+    age = age_of(seg);
+    if (age > 3) begin
+      if (age >= 13) expect_count[LCNT_NUMBERING]++;
+      else expect_count[LCNT_WINDOW]++;
+      return;
+    end
     item = new();
-    age = 4'(round_now[3:0] - 4'(seg.round_tag));
     item.desc = '0;
     item.desc.kind = ksc_seg_kind_e'(seg.kind);
     item.desc.coding = 3'(seg.coding);
@@ -368,9 +516,11 @@ module tb_rxlink;
     model_entry_e entry[128];
     int unsigned expected;
     bit restart_pending;
+    bit enabled;
 
     expected = 0;
     restart_pending = 1'b0;
+    enabled = 1'b1;
     foreach (entry[i]) entry[i] = ModelReceived;
 
     foreach (event_kind[e]) begin
@@ -381,12 +531,17 @@ module tb_rxlink;
         expect_count[LCNT_RESTART]++;
         continue;
       end
+      if (event_kind[e] == EventDisable || event_kind[e] == EventEnable) begin
+        enabled = (event_kind[e] == EventEnable);
+        continue;
+      end
       seg = event_segment[e];
       distance = (seg.seq - expected + 128) % 128;
 
-      if (seg.fate == SendPayloadHit) begin
+      // Bad CRC-32 after a good header
+      if (seg.fate == SendPayloadHit || seg.fate == SendCut) begin
         expect_count[LCNT_CRC_BAD]++;
-        if (seg.kind == 3 || restart_pending) continue;
+        if (seg.kind == 3 || restart_pending || !enabled) continue;
         if (distance < 64) begin
           for (int n = 0; n < distance; n++) begin
             entry[(expected+n)%128] = ModelMissing;
@@ -394,7 +549,7 @@ module tb_rxlink;
             expect_count[LCNT_MISSING]++;
           end
           entry[seg.seq] = ModelPending;
-          if (!budget_fail) expect_nak.push_back(seg.seq);
+          if (!budget_fail && age_of(seg) <= 3) expect_nak.push_back(seg.seq);
           expected = (seg.seq + 1) % 128;
           model_deliver(seg, 1'b1);
         end else if (entry[seg.seq] == ModelMissing) begin
@@ -412,7 +567,7 @@ module tb_rxlink;
         if (seg.coding == 0) expect_txstat.push_back(value);
         else expect_ack.push_back(value[7:0]);
         if (restart_pending) continue;
-        if (distance < 64) begin
+        if (enabled && distance < 64) begin
           for (int n = 0; n < distance; n++) begin
             entry[(expected+n)%128] = ModelMissing;
             expect_nak.push_back((expected + n) % 128);
@@ -429,7 +584,13 @@ module tb_rxlink;
         restart_pending = 1'b0;
         foreach (entry[i]) entry[i] = ModelReceived;
         expected = (seg.seq + 1) % 128;
-        model_deliver(seg, 1'b0);
+        if (enabled) model_deliver(seg, 1'b0);
+      end else if (!enabled) begin
+        // Disabled: originals still move E, nothing is delivered or NAKed
+        if (!seg.replay) begin
+          foreach (entry[i]) entry[i] = ModelReceived;
+          expected = (seg.seq + 1) % 128;
+        end
       end else if (distance < 64) begin
         for (int n = 0; n < distance; n++) begin
           entry[(expected+n)%128] = ModelMissing;
@@ -459,12 +620,28 @@ module tb_rxlink;
 
   logic [1:0][7:0] tx_word;
   logic [1:0][7:0] tx_previous;
+  logic [1:0] tx_invalid;
+  logic [1:0] tx_invalid_previous;
   logic [1:0][7:0] phy_data;
   logic [1:0] phy_valid;
   int unsigned position;
   int unsigned block;
   int unsigned marker_hits[$];
   logic [7:0] skew_line[2][$];
+  bit skew_invalid[2][$];
+
+  // Lanes in use, the mask the transmitter applies and the one a LANE message asked for
+  logic [1:0] tx_mask;
+  logic [1:0] pending_mask;
+  int unsigned mask_blocks;
+  logic [1:0] lane_dead;
+  int unsigned sent_bytes;
+  int unsigned tx_cycle;
+  bit holding;
+  int unsigned hold_blocks;
+  int unsigned holds_done;
+  int unsigned enable_due[$];
+  bit enable_due_value[$];
 
   function automatic bit restart_flag(input int unsigned index);
     if (index < KSC_RESTART_BLOCKS) return 1'b1;
@@ -475,17 +652,65 @@ module tb_rxlink;
   endfunction
 
   function automatic logic [9:0] block_pointer();
-    for (int i = 0; i < block_bytes; i++) begin
+    int unsigned capacity;
+    capacity = KSC_BLOCK_PAYLOAD_BYTES * $countones(tx_mask);
+    for (int i = 0; i < capacity; i++) begin
       if (i >= stream.size() || boundary[i]) return 10'(i);
     end
     return 10'h3FF;
   endfunction
 
   function automatic byte unsigned next_byte();
+    if (hold_at.size() != 0 && sent_bytes == hold_at[0]) begin
+      holding = 1'b1;
+      return 8'hFF;
+    end
     if (stream.size() == 0) return 8'hFF;
+    if (toggle_at.size() != 0 && sent_bytes == toggle_at[0]) begin
+      // Applied once everything before it has reached the window
+      void'(toggle_at.pop_front());
+      enable_due.push_back(tx_cycle + 60);
+      enable_due_value.push_back(toggle_value.pop_front());
+    end
+    sent_bytes++;
     void'(boundary.pop_front());
     return stream.pop_front();
   endfunction
+
+  // PHY valid low on the lanes in use during a planned loss, or on a dead lane
+  function automatic logic [1:0] invalid_lanes(input int unsigned index);
+    logic [1:0] result;
+    result = lane_dead;
+    if ((outage == OutagePhy || outage == OutageMidSegment) && index >= outage_first &&
+        index < valid_block) begin
+      result = result | ((lanes == 2) ? 2'b11 : 2'b01);
+    end
+    return result;
+  endfunction
+
+  // Holds: lose lane 1 once the stream is idle, and go on after a block in
+  // one-lane mode; then bring it back and go on after two blocks in two-lane mode
+  task automatic hold_step();
+    if (!holding) return;
+    hold_blocks++;
+    if (holds_done == 0) begin
+      if (hold_blocks == 1) lane_dead[1] = 1'b1;
+      if (tx_mask == 2'b01 && mask_blocks >= 1) holding = 1'b0;
+    end else begin
+      if (hold_blocks == 1) lane_dead[1] = 1'b0;
+      if (tx_mask == 2'b11 && mask_blocks >= 2) holding = 1'b0;
+    end
+    if (holding && hold_blocks > 40) begin
+      $error("transmitter still holding after %0d blocks, mask %b", hold_blocks, tx_mask);
+      error_count++;
+      holding = 1'b0;
+    end
+    if (!holding) begin
+      void'(hold_at.pop_front());
+      hold_blocks = 0;
+      holds_done++;
+    end
+  endtask
 
   logic [3:0][7:0] marker_bytes[2];
 
@@ -494,15 +719,35 @@ module tb_rxlink;
       position <= 0;
       block <= 0;
       tx_word <= '1;
+      tx_invalid <= '0;
+      tx_cycle = 0;
+      tx_mask = (lanes == 2) ? 2'b11 : 2'b01;
+      pending_mask = '0;
+      mask_blocks = 0;
+      lane_dead = '0;
+      sent_bytes = 0;
+      holding = 1'b0;
+      hold_blocks = 0;
+      holds_done = 0;
     end else begin
       logic [1:0][7:0] word;
+      tx_cycle++;
       if (position == 0) begin
         logic [9:0] pointer;
+        // A LANE message applies from the next block start
+        if (pending_mask != '0 && pending_mask != tx_mask) begin
+          tx_mask = pending_mask;
+          mask_blocks = 0;
+          lane_requests = 0;
+        end else begin
+          mask_blocks++;
+        end
+        hold_step();
         pointer = block_pointer();
         for (int l = 0; l < 2; l++) begin
           byte unsigned head[$];
           logic [7:0] second;
-          second = {restart_flag(block), (lanes == 2) ? 2'b11 : 2'b01, 1'(l), 2'b00, pointer[9:8]};
+          second = {restart_flag(block), tx_mask, 1'(l), 2'b00, pointer[9:8]};
           head = '{8'hF6, second, pointer[7:0]};
           marker_bytes[l] = {8'hF6, second, pointer[7:0], ref_crc8(head)};
           foreach (marker_hits[i]) begin
@@ -512,14 +757,15 @@ module tb_rxlink;
       end
       if (position < 4) begin
         word = {marker_bytes[1][3-position], marker_bytes[0][3-position]};
-      end else if (lanes == 2) begin
+      end else if (tx_mask == 2'b11) begin
         word[0] = next_byte();
         word[1] = next_byte();
       end else begin
         word[0] = next_byte();
         word[1] = 8'hFF;
       end
-      tx_word  <= word;
+      tx_word <= word;
+      tx_invalid <= invalid_lanes(block);
       position <= (position == 255) ? 0 : position + 1;
       if (position == 255) block <= block + 1;
     end
@@ -528,14 +774,25 @@ module tb_rxlink;
   // Bit offset and skew of each lane
   always @(posedge clk) begin
     tx_previous <= tx_word;
+    tx_invalid_previous <= tx_invalid;
     for (int l = 0; l < 2; l++) begin
       logic [15:0] pair;
       int delay;
       pair = {tx_word[l], tx_previous[l]} >> offset[l];
       skew_line[l].push_back(pair[7:0]);
+      skew_invalid[l].push_back(tx_invalid[l] && tx_invalid_previous[l]);
       delay = (l == 1) ? ((skew > 0) ? skew : 0) : ((skew < 0) ? -skew : 0);
-      if (skew_line[l].size() > delay) phy_data[l] <= skew_line[l].pop_front();
-      else phy_data[l] <= 8'hFF;
+      if (skew_line[l].size() > delay) begin
+        logic [7:0] data;
+        bit invalid;
+        data = skew_line[l].pop_front();
+        invalid = skew_invalid[l].pop_front();
+        phy_data[l]  <= invalid ? 8'hFF : data;
+        phy_valid[l] <= !invalid;
+      end else begin
+        phy_data[l]  <= 8'hFF;
+        phy_valid[l] <= 1'b1;
+      end
     end
   end
 
@@ -543,6 +800,11 @@ module tb_rxlink;
   // Design
   // ---------------------------------------------------------------------------
 
+  logic random_nak_ready;
+  logic return_nak_ready;
+  logic [7:0] ret_data;
+  logic unused_fwd_ready;
+  logic enable_now;
   ksc_rx_cfg_t cfg;
   ksc_rx_bytes_t rx_bytes;
   logic [1:0] lane_up;
@@ -567,14 +829,12 @@ module tb_rxlink;
 
   always_comb begin
     cfg = '0;
-    cfg.enable = 1'b1;
-    cfg.bad_markers = 4'd3;
-    cfg.good_markers = 4'd2;
+    cfg.enable = enable_now;
+    cfg.bad_markers = 4'(bad_markers);
+    cfg.good_markers = 4'(good_markers);
     cfg.invalid_cycles = 8'd64;
     cfg.retry_budget = 16'd512;
   end
-
-  assign phy_valid = 2'b11;
 
   ksc_rx_lane u_lane (
       .clk_i         (clk),
@@ -627,13 +887,33 @@ module tb_rxlink;
 
   always @(posedge clk) begin
     seg_ready <= ($urandom_range(0, 99) < ready_percent);
-    nak_ready <= ($urandom_range(0, 99) < 90);
+    random_nak_ready <= ($urandom_range(0, 99) < 90);
   end
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
+  int unsigned ret_position;
+  bit ret_locked;
+  byte unsigned ret_recent[$];
+  byte unsigned ret_message[$];
+  int unsigned ret_lane_in_block;
+  bit ret_need_all_block;
+  bit ret_need_any;
+  logic [1:0] wanted;
+  logic need_lane;
+  logic need_lane_q;
+  logic [1:0] wanted_q;
+  logic [1:0] wanted_at_start;
+  int unsigned lane_messages;
+  int unsigned lane_requests;
+  int unsigned lane_blocks_needed;
+  int unsigned return_naks[$];
+  logic [1:0] lane_up_q;
+  int unsigned lane_falls[2];
+  int unsigned lane_down_pulses;
+  int unsigned numbering_pulses;
   int unsigned seen_count[KSC_LINK_COUNTERS];
   int unsigned seen_nak[$];
   int unsigned delivered;
@@ -679,6 +959,11 @@ module tb_rxlink;
 
   // Optional trace of segment ends and framing events
   bit trace;
+  int unsigned takeovers;
+
+  int unsigned second_candidates;
+  bit second_active_q;
+
 
   always @(posedge clk) begin
     if (trace && rst_n) begin
@@ -689,7 +974,10 @@ module tb_rxlink;
                  u_segment.end_search, u_segment.end_fits, u_segment.expected);
       end
       if (u_segment.header_bad) $display("%0t header check failed", $time);
-      if (rx_bytes.block_start) $display("%0t block start, pointer %0d", $time, rx_bytes.pointer);
+      if (rx_bytes.block_start) begin
+        $display("%0t block start, pointer %0d, restart %b, mask %b", $time, rx_bytes.pointer,
+                 rx_bytes.restart, rx_bytes.lane_mask);
+      end
     end
   end
 
@@ -746,6 +1034,41 @@ module tb_rxlink;
         error_count++;
       end
     end
+    for (int l = 0; l < 2; l++) begin
+      int unsigned want;
+      want = 0;
+      if (outage != OutageNone && (l == 0 || lanes == 2)) want = 1;
+      if (mask_test && l == 1) want = 1;
+      if (lane_falls[l] != want) begin
+        $error("lane %0d went down %0d times, expected %0d", l, lane_falls[l], want);
+        error_count++;
+      end
+    end
+    if (lane_down_pulses + 1 < lane_falls[0] + lane_falls[1] ||
+        lane_down_pulses > lane_falls[0] + lane_falls[1]) begin
+      $error("%0d lane-down events for %0d lane losses", lane_down_pulses,
+             lane_falls[0] + lane_falls[1]);
+      error_count++;
+    end
+    if (numbering_pulses != expect_count[LCNT_NUMBERING]) begin
+      $error("%0d numbering events, expected %0d", numbering_pulses, expect_count[LCNT_NUMBERING]);
+      error_count++;
+    end
+    if (lane_up !== ((lanes == 2) ? 2'b11 : 2'b11)) begin
+      $error("lanes up %b at the end", lane_up);
+      error_count++;
+    end
+    if (mask_test) begin
+      if (return_naks != seen_nak) begin
+        $error("return lane NAKs %p, handed over %p", return_naks, seen_nak);
+        error_count++;
+      end
+      if (lane_blocks_needed < 2 || holds_done != 2 || tx_mask != 2'b11) begin
+        $error("mask change incomplete: %0d blocks owed a LANE message, %0d holds, mask %b",
+               lane_blocks_needed, holds_done, tx_mask);
+        error_count++;
+      end
+    end
     if (seen_count[LCNT_HEADER_BAD] != header_hits + idle_hits.size()) begin
       $error("counter LCNT_HEADER_BAD: %0d, expected %0d", seen_count[LCNT_HEADER_BAD],
              header_hits + idle_hits.size());
@@ -769,13 +1092,37 @@ module tb_rxlink;
     restart_test = $test$plusargs("restart");
     budget_fail = $test$plusargs("budget_fail");
     trace = $test$plusargs("trace");
+    round_test = $test$plusargs("round");
+    enable_test = $test$plusargs("disable");
+    mask_test = $test$plusargs("mask");
+    if ($value$plusargs("good=%d", value)) good_markers = value;
+    if ($value$plusargs("bad=%d", value)) bad_markers = value;
+    if ($value$plusargs("down=%d", value)) down_blocks = value;
+    begin
+      string name;
+      if ($value$plusargs("outage=%s", name)) begin
+        if (name == "phy") outage = OutagePhy;
+        else if (name == "marker") outage = OutageMarker;
+        else if (name == "mid") outage = OutageMidSegment;
+        else $fatal(1, "unknown outage %s", name);
+      end
+    end
+    if (mask_test) lanes = 2;
     block_bytes = KSC_BLOCK_PAYLOAD_BYTES * lanes;
-    round_now = 16'h1237;
+    round_now   = 16'h1237;
 
     build_stream();
     if (errors) begin
       for (int b = 12; b < stream.size() / block_bytes; b += 7) begin
+        // Single hits stay clear of a planned loss and its relock
+        if (outage != OutageNone && b + 2 >= outage_first && b <= outage_resume + 2) continue;
         marker_hits.push_back(2 * b + (b % 2) * (lanes - 1));
+      end
+    end
+    if (outage == OutageMarker) begin
+      for (int b = outage_first; b < outage_first + bad_markers; b++) begin
+        marker_hits.push_back(2 * b);
+        if (lanes == 2) marker_hits.push_back(2 * b + 1);
       end
     end
     run_model();
@@ -790,6 +1137,10 @@ module tb_rxlink;
     final_checks();
     $display("%0d segments delivered, %0d NAKs, %0d errors", delivered, seen_nak.size(),
              error_count);
+    $display(
+        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d",
+        seen_count[LCNT_WINDOW], seen_count[LCNT_NUMBERING], lane_falls[0], lane_falls[1],
+        lane_messages, second_candidates, takeovers);
     if (error_count == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
@@ -798,6 +1149,179 @@ module tb_rxlink;
   initial begin
     #50_000_000;
     $fatal(1, "time-out");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Return lane and lane checks, kept after the stimulus so that the random
+  // streams of the other tests stay as they were
+  // ---------------------------------------------------------------------------
+
+  // Receiver enable, changed a fixed time after its stream position
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_now <= 1'b1;
+    end else if (enable_due.size() != 0 && tx_cycle >= enable_due[0]) begin
+      void'(enable_due.pop_front());
+      enable_now <= enable_due_value.pop_front();
+    end
+  end
+
+  // Return lane; in the mask test it also carries the NAKs
+
+  assign nak_ready = mask_test ? return_nak_ready : random_nak_ready;
+
+  ksc_rx_return_tx u_return (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .nak_valid_i  (nak_valid && mask_test),
+      .nak_ready_o  (return_nak_ready),
+      .nak_seq_i    (nak_seq),
+      .fwd_valid_i  (1'b0),
+      .fwd_ready_o  (unused_fwd_ready),
+      .fwd_tag_i    (8'h00),
+      .fwd_addr_i   (8'h00),
+      .fwd_data_i   (32'h0),
+      .lane_up_i    (lane_up),
+      .lane_allow_i (2'b11),
+      .mask_seen_i  (mask_seen),
+      .ret_tx_data_o(ret_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Return lane: markers, messages, and a LANE message in every block while
+  // the received mask differs from the wanted one
+  // ---------------------------------------------------------------------------
+
+
+  assign wanted = lane_up & 2'b11;
+  assign need_lane = (lane_up != '0) && (wanted != '0) && (wanted != mask_seen);
+
+  function automatic int unsigned message_bytes(input byte unsigned kind);
+    if (kind == 8'h02) return 8;
+    return 3;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_position = 0;
+      ret_locked   = 1'b0;
+      ret_recent.delete();
+      ret_message.delete();
+      ret_lane_in_block = 0;
+      ret_need_all_block = 1'b1;
+      ret_need_any = 1'b0;
+      need_lane_q <= 1'b0;
+      wanted_q <= '0;
+    end else begin
+      byte unsigned value;
+      need_lane_q <= need_lane;
+      wanted_q <= wanted;
+      value = ret_data;
+      ret_recent.push_back(value);
+      if (ret_recent.size() > 4) void'(ret_recent.pop_front());
+      if (!ret_locked) begin
+        // The first marker gives the block position
+        if (ret_recent.size() == 4 && ret_recent[0] == 8'hF6 && ref_crc8(
+                '{ret_recent[0], ret_recent[1], ret_recent[2]}
+            ) == ret_recent[3]) begin
+          ret_locked = 1'b1;
+          ret_position = 4;
+          ret_need_all_block = 1'b0;
+        end
+      end else begin
+        if (ret_position < 4) begin
+          if (ret_position == 3 && (ret_recent[0] != 8'hF6 || ref_crc8(
+                  '{ret_recent[0], ret_recent[1], ret_recent[2]}
+              ) != ret_recent[3])) begin
+            $error("return lane marker %p is not valid", ret_recent);
+            error_count++;
+          end
+        end else if (ret_message.size() != 0 || value != 8'hFF) begin
+          ret_message.push_back(value);
+          if (ret_message.size() == 1 && !(value inside {8'h01, 8'h02, 8'h03})) begin
+            $error("return lane message type %02h", value);
+            error_count++;
+            ret_message.delete();
+          end else if (ret_message.size() == 1 && value == 8'h03) begin
+            wanted_at_start = wanted_q;
+            ret_lane_in_block++;
+          end else if (ret_message.size() == message_bytes(ret_message[0])) begin
+            byte unsigned body[$];
+            body = ret_message[0:ret_message.size()-2];
+            if (ref_crc8(body) != ret_message[ret_message.size()-1]) begin
+              $error("return lane message %p has a bad check", ret_message);
+              error_count++;
+            end else if (ret_message[0] == 8'h01) begin
+              return_naks.push_back(ret_message[1]);
+            end else if (ret_message[0] == 8'h03) begin
+              lane_messages++;
+              if (trace) $display("%0t LANE message %02b", $time, ret_message[1]);
+              if (ret_message[1] != 8'(wanted_at_start)) begin
+                $error("LANE message asks for %02b, wanted %02b", ret_message[1], wanted_at_start);
+                error_count++;
+              end
+              // The first two of each change are taken as lost, so the
+              // message has to come again in the following blocks
+              if (mask_test && holding) begin
+                lane_requests++;
+                if (lane_requests > 2) pending_mask = ret_message[1][1:0];
+              end
+            end
+            ret_message.delete();
+          end
+        end
+
+        // Block end: a LANE message is owed when the masks differed all block long
+        ret_need_all_block &= need_lane_q;
+        ret_need_any |= need_lane_q;
+        if (ret_position == 255) begin
+          if (trace) begin
+            $display("%0t return block: LANE owed %b, any %b, sent %0d", $time, ret_need_all_block,
+                     ret_need_any, ret_lane_in_block);
+          end
+          if (ret_need_all_block) lane_blocks_needed++;
+          if (ret_need_all_block && ret_lane_in_block != 1) begin
+            $error("return block without its LANE message while the masks differ");
+            error_count++;
+          end
+          if (!ret_need_any && ret_lane_in_block != 0) begin
+            $error("LANE message in a block where the masks agree");
+            error_count++;
+          end
+          if (ret_lane_in_block > 1) begin
+            $error("%0d LANE messages in one return block", ret_lane_in_block);
+            error_count++;
+          end
+          ret_lane_in_block = 0;
+          ret_need_all_block = 1'b1;
+          ret_need_any = 1'b0;
+        end
+        ret_position = (ret_position + 1) % 256;
+      end
+    end
+  end
+
+  // Lane status: falls once per loss and lane, and numbering pulses
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_up_q <= '0;
+    end else begin
+      lane_up_q <= lane_up;
+      for (int l = 0; l < 2; l++) if (lane_up_q[l] && !lane_up[l]) lane_falls[l]++;
+      if (lane_down) lane_down_pulses++;
+      if (numbering) numbering_pulses++;
+    end
+  end
+
+
+  // Search candidates followed while an older one was unconfirmed
+  always @(posedge clk) begin
+    bit second_active;
+    second_active = u_segment.u_parse.track_q[!u_segment.u_parse.lead_q].active;
+    if (rst_n && u_segment.u_parse.promoted) takeovers++;
+    if (rst_n && second_active && !second_active_q) second_candidates++;
+    second_active_q <= second_active;
   end
 
 endmodule
