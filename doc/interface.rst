@@ -396,7 +396,7 @@ DATA carries a patch round. ERASURE reports a round that can't be trusted, with 
      - 4
      - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused), byte 3: 0
 
-The transmitter sends a STATUS segment whenever its queue of new segments empties after a new segment was sent, and at least once every 4,096 cycles. Its sequence field lets the receiver notice a lost last segment of a round within the round, in time for a retry.
+The transmitter sends a STATUS segment once its queue of new segments has stayed empty for 16 cycles after a new segment was sent, and at least once every 4,096 cycles. The wait keeps STATUS segments out of the gaps between the segments of one round, where they would delay the next segment. Its sequence field lets the receiver notice a lost last segment of a round within the round, in time for a retry.
 
 Transmitter order and deadlines
 -------------------------------

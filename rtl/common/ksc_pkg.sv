@@ -64,6 +64,7 @@ package ksc_pkg;
 
   localparam int unsigned KSC_RESTART_BLOCKS = 8;
   localparam int unsigned KSC_STATUS_INTERVAL = 4096;
+  localparam int unsigned KSC_STATUS_IDLE_CYCLES = 16;
   // Header search after a header-check failure accepts numbers up to this far ahead of E
   localparam int unsigned KSC_SEARCH_AHEAD = 16;
   localparam int unsigned KSC_LANE_BAD_MARKERS_DEFAULT = 3;
