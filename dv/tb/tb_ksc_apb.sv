@@ -120,7 +120,7 @@ module tb_ksc_apb
 
   // May the setup phase go out in the next cycle
   function automatic bit may_start(operation_t entry, longint cycle);
-    if (scenario.rx_asserted(cycle + 1) || scenario.rx_down(cycle + 2)) begin
+    if (scenario.rx_down(cycle + 1)) begin
       return 0;
     end
     if (entry.at == 0) begin
@@ -143,8 +143,14 @@ module tb_ksc_apb
     longint waited;
     longint low_cycles;
     longint first_low;
+    longint allowed_low;
+    bit reset_inside;
     low_cycles = 0;
     first_low = 0;
+    reset_inside = 0;
+
+    // A setup phase that the completer could not see, in reset, costs one wait state
+    allowed_low = scenario.rx_down(cycle_i + 1) ? 1 : 0;
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -169,6 +175,8 @@ module tb_ksc_apb
           first_low = cycle_i;
         end
         low_cycles++;
+      end else begin
+        reset_inside = 1;
       end
       waited++;
       if (waited > PREADY_LIMIT) begin
@@ -176,9 +184,12 @@ module tb_ksc_apb
         break;
       end
     end
-    if (low_cycles != 0) begin
-      fail($sformatf("cycle %0d: pready_o was low in %0d cycles of an access phase to %03h from cycle %0d (no wait states)",
-                     cycle_i, low_cycles, addr, first_low));
+    if (reset_inside) begin
+      allowed_low = 1;
+    end
+    if (low_cycles > allowed_low) begin
+      fail($sformatf("cycle %0d: pready_o was low in %0d cycles of an access phase to %03h from cycle %0d, %0d allowed",
+                     cycle_i, low_cycles, addr, first_low, allowed_low));
     end
     rdata = prdata_i;
     err = pslverr_i;
@@ -196,15 +207,15 @@ module tb_ksc_apb
   endtask
 
 
-  // An access in the first cycle after a receive reset must be taken
+  // A transfer whose setup phase is in the first cycle after a receive reset completes in the next
   task automatic probe();
     logic [31:0] rdata;
     logic err;
     longint done_cycle;
     probes++;
     transfer(0, REG_ID, '0, rdata, err, done_cycle);
-    if (!scenario.rx_first(done_cycle)) begin
-      fail($sformatf("cycle %0d: the read offered in the first cycle after the receive reset was not taken",
+    if (!scenario.rx_first(done_cycle - 1)) begin
+      fail($sformatf("cycle %0d: the read set up in the first cycle after the receive reset was not taken in the next cycle",
                      done_cycle));
     end
     if (!FORWARD_ONLY && (rdata !== TB_ID_VALUE || err !== 1'b0)) begin
@@ -215,7 +226,7 @@ module tb_ksc_apb
 
   task automatic wait_until_allowed(operation_t entry);
     while (!may_start(entry, cycle_i)) begin
-      if (!FORWARD_ONLY && scenario.rx_first(cycle_i + 2) && !scenario.rx_asserted(cycle_i + 1)) begin
+      if (!FORWARD_ONLY && scenario.rx_first(cycle_i + 1)) begin
         probe();
         continue;
       end
@@ -275,7 +286,7 @@ module tb_ksc_apb
 
     // Later receive resets still get their first-cycle access
     forever begin
-      if (!FORWARD_ONLY && scenario.rx_first(cycle_i + 2) && !scenario.rx_asserted(cycle_i + 1)) begin
+      if (!FORWARD_ONLY && scenario.rx_first(cycle_i + 1)) begin
         probe();
       end else begin
         next_cycle();
