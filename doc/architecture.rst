@@ -1,0 +1,69 @@
+Kagu-SCL architecture
+=====================
+
+Kagu-SCL is two builds that share one package. The transmit build (``ksc_tx_top``) sits next to the readout of a cryogenic control ASIC. It turns measurement results into detection events, codes every patch round as one segment and sends the segments over one or two 8-bit lanes. The receive build (``ksc_rx_top``) terminates up to 8 links, checks and rebuilds every segment, switches the defects to 8 decoder ports through a crossbar and releases each patch round at a fixed cycle. Both builds run on one clock, the PHY word clock (360 MHz, 2.78 ns), with one active-low asynchronous reset each.
+
+What is seen at the ports, on the link and in the registers is specified in *Kagu-SCL interface specification* (``doc/interface.rst``). The replay rules are in *Kagu-SCL replay protocol* (``doc/replay.rst``). This page explains how the blocks behind the ports are built.
+
+.. code-block:: text
+
+   transmit build                                   receive build (per link x NUM_LINKS)
+   +---------+   +-------+   +--------+   +------+        +------+   +---------+   +-------+   +-----+
+   | ingest  |-->| coder |-->| framer |-->| lane |==lanes=>| lane |-->| segment |-->| recon |-->| VOQ |--+
+   | history |   | size  |   | replay |   | tx   |        | rx   |   | checker |   |       |   |store|  |
+   +---------+   | emit  |   +--------+   +------+        +------+   +---------+   +-------+   +-----+  |
+                 +-------+       ^                                       |                            |
+                                 |  NAK            return lane           v NAK                         |
+                 +--------+   +--------+   <=========================  +-----------+                  |
+                 |  regs  |<--| return |                               | return tx |<-- control       |
+                 +--------+   +--------+                               +-----------+                  |
+                                                                                                      v
+                                       per port x NUM_PORTS   +---------+   SBRG crossbar   +----------------+
+                                     decoders <== AXI4-Stream | release |<=================| scheduler+switch|
+                                                              +---------+                   +----------------+
+
+Shared pieces
+-------------
+
+``ksc_pkg`` holds every width, enum and packed struct that crosses a unit boundary: the segment header, the marker, the cells and their tags, the release records, the port beats, the configuration versions and the register addresses. The units use these names, so a field is defined once.
+
+The RAM wrapper ``ksc_ram_1r1w`` has one write and one registered read port. Up to 4,096 bits it is a flop array. Larger arrays are tiled from the ASAP7 ``fakeregfile`` macros when synthesis defines ``KSC_ASAP7_MACROS``, with our own simulation models of the macros in ``rtl/common/macros``. A read and a write of the same address in one cycle return the old word, which the ingest relies on for its read-modify-write of the history.
+
+``ksc_cell_store`` keeps N linked-list queues over one data RAM, with a next-pointer flop array and a free list. It takes one enqueue and one dequeue per cycle, dequeues one queue in consecutive cycles, and splices a whole queue back onto the free list in one step. Its free list starts as a counter over never-used cells, so reset needs no loop over the RAM. It serves both the VOQ store (256 cells, 8 queues per input) and the release store (512 cells, 64 queues per port).
+
+``ksc_lane_align`` finds the marker at any of the 8 bit offsets, locks after M good markers and drops after K bad ones or a long PHY-invalid stretch. It serves every receive lane and the transmitter's return lane.
+
+Transmit build
+--------------
+
+The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word.
+
+The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. Erased rounds become zero-length ERASURE segments with their cause.
+
+The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
+
+The **lane transmitter** (``ksc_tx_lane``) inserts the 4-byte markers at every 256-word block on both lanes, stripes bytes over two lanes or sends them all on one, fills idle cycles with ``0xFF`` and changes the lane mask only at a block start. The **return lane** (``ksc_tx_return``) aligns the return lane and parses NAK, WRITE and LANE messages. The **registers** (``ksc_tx_regs``) apply WRITE messages, keep two configuration versions with the switch round, and queue the acknowledgements.
+
+Receive build
+-------------
+
+Each link has its own lane receiver, segment checker, return-lane transmitter, reconstruction engine and VOQ store. The crossbar, the ports and the control are shared.
+
+The **lane receiver** (``ksc_rx_lane``) runs two aligners, deskews the lanes by up to 16 words by lining up their block starts, and de-stripes by the mask in each block's markers into up to two logical bytes per cycle.
+
+The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 256-byte flop buffer while it computes the CRC-32 and counts the set bits of a RAW payload. Only a segment whose CRC-32 passed leaves the buffer. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends. Segment ends are at least 4 cycles apart, so the window needs no bypass. After a header-check failure the parser searches byte by byte for a header just ahead of E, and falls back to the next marker's pointer. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane.
+
+The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, forwarded WRITEs and, in every block while the transmitter's mask differs from the wanted one, a LANE message.
+
+**Reconstruction** (``ksc_rx_recon``) looks the patch up in the map version of the segment's round, reserves its cells in the VOQ store, and decodes RAW, SPARSE or RICE into cells of four compact records, or into bitmap cells. The last defect cell carries the patch round's final information, so a separate final cell is needed only for a round with no defect cells. A reservation that fails turns into a single OVERFLOW final cell, so reconstruction never stalls on a full store.
+
+The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is asked, from registered free and reserved counts, and gives back the unused part of a bound after the segment's last cell. The **crossbar** (``ksc_rx_xbar``) runs the SBRG scheduler every cycle: output o prefers input (o − t) mod N, an input with a cell for its preferred output asks only for that one, outputs fall back to the oldest requester by an age matrix, and inputs accept their preferred output or round robin. Occupancy drops only for the accepted match. The request logic reads registered empty and two-or-more flags, so the occupancy adders stay out of the request, grant and accept loop. A cell enqueued in cycle t can be matched at t + 1 and leaves the switch at t + 4. Every waiting pair is served within N cycles while its port has credit.
+
+The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed.
+
+**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 160 counters live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds.
+
+Verification
+------------
+
+The transaction-level model in ``dv/model`` is written from the specification. It generates each scenario's stimulus and checks the dumps of the back-to-back testbench in ``dv/tb``: every segment on the lanes with zlib's CRC-32, every release word's cycle, and every delivered defect set. The hardest units have their own testbenches in ``dv/unit``. The replay protocol is model-checked in ``dv/murphi``, the proofs are in ``dv/formal`` and the mutation table is in ``dv/mutants``.
