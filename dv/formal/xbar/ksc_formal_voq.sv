@@ -1,0 +1,249 @@
+// Proof harness of one VOQ store: FIFO order of a tracked cell and exact
+// request flags.
+// Reservations, enqueues and dequeues are free but legal, and the harness
+// counts each VOQ's cells from them alone. One port is chosen in the first
+// cycle, and one cell enqueued to it may be tracked: we keep its data and the
+// number of dequeues that must come before it leaves, and check that the
+// dequeue which takes it out returns exactly that data VoqLatency cycles
+// later. As the choice is free, no cell is lost, duplicated, reordered or
+// altered. The crossbar sees only the request flags, which must equal the
+// counted state.
+`include "ksc_assert.svh"
+
+module ksc_formal_voq
+  import ksc_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PortW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    localparam int unsigned CountW = $clog2(DEPTH + 1)
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   init_i,
+    input logic      [ PortW-1:0] track_port_i,
+    input logic                   track_pick_i,
+    input logic                   reserve_req_i,
+    input logic      [ PortW-1:0] reserve_port_i,
+    input logic      [CountW-1:0] reserve_cells_i,
+    input logic                   unreserve_req_i,
+    input logic      [ PortW-1:0] unreserve_port_i,
+    input logic      [CountW-1:0] unreserve_cells_i,
+    input logic                   enq_req_i,
+    input logic      [ PortW-1:0] enq_port_i,
+    input ksc_cell_t              enq_cell_i,
+    input logic                   deq_req_i,
+    input logic      [ PortW-1:0] deq_port_i
+);
+
+  localparam int unsigned VoqLatency = 2;
+
+  logic reserve_ok;
+  logic unreserve_valid;
+  logic [CountW-1:0] unreserve_cells;
+  logic enq_valid;
+  logic deq_valid;
+  logic [NUM_PORTS-1:0] request;
+  logic cell_valid;
+  ksc_cell_t deq_cell;
+  logic [NUM_PORTS-1:0][CountW-1:0] occupancy;
+  logic [NUM_PORTS-1:0][CountW-1:0] reserved;
+  logic [CountW-1:0] unreserved;
+
+  // Counted cells per VOQ
+  logic [NUM_PORTS-1:0][CountW-1:0] cells_q;
+
+  // ---------------------------------------------------------------------------
+  // Legal traffic
+  // ---------------------------------------------------------------------------
+
+  logic enq_covered;
+  logic unreserve_clash;
+  logic [CountW-1:0] unreserve_room;
+
+  // An enqueue spends a reservation held or granted in this cycle
+  assign enq_covered = (reserved[enq_port_i] != '0) ||
+      (reserve_ok && (reserve_port_i == enq_port_i) && (reserve_cells_i != '0));
+  assign enq_valid = enq_req_i && enq_covered;
+
+  // Returned cells never exceed the open reservation, and a VOQ that takes
+  // a cell in this cycle returns none
+  assign unreserve_clash = enq_valid && (enq_port_i == unreserve_port_i);
+  assign unreserve_room = reserved[unreserve_port_i];
+  assign unreserve_valid = unreserve_req_i && !unreserve_clash && (unreserve_room != '0);
+  assign unreserve_cells = (unreserve_cells_i <= unreserve_room) ? unreserve_cells_i :
+      unreserve_room;
+
+  // The crossbar dequeues only a VOQ that holds a cell
+  assign deq_valid = deq_req_i && (cells_q[deq_port_i] != '0);
+
+  ksc_rx_voq #(
+      .NUM_PORTS(NUM_PORTS),
+      .DEPTH    (DEPTH)
+  ) u_voq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .voq_cap_i        (CountW'(DEPTH)),
+      .reserve_valid_i  (reserve_req_i),
+      .reserve_port_i   (reserve_port_i),
+      .reserve_cells_i  (reserve_cells_i),
+      .reserve_ok_o     (reserve_ok),
+      .unreserve_valid_i(unreserve_valid),
+      .unreserve_port_i (unreserve_port_i),
+      .unreserve_cells_i(unreserve_cells),
+      .enq_valid_i      (enq_valid),
+      .enq_port_i       (enq_port_i),
+      .enq_cell_i       (enq_cell_i),
+      .request_o        (request),
+      .deq_valid_i      (deq_valid),
+      .deq_port_i       (deq_port_i),
+      .deq_valid_o      (cell_valid),
+      .deq_cell_o       (deq_cell),
+      .occupancy_o      (occupancy),
+      .reserved_o       (reserved),
+      .unreserved_o     (unreserved)
+  );
+
+  logic [NUM_PORTS-1:0] counted_request;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_count
+    logic enq_here;
+    logic deq_here;
+
+    assign enq_here = enq_valid && (enq_port_i == PortW'(p));
+    assign deq_here = deq_valid && (deq_port_i == PortW'(p));
+    assign counted_request[p] = (cells_q[p] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cells_q[p] <= '0;
+      end else begin
+        cells_q[p] <= cells_q[p] + CountW'(enq_here) - CountW'(deq_here);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked cell
+  // ---------------------------------------------------------------------------
+
+  logic [PortW-1:0] track_port_q;
+  logic [PortW-1:0] track_port;
+
+  always_ff @(posedge clk_i) begin
+    if (init_i) begin
+      track_port_q <= track_port_i;
+    end
+  end
+
+  assign track_port = init_i ? track_port_i : track_port_q;
+
+  logic track_enq;
+  logic track_deq;
+  logic tracking_q;
+  logic [CountW-1:0] ahead_q;
+  ksc_cell_t track_cell_q;
+  logic track_start;
+  logic track_leaves;
+
+  assign track_enq = enq_valid && (enq_port_i == track_port);
+  assign track_deq = deq_valid && (deq_port_i == track_port);
+  assign track_start = track_enq && track_pick_i && !tracking_q;
+  assign track_leaves = tracking_q && track_deq && (ahead_q == CountW'(1));
+
+  // Dequeues still needed to reach the tracked cell, counting its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q <= 1'b0;
+      ahead_q <= '0;
+    end else if (track_start) begin
+      tracking_q <= 1'b1;
+      ahead_q <= cells_q[track_port] - CountW'(track_deq) + 1'b1;
+    end else if (track_leaves) begin
+      tracking_q <= 1'b0;
+      ahead_q <= '0;
+    end else if (tracking_q && track_deq) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (track_start) begin
+      track_cell_q <= enq_cell_i;
+    end
+  end
+
+  // Dequeues on their way out of the store
+  logic [VoqLatency-1:0] deq_pipe_q;
+  logic [VoqLatency-1:0] leave_pipe_q;
+  ksc_cell_t [VoqLatency-1:0] leave_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deq_pipe_q <= '0;
+      leave_pipe_q <= '0;
+    end else begin
+      deq_pipe_q <= {deq_pipe_q[VoqLatency-2:0], deq_valid};
+      leave_pipe_q <= {leave_pipe_q[VoqLatency-2:0], track_leaves};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    leave_cell_q <= {leave_cell_q[VoqLatency-2:0], track_cell_q};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  logic tracked_arrives;
+  logic ahead_in_queue;
+
+  assign tracked_arrives = !leave_pipe_q[VoqLatency-1] ||
+      (cell_valid && (deq_cell == leave_cell_q[VoqLatency-1]));
+  assign ahead_in_queue = !tracking_q ||
+      ((ahead_q != '0) && (ahead_q <= cells_q[track_port]));
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Reset in the first cycle only
+  always_comb begin
+    assume (init_i == first_q);
+    if (init_i) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // Only the tracked cell carries data. The store never looks at a cell's
+  // contents, so this loses no case and keeps the solver off the RAM.
+  always_comb begin
+    if (!track_start) begin
+      assume (enq_cell_i == '0);
+    end
+  end
+
+  RequestExact : assert property (@(posedge clk_i) !rst_ni || (request == counted_request));
+  CellOutOnTime : assert property (@(posedge clk_i) !rst_ni ||
+                                    (cell_valid == deq_pipe_q[VoqLatency-1]));
+  TrackedLeavesInOrder : assert property (@(posedge clk_i) !rst_ni || tracked_arrives);
+  TrackedStaysQueued : assert property (@(posedge clk_i) !rst_ni || ahead_in_queue);
+`else
+  `KSC_ASSERT(RequestExact, request == counted_request)
+  `KSC_ASSERT(CellOutOnTime, deq_valid |-> ##VoqLatency cell_valid)
+  `KSC_ASSERT(CellOnlyAfterDequeue, cell_valid |-> deq_pipe_q[VoqLatency-1])
+  `KSC_ASSERT(TrackedLeavesInOrder, track_leaves |-> ##VoqLatency cell_valid &&
+              (deq_cell == $past(track_cell_q, VoqLatency)))
+  `KSC_ASSERT(TrackedStaysQueued,
+              tracking_q |-> (ahead_q != '0) && (ahead_q <= cells_q[track_port]))
+  `KSC_COVER(TrackedCellOut, track_leaves)
+  `KSC_COVER(TrackedBehindOthers, track_start && (cells_q[track_port] > CountW'(1)))
+`endif
+
+endmodule
