@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/rx/ksc_rx_segment_window.sv
+dv/formal/window/ksc_formal_window.sv
+dv/formal/sim/tb_formal_window.sv

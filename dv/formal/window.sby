@@ -1,0 +1,21 @@
+[tasks]
+once
+expected
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_rx_segment_window.sv ksc_formal_window.sv
+prep -top ksc_formal_window
+once: chformal -remove ksc_formal_window/ReplayKeepsExpected
+expected: chformal -remove ksc_formal_window/ReplayDeliversOnce
+
+[files]
+rtl/common/ksc_assert.svh
+rtl/common/ksc_pkg.sv
+rtl/rx/ksc_rx_segment_window.sv
+dv/formal/window/ksc_formal_window.sv

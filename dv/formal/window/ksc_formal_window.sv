@@ -1,0 +1,175 @@
+// Proof harness of the sequence window: replays never deliver a segment twice.
+// Every window input is free. One sequence number s is chosen in the first
+// cycle, and we note when a segment numbered s is delivered with a good CRC.
+// The note is dropped once s lies ahead of E again, because from then on s
+// names a new segment. A good replay of s may be delivered only while the
+// note is clear, and a replay never moves E.
+`include "ksc_assert.svh"
+
+module ksc_formal_window
+  import ksc_pkg::*;
+#(
+    // The simulation check of E can be left out to run the other one alone
+    parameter bit CHECK_EXPECTED = 1'b1
+) (
+    input logic                                                      clk_i,
+    input logic                                                      rst_ni,
+    input logic                                                      init_i,
+    input logic            [        KSC_SEQ_W-1:0]                  track_seq_i,
+    input logic                                                      enable_i,
+    input logic                                                      restart_i,
+    input logic                                                      end_valid_i,
+    input ksc_seg_header_t                                           end_header_i,
+    input logic                                                      end_crc_ok_i,
+    input logic                                                      end_search_i,
+    input logic                                                      end_fits_i,
+    input logic            [                  3:0]                  end_words_i,
+    input logic            [      KSC_COUNT_W-1:0]                  end_raw_count_i,
+    input logic            [       KSC_WORD_W-1:0]                  end_payload_i,
+    input logic            [      KSC_ROUND_W-1:0]                  round_i,
+    input logic                                                      round_valid_i,
+    input logic            [  KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
+    input logic            [  KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
+    input logic            [      KSC_CYCLE_W-1:0]                  cycle_i,
+    input logic            [                 15:0]                  retry_budget_i,
+    input logic                                                      nak_ready_i
+);
+
+  localparam logic [KSC_SEQ_W-1:0] Window = KSC_SEQ_W'(KSC_SEQ_WINDOW);
+
+  logic [KSC_SEQ_W-1:0] expected;
+  logic push_valid;
+  logic push_deliver;
+  ksc_rx_seg_desc_t push_desc;
+  logic [3:0] push_words;
+  logic nak_valid;
+  logic [KSC_SEQ_W-1:0] nak_seq;
+  logic ack_valid;
+  logic [KSC_TAG_W-1:0] ack_tag;
+  logic [7:0] ack_status;
+  logic txstat_valid;
+  logic [KSC_WORD_W-1:0] txstat;
+  logic [KSC_LINK_COUNTERS-1:0] count;
+  logic numbering;
+
+  ksc_rx_segment_window u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .restart_i      (restart_i),
+      .end_valid_i    (end_valid_i),
+      .end_header_i   (end_header_i),
+      .end_crc_ok_i   (end_crc_ok_i),
+      .end_search_i   (end_search_i),
+      .end_fits_i     (end_fits_i),
+      .end_words_i    (end_words_i),
+      .end_raw_count_i(end_raw_count_i),
+      .end_payload_i  (end_payload_i),
+      .round_i        (round_i),
+      .round_valid_i  (round_valid_i),
+      .due_i          (due_i),
+      .slot_valid_i   (slot_valid_i),
+      .cycle_i        (cycle_i),
+      .retry_budget_i (retry_budget_i),
+      .expected_o     (expected),
+      .push_valid_o   (push_valid),
+      .push_deliver_o (push_deliver),
+      .push_desc_o    (push_desc),
+      .push_words_o   (push_words),
+      .nak_valid_o    (nak_valid),
+      .nak_ready_i    (nak_ready_i),
+      .nak_seq_o      (nak_seq),
+      .ack_valid_o    (ack_valid),
+      .ack_tag_o      (ack_tag),
+      .ack_status_o   (ack_status),
+      .txstat_valid_o (txstat_valid),
+      .txstat_o       (txstat),
+      .count_o        (count),
+      .numbering_o    (numbering)
+  );
+
+  // Tracked number
+  logic [KSC_SEQ_W-1:0] track_seq_q;
+  logic [KSC_SEQ_W-1:0] track_seq;
+
+  always_ff @(posedge clk_i) begin
+    if (init_i) begin
+      track_seq_q <= track_seq_i;
+    end
+  end
+
+  assign track_seq = init_i ? track_seq_i : track_seq_q;
+
+  // Deliveries of s in the current window
+  logic good_replay;
+  logic track_delivered;
+  logic track_ahead;
+  logic delivered_q;
+
+  assign good_replay = end_valid_i && end_crc_ok_i && end_header_i.replay &&
+      (end_header_i.kind != SEG_CONTROL);
+  assign track_delivered = push_deliver && end_crc_ok_i && (end_header_i.seq == track_seq);
+  assign track_ahead = ((track_seq - expected) < Window);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_q <= 1'b0;
+    end else if (track_delivered) begin
+      delivered_q <= 1'b1;
+    end else if (track_ahead) begin
+      delivered_q <= 1'b0;
+    end
+  end
+
+  // E before the last arrival, and whether that arrival was a good replay
+  logic replay_seen_q;
+  logic [KSC_SEQ_W-1:0] expected_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_seen_q <= 1'b0;
+      expected_before_q <= '0;
+    end else begin
+      replay_seen_q <= good_replay;
+      expected_before_q <= expected;
+    end
+  end
+
+  // Properties
+  logic replay_once;
+  logic replay_keeps_expected;
+
+  assign replay_once = !(track_delivered && end_header_i.replay && delivered_q && !track_ahead);
+  assign replay_keeps_expected = !replay_seen_q || (expected == expected_before_q);
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Reset in the first cycle only
+  always_comb begin
+    assume (init_i == first_q);
+    if (init_i) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  ReplayDeliversOnce : assert property (@(posedge clk_i) !rst_ni || replay_once);
+  ReplayKeepsExpected : assert property (@(posedge clk_i) !rst_ni || replay_keeps_expected);
+`else
+  `KSC_ASSERT(ReplayDeliversOnce,
+              (track_delivered && end_header_i.replay && !track_ahead) |-> !delivered_q)
+  if (CHECK_EXPECTED) begin : gen_expected_check
+    `KSC_ASSERT(ReplayKeepsExpected, good_replay |=> (expected == $past(expected)))
+  end
+  `KSC_COVER(ReplayDelivered, track_delivered && end_header_i.replay && !track_ahead)
+  `KSC_COVER(DuplicateRefused, good_replay && (end_header_i.seq == track_seq) && delivered_q &&
+             !track_ahead && !push_deliver)
+`endif
+
+endmodule
