@@ -1,0 +1,47 @@
+# Proofs with SymbiYosys. Each entry is FILE.TASK for dv/formal/FILE.sby, and
+# each prints one PASS or FAIL line. A bounded check names its depth on the
+# line. Anything but a PASS from sby (a counterexample, an undecided proof, an
+# error or a time-out) is a FAIL.
+
+FORMAL_TIMEOUT ?= 1800
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2
+FORMAL_CHECKS := \
+  xbar.wait \
+  xbar.route \
+  xbar.fifo \
+  xbar.switch \
+  window.once \
+  window.expected \
+  release.word \
+  recon.d3 \
+  recon.d5
+
+.PHONY: formal
+
+# Yosys's abc hangs when TMPDIR is long, so every run uses /tmp
+formal:
+	@failed=0; \
+	for tool in $(FORMAL_TOOLS); do \
+	  if ! command -v $$tool > /dev/null 2>&1; then \
+	    echo "FAIL formal:setup ($$tool not found)"; failed=1; \
+	  fi; \
+	done; \
+	for check in $(FORMAL_CHECKS); do \
+	  file=$${check%%.*}; task=$${check#*.}; \
+	  dir=$(BUILD)/formal/$$file-$$task; \
+	  depth=$$(sed -n "s/^$$task: depth \([0-9]*\)/\1/p" dv/formal/$$file.sby 2> /dev/null); \
+	  kind=$${depth:+bounded, depth $$depth}; kind=$${kind:-unbounded}; \
+	  mkdir -p $(BUILD)/formal; rm -rf $$dir; \
+	  if [ ! -f dv/formal/$$file.sby ]; then \
+	    echo "FAIL formal:$$file-$$task (no dv/formal/$$file.sby)"; failed=1; \
+	  elif TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f dv/formal/$$file.sby $$task -d $$dir \
+	      > $(BUILD)/formal/$$file-$$task.log 2>&1 && \
+	      grep -q 'DONE (PASS, rc=0)' $$dir/logfile.txt; then \
+	    echo "PASS formal:$$file-$$task ($$kind)"; \
+	  else \
+	    status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$dir/logfile.txt 2>/dev/null | tail -n 1); \
+	    echo "FAIL formal:$$file-$$task ($${status:-no result}; log: $(BUILD)/formal/$$file-$$task.log)"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
