@@ -38,6 +38,8 @@ module tb_rxlink;
   // Mask change: lane 1 is lost and comes back while the return lane steers the
   // transmitter from two lanes to one and back
   bit mask_test = 1'b0;
+  bit false_candidates = 1'b0;
+  int unsigned false_planted;
 
   logic clk;
   logic rst_n;
@@ -266,6 +268,32 @@ module tb_rxlink;
     return seg;
   endfunction
 
+  // A header-hit segment whose payload holds a header with a good CRC-7 and a
+  // number just ahead, whose body reaches over the next original's header
+  function automatic void plant_false_header(segment_c seg);
+    logic [39:0] fake;
+    int unsigned length;
+    int unsigned at;
+    seg.kind = 0;
+    seg.coding = 1;
+    seg.distance = 12;
+    length = $urandom_range(12, 40);
+    seg.payload.delete();
+    repeat (length) seg.payload.push_back(8'($urandom));
+    fake[39:38] = 2'd0;
+    fake[37:35] = 3'd1;
+    fake[34:33] = 2'b00;
+    fake[32:29] = 4'($urandom);
+    fake[28:25] = 4'd12;
+    fake[24:21] = 4'(seg.round_tag);
+    fake[20:14] = 7'(seg.seq + $urandom_range(1, 4));
+    fake[13:7] = 7'($urandom_range(60, 78));
+    fake[6:0] = ref_crc7(fake[39:7]);
+    at = $urandom_range(0, length - 5);
+    for (int i = 0; i < 5; i++) seg.payload[at+i] = fake[8*(4-i)+:8];
+    false_planted++;
+  endfunction
+
   // Test stream: originals in order with gaps, hits, replays, CONTROL and restarts
   task automatic build_stream();
     int unsigned next_seq;
@@ -426,6 +454,7 @@ module tb_rxlink;
           if (roll < 4) seg.fate = SendLost;
           else if (roll < 8) seg.fate = SendHeaderHit;
           else if (roll < 12) seg.fate = SendPayloadHit;
+          if (false_candidates && seg.fate == SendHeaderHit) plant_false_header(seg);
         end
         if (errors && seg.fate != SendClean) begin
           replay_queue.push_back(replay_of(seg));
@@ -1095,6 +1124,7 @@ module tb_rxlink;
     round_test = $test$plusargs("round");
     enable_test = $test$plusargs("disable");
     mask_test = $test$plusargs("mask");
+    false_candidates = $test$plusargs("false_candidates");
     if ($value$plusargs("good=%d", value)) good_markers = value;
     if ($value$plusargs("bad=%d", value)) bad_markers = value;
     if ($value$plusargs("down=%d", value)) down_blocks = value;
@@ -1138,9 +1168,9 @@ module tb_rxlink;
     $display("%0d segments delivered, %0d NAKs, %0d errors", delivered, seen_nak.size(),
              error_count);
     $display(
-        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d",
+        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d, false headers %0d",
         seen_count[LCNT_WINDOW], seen_count[LCNT_NUMBERING], lane_falls[0], lane_falls[1],
-        lane_messages, second_candidates, takeovers);
+        lane_messages, second_candidates, takeovers, false_planted);
     if (error_count == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
