@@ -213,6 +213,12 @@ class tb_ksc_case;
     endcase
   endfunction
 
+  // From a random initial state a flop whose reset starts low sees no falling edge, so it holds
+  // its drawn value until the first clock edge; cycle 0 then shows nothing of the design
+  function bit settled(longint cycle);
+    return cycle > 0 || random_init == 0;
+  endfunction
+
   // Strobe schedule
   function bit is_strobe(longint cycle);
     if (cycle < first_strobe) begin

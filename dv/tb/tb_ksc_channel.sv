@@ -103,12 +103,11 @@ module tb_ksc_channel
       endcase
     end
 
-    // Words into the channel. From a random initial state a flop whose reset starts low sees no
-    // falling edge, so it holds its drawn value until the first clock edge; we take cycle 0 as idle.
+    // Words into the channel, idle before the first edge of a random initial state
     word[0] = tx_word_i[0];
     word[1] = tx_word_i[1];
     word[RETURN] = ret_word_i;
-    if (cycle == 0 && scenario.random_init != 0) begin
+    if (!scenario.settled(cycle)) begin
       word = '{8'hFF, 8'hFF, 8'hFF};
     end
     for (int lane = 0; lane < 3; lane++) begin
@@ -128,8 +127,8 @@ module tb_ksc_channel
     ret_rx_word_o <= back[7:0];
     ret_rx_valid_o <= back[8];
 
-    // Dumps of this cycle, without cycle 0 of a random initial state as above
-    if (dumping && (cycle > 0 || scenario.random_init == 0)) begin
+    // Dumps of this cycle
+    if (dumping && scenario.settled(cycle)) begin
       if (tx_word_i !== 16'hFFFF) begin
         $fwrite(lane_tx_fd, "%0d %04h\n", cycle, tx_word_i);
       end

@@ -118,7 +118,8 @@ module tb_ksc_ingest
       if (tvalid_o === 1'b1 && $isunknown(tready_i)) begin
         fail($sformatf("cycle %0d: s_axis_tready_o of link %0d is unknown", cycle, LINK));
       end
-      if (tready_i === 1'b1 && scenario.tx_down(LINK, cycle) && scenario.tx_down(LINK, cycle - 1)) begin
+      if (tready_i === 1'b1 && scenario.tx_down(LINK, cycle) && scenario.tx_down(LINK, cycle - 1)
+          && scenario.settled(cycle)) begin
         fail($sformatf("cycle %0d: s_axis_tready_o of link %0d is high while the transmitter is in reset",
                        cycle, LINK));
       end

@@ -42,7 +42,9 @@ module tb_ksc_port_sink
     longint first;
     cycle = cycle_i;
 
-    if ($isunknown(tvalid_i)) begin
+    if (!scenario.settled(cycle)) begin
+      // nothing of the design is seen yet
+    end else if ($isunknown(tvalid_i)) begin
       if (!scenario.rx_asserted(cycle) && cycle > 0) begin
         fail($sformatf("cycle %0d: m_axis_tvalid_o of port %0d is unknown", cycle, PORT));
       end
@@ -55,7 +57,7 @@ module tb_ksc_port_sink
       end
     end
 
-    if (tvalid_i === 1'b1) begin
+    if (tvalid_i === 1'b1 && scenario.settled(cycle)) begin
       first = held_q ? first_q : cycle;
       if ($isunknown({tdata_i, tuser_i, tlast_i})) begin
         fail($sformatf("cycle %0d: port %0d presents a beat with unknown bits", cycle, PORT));

@@ -165,7 +165,7 @@ module tb_ksc_release_check
     end
 
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (tvalid_i[port] === 1'b1 && !held_q[port] && tuser_i[port][18:16] == 3'd0) begin
+      if (tvalid_i[port] === 1'b1 && !held_q[port] && tuser_i[port][18:16] == 3'd0 && scenario.settled(cycle)) begin
         check_release(port, tuser_i[port][15:0], cycle);
       end
       held_q[port] = (tvalid_i[port] === 1'b1) && (tready_i[port] !== 1'b1);
