@@ -1,0 +1,346 @@
+// Proof harness of one release unit behind the receive timebase: exactly one
+// release word per round, in cycle T(r), with one record per used slot.
+// Strobes, the round set, cells and the patch slots in use are free. The
+// period P, the latency L and the slot masks are chosen in the first cycle
+// within the specification's limits, strobes come at least P cycles apart,
+// and the round counter is set only before the first round opens, because a
+// later set may reuse the slot of an open round. The harness shapes the
+// cells the way reconstruction and the crossbar send them, and the decoder
+// accepts every beat. We keep our own cycle count and, per round slot, the
+// round that the strobe opened and its T(r).
+`include "ksc_assert.svh"
+
+module ksc_formal_release
+  import ksc_pkg::*;
+  import ksc_rx_release_pkg::*;
+(
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   init_i,
+    input logic      [    KSC_PERIOD_W-1:0]       period_i,
+    input logic      [   KSC_LATENCY_W-1:0]       latency_i,
+    input logic      [       KSC_SLOTS-1:0]       slots_i,
+    input logic                                   enable_i,
+    input logic                                   round_strobe_i,
+    input logic                                   round_set_valid_i,
+    input logic      [     KSC_ROUND_W-1:0]       round_set_i,
+    input logic                                   cell_req_i,
+    input ksc_cell_t                              cell_i,
+    input logic      [KSC_ROUND_SLOT_W-1:0]       cell_age_i
+);
+
+  localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
+  localparam int unsigned RsW = KSC_ROUND_SLOT_W;
+
+  // Configuration, fixed after the first cycle
+  logic [KSC_PERIOD_W-1:0] period_q;
+  logic [KSC_LATENCY_W-1:0] latency_q;
+  logic [KSC_SLOTS-1:0] slots_q;
+  logic enable_q;
+  logic [KSC_PERIOD_W-1:0] period;
+  logic [KSC_LATENCY_W-1:0] latency;
+  logic [KSC_SLOTS-1:0] slots;
+  logic enable;
+
+  always_ff @(posedge clk_i) begin
+    if (init_i) begin
+      period_q <= period_i;
+      latency_q <= latency_i;
+      slots_q <= slots_i;
+      enable_q <= enable_i;
+    end
+  end
+
+  assign period = init_i ? period_i : period_q;
+  assign latency = init_i ? latency_i : latency_q;
+  assign slots = init_i ? slots_i : slots_q;
+  assign enable = init_i ? enable_i : enable_q;
+
+  ksc_rx_version_t version;
+
+  always_comb begin
+    version = '0;
+    version.old_valid = 1'b1;
+    version.timing_old.period = period;
+    version.timing_old.latency = latency;
+    version.timing_new = version.timing_old;
+  end
+
+  // Timebase and release unit
+  logic [KSC_CYCLE_W-1:0] cycle;
+  logic [KSC_ROUND_W-1:0] round;
+  logic round_valid;
+  logic set_pending;
+  logic strobe;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] ts;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] due;
+  logic [Rounds-1:0] slot_valid;
+
+  ksc_rx_timebase u_timebase (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .round_strobe_i     (round_strobe_i),
+      .round_set_valid_i  (round_set_valid_i),
+      .round_set_i        (round_set_i),
+      .version_i          (version),
+      .cycle_o            (cycle),
+      .round_o            (round),
+      .round_valid_o      (round_valid),
+      .round_set_pending_o(set_pending),
+      .strobe_o           (strobe),
+      .ts_o               (ts),
+      .due_o              (due),
+      .slot_valid_o       (slot_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cells as the crossbar delivers them
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ListW = KSC_RELEASE_LIST_W;
+  localparam logic [KSC_RELEASE_CREDIT_W-1:0] FullCredit =
+      KSC_RELEASE_CREDIT_W'(KSC_RELEASE_DEPTH);
+  localparam int unsigned StatusLsb = KSC_WORD_W - 4;
+  localparam int unsigned RecordsLsb = 40;
+
+  logic [KSC_RELEASE_CREDIT_W-1:0] credit_return;
+  logic [KSC_RELEASE_CREDIT_W-1:0] credit_q;
+  logic [KSC_RELEASE_LISTS-1:0] closed_q;
+  logic [KSC_RELEASE_LISTS-1:0][KSC_RELEASE_CELLS_W-1:0] stored_q;
+  logic [Rounds-1:0] opened_q;
+  ksc_cell_t port_cell;
+  logic cell_valid;
+  logic [ListW-1:0] cell_list;
+  logic [3:0] cell_status;
+  logic [2:0] cell_records;
+  logic [KSC_COUNT_W-1:0] cell_count;
+
+  // A patch round is a run of full defect cells closed by a last defect cell
+  // or a final cell, whose count matches the records sent. Cells go only to
+  // opened rounds, the current one and the two before it, and a patch round
+  // takes no cell after its last one. Bitmap cells are not sent.
+  always_comb begin
+    port_cell = cell_i;
+    if (cell_i.tag.kind == CELL_FINAL) begin
+      port_cell.tag.last = 1'b1;
+    end else begin
+      port_cell.tag.kind = CELL_DEFECT;
+    end
+    port_cell.tag.round_slot = round[KSC_ROUND_SLOT_W-1:0] -
+        ((cell_age_i == 2'd3) ? 2'd2 : cell_age_i);
+    cell_status = cell_i.data[StatusLsb+:4];
+    if ((cell_status == 4'(REC_UNUSED)) || (cell_status > 4'(REC_HISTORY))) begin
+      cell_status = 4'(REC_MISSING);
+    end
+    cell_records = cell_i.data[RecordsLsb+:3];
+    if (!port_cell.tag.last || (cell_records == 3'd0) || (cell_records > 3'd4)) begin
+      cell_records = 3'd4;
+    end
+    cell_count = KSC_COUNT_W'(stored_q[cell_list]) << 2;
+    if (port_cell.tag.kind == CELL_DEFECT) begin
+      cell_count = cell_count + KSC_COUNT_W'(cell_records);
+      port_cell.data[RecordsLsb+:3] = cell_records;
+    end
+    port_cell.data[StatusLsb+:4] = cell_status;
+    port_cell.data[StatusLsb-KSC_COUNT_W+:KSC_COUNT_W] = cell_count;
+  end
+
+  assign cell_list = {port_cell.tag.round_slot, cell_i.tag.slot};
+  assign cell_valid = cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
+      !closed_q[cell_list];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= FullCredit;
+      closed_q <= '0;
+      stored_q <= '0;
+      opened_q <= '0;
+    end else begin
+      credit_q <= credit_q + credit_return - KSC_RELEASE_CREDIT_W'(cell_valid);
+      if (strobe) begin
+        opened_q[round[KSC_ROUND_SLOT_W-1:0]] <= 1'b1;
+        closed_q[round[KSC_ROUND_SLOT_W-1:0]*KSC_SLOTS+:KSC_SLOTS] <= '0;
+        stored_q[round[KSC_ROUND_SLOT_W-1:0]*KSC_SLOTS+:KSC_SLOTS] <= '0;
+      end
+      if (cell_valid) begin
+        closed_q[cell_list] <= port_cell.tag.last;
+        if (port_cell.tag.kind == CELL_DEFECT) begin
+          stored_q[cell_list] <= stored_q[cell_list] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic tvalid;
+  logic [KSC_WORD_W-1:0] tdata;
+  ksc_port_user_t tuser;
+  logic tlast;
+  logic [KSC_PORT_COUNTERS-1:0] count;
+  logic fault;
+
+  ksc_rx_release #(
+      .PORT(0)
+  ) u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cell_valid_i   (cell_valid),
+      .cell_i         (port_cell),
+      .cycle_i        (cycle),
+      .round_i        (round),
+      .strobe_i       (strobe),
+      .due_i          (due),
+      .slot_valid_i   (slot_valid),
+      .version_i      (version),
+      .slots_old_i    (slots),
+      .slots_new_i    (slots),
+      .enable_i       (enable),
+      .credit_return_o(credit_return),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(1'b1),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tuser_o (tuser),
+      .m_axis_tlast_o (tlast),
+      .count_o        (count),
+      .fault_o        (fault)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expected release words
+  // ---------------------------------------------------------------------------
+
+  // Our own cycle count and round numbers
+  logic [KSC_CYCLE_W-1:0] cycle_q;
+  logic [KSC_ROUND_W-1:0] round_q;
+  logic [KSC_ROUND_W-1:0] round_next;
+  logic set_pending_q;
+  logic [KSC_ROUND_W-1:0] set_round_q;
+  logic [KSC_PERIOD_W:0] since_strobe_q;
+
+  assign round_next = set_pending_q ? set_round_q : round_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      round_q <= '1;
+      set_pending_q <= 1'b0;
+      set_round_q <= '0;
+      since_strobe_q <= '1;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (round_strobe_i) begin
+        round_q <= round_next;
+        since_strobe_q <= (KSC_PERIOD_W + 1)'(1);
+      end else if (since_strobe_q != '1) begin
+        since_strobe_q <= since_strobe_q + 1'b1;
+      end
+      if (round_set_valid_i) begin
+        set_pending_q <= 1'b1;
+        set_round_q <= round_set_i;
+      end else if (round_strobe_i) begin
+        set_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Per round slot: the round, its T(r) and whether its word is still owed
+  logic [Rounds-1:0] owed_q;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] release_q;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] owed_round_q;
+  logic word_beat;
+  logic [RsW-1:0] word_slot;
+  logic [Rounds-1:0] missed;
+  logic word_expected;
+  logic records_match;
+
+  assign word_beat = tvalid && (tuser.kind == BEAT_RELEASE);
+  assign word_slot = tuser.round[RsW-1:0];
+  assign word_expected = owed_q[word_slot] && (release_q[word_slot] == cycle_q) &&
+      (owed_round_q[word_slot] == tuser.round);
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_owed
+    logic open_here;
+
+    assign open_here = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
+    assign missed[s] = owed_q[s] && (release_q[s] == cycle_q) &&
+        !(word_beat && (word_slot == RsW'(s)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_q[s] <= 1'b0;
+        release_q[s] <= '0;
+        owed_round_q[s] <= '0;
+      end else if (open_here) begin
+        owed_q[s] <= enable && (slots != '0);
+        release_q[s] <= cycle_q + KSC_CYCLE_W'(latency);
+        owed_round_q[s] <= round_next;
+      end else if (release_q[s] == cycle_q) begin
+        owed_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  // One record per used slot, and none for the others
+  always_comb begin
+    records_match = 1'b1;
+    for (int unsigned k = 0; k < KSC_SLOTS; k++) begin
+      if ((tdata[4*k+:4] == 4'(REC_UNUSED)) == slots[k]) begin
+        records_match = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  logic word_when_due;
+  logic word_only_when_due;
+  logic word_records;
+
+  assign word_when_due = (missed == '0);
+  assign word_only_when_due = !word_beat || word_expected;
+  assign word_records = !word_beat || records_match;
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Reset in the first cycle only, and the timing limits of the
+  // specification: P from 360 to 4,096, L from L_min to 3P
+  always_comb begin
+    assume (init_i == first_q);
+    if (init_i) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    assume (!round_set_valid_i || (opened_q == '0));
+    assume (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN));
+    assume (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX));
+    assume (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN));
+    assume ({1'b0, latency} <= 3 * {2'b0, period});
+    if (round_strobe_i) begin
+      assume (since_strobe_q >= (KSC_PERIOD_W + 1)'(period));
+    end
+  end
+
+  WordWhenDue : assert property (@(posedge clk_i) !rst_ni || word_when_due);
+  WordOnlyWhenDue : assert property (@(posedge clk_i) !rst_ni || word_only_when_due);
+  WordRecords : assert property (@(posedge clk_i) !rst_ni || word_records);
+`else
+  `KSC_ASSERT(WordWhenDue, word_when_due)
+  `KSC_ASSERT(WordOnlyWhenDue, word_beat |-> word_expected)
+  `KSC_ASSERT(WordRecords, word_beat |-> records_match)
+  `KSC_ASSUME(PeriodInRange, (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) &&
+              (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
+  `KSC_ASSUME(LatencyInRange, (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
+              ({1'b0, latency} <= 3 * {2'b0, period}))
+  `KSC_ASSUME(SetBeforeFirstRound, round_set_valid_i |-> (opened_q == '0))
+  `KSC_ASSUME(StrobesApart, round_strobe_i |-> (since_strobe_q >= (KSC_PERIOD_W + 1)'(period)))
+  `KSC_COVER(WordSent, word_beat)
+`endif
+
+endmodule
