@@ -1,0 +1,30 @@
+[tasks]
+d3
+d5
+
+[options]
+mode bmc
+depth 52
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
+d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
+prep -top ksc_formal_recon
+
+[files]
+rtl/common/ksc_assert.svh
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_fifo.sv
+rtl/common/ksc_ram_1r1w.sv
+rtl/tx/ksc_tx_coder_pkg.sv
+rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_size.sv
+rtl/tx/ksc_tx_coder_emit.sv
+rtl/tx/ksc_tx_coder_pack.sv
+rtl/tx/ksc_tx_coder.sv
+rtl/rx/ksc_rx_recon_decode.sv
+rtl/rx/ksc_rx_recon.sv
+dv/formal/recon/ksc_formal_recon.sv

@@ -1,0 +1,310 @@
+// Proof harness of the defect coder followed by reconstruction: the defect
+// records of one round are exactly its detection events.
+// The event word, the compression mode and a tracked stabilizer index are
+// free and fixed in the first cycle. One round of distance code DIST_CODE
+// goes into the coder, and its payload goes straight into reconstruction
+// with the descriptor that the segment checker would forward, RAW defect
+// count included. We count the records that name the tracked stabilizer and
+// all records, and when the round's last cell is out both counts must match
+// the events, and the last cell must come position MAX_CYCLES.
+`include "ksc_assert.svh"
+
+module ksc_formal_recon
+  import ksc_pkg::*;
+#(
+    parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
+    parameter int unsigned MAX_CYCLES = 48
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    init_i,
+    input logic [  KSC_WORD_W-1:0] events_i,
+    input ksc_comp_mode_e          comp_mode_i,
+    input logic [  KSC_STAB_W-1:0] track_index_i
+);
+
+  localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
+  localparam int unsigned Stabilizers = Distance * Distance - 1;
+  localparam int unsigned Half = Stabilizers / 2;
+  localparam int unsigned RowWidth = (Distance + 1) / 2;
+  localparam int unsigned CountW = KSC_COUNT_W;
+  localparam int unsigned TimeW = $clog2(MAX_CYCLES + 2);
+
+  function automatic logic [KSC_COUNT_W-1:0] ones(input logic [KSC_WORD_W-1:0] bits);
+    logic [KSC_COUNT_W-1:0] total;
+    total = '0;
+    for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
+      total = total + KSC_COUNT_W'(bits[b]);
+    end
+    return total;
+  endfunction
+
+  // Choices fixed in the first cycle; one beat holds the whole round at the
+  // distances proved here
+  logic [KSC_WORD_W-1:0] events_q;
+  ksc_comp_mode_e comp_mode_q;
+  logic [KSC_STAB_W-1:0] track_index_q;
+  logic [KSC_WORD_W-1:0] events;
+  ksc_comp_mode_e comp_mode;
+  logic [KSC_STAB_W-1:0] track_index;
+
+  always_ff @(posedge clk_i) begin
+    if (init_i) begin
+      events_q <= events_i;
+      comp_mode_q <= comp_mode_i;
+      track_index_q <= track_index_i;
+    end
+  end
+
+  assign events = (init_i ? events_i : events_q) & KSC_WORD_W'((65'd1 << Stabilizers) - 1);
+  assign comp_mode = init_i ? comp_mode_i : comp_mode_q;
+  assign track_index = init_i ? track_index_i : track_index_q;
+
+  // ---------------------------------------------------------------------------
+  // Coder
+  // ---------------------------------------------------------------------------
+
+  logic sent_q;
+  logic evt_valid;
+  logic evt_ready;
+  ksc_event_beat_t evt;
+  logic seg_valid;
+  logic seg_ready;
+  ksc_tx_payload_t seg;
+
+  always_comb begin
+    evt = '0;
+    evt.events = events;
+    evt.distance = DIST_CODE;
+    evt.comp_mode = comp_mode;
+    evt.first = 1'b1;
+    evt.last = 1'b1;
+    evt.has_events = 1'b1;
+    evt.status = ROUND_OK;
+  end
+
+  assign evt_valid = !sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+    end else if (evt_valid && evt_ready) begin
+      sent_q <= 1'b1;
+    end
+  end
+
+  ksc_tx_coder u_coder (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .evt_valid_i(evt_valid),
+      .evt_ready_o(evt_ready),
+      .evt_i      (evt),
+      .seg_valid_o(seg_valid),
+      .seg_ready_i(seg_ready),
+      .seg_o      (seg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checked segment as the segment checker forwards it
+  // ---------------------------------------------------------------------------
+
+  ksc_rx_payload_t checked;
+  logic [KSC_WORD_W-1:0] raw_bits;
+
+  // A RAW payload fits in the first word at these distances
+  assign raw_bits = seg.data & ((seg.desc.length >= KSC_LEN_W'(KSC_BYTES_PER_WORD)) ? '1 :
+      ((KSC_WORD_W'(1) << {seg.desc.length, 3'b000}) - 1'b1));
+
+  always_comb begin
+    checked = '0;
+    checked.desc.kind = seg.desc.kind;
+    checked.desc.coding = seg.desc.coding;
+    checked.desc.reset = seg.desc.reset;
+    checked.desc.patch = seg.desc.patch;
+    checked.desc.distance = seg.desc.distance;
+    checked.desc.round = seg.desc.round;
+    checked.desc.length = seg.desc.length;
+    checked.desc.raw_count = ones(raw_bits);
+    checked.desc.status = seg.desc.reset ? REC_DATA_RESET : REC_DATA;
+    checked.first = seg.first;
+    checked.last = seg.last;
+    checked.bytes = seg.bytes;
+    checked.data = seg.data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction, with patch 0 mapped to port 0 and room in the VOQ
+  // ---------------------------------------------------------------------------
+
+  ksc_link_map_t map;
+  ksc_rx_version_t version;
+  logic reserve_valid;
+  logic [KSC_PORT_W-1:0] reserve_port;
+  logic [8:0] reserve_cells;
+  logic release_valid;
+  logic [KSC_PORT_W-1:0] release_port;
+  logic [8:0] release_cells;
+  logic enq_valid;
+  logic [KSC_PORT_W-1:0] enq_port;
+  ksc_cell_t enq_cell;
+  logic overflow;
+  logic disabled;
+
+  always_comb begin
+    map = '0;
+    map[0].enable = 1'b1;
+    version = '0;
+    version.old_valid = 1'b1;
+  end
+
+  ksc_rx_recon #(
+      .LINK(0)
+  ) u_recon (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .seg_valid_i    (seg_valid),
+      .seg_ready_o    (seg_ready),
+      .seg_i          (checked),
+      .map_old_i      (map),
+      .map_new_i      (map),
+      .version_i      (version),
+      .reserve_valid_o(reserve_valid),
+      .reserve_port_o (reserve_port),
+      .reserve_cells_o(reserve_cells),
+      .reserve_ok_i   (reserve_valid),
+      .release_valid_o(release_valid),
+      .release_port_o (release_port),
+      .release_cells_o(release_cells),
+      .enq_valid_o    (enq_valid),
+      .enq_port_o     (enq_port),
+      .enq_cell_o     (enq_cell),
+      .overflow_o     (overflow),
+      .disabled_o     (disabled)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Records against events
+  // ---------------------------------------------------------------------------
+
+  // Position of the tracked stabilizer
+  logic track_z;
+  logic [KSC_Y_W-1:0] track_y;
+  logic [KSC_X_W-1:0] track_x;
+
+  always_comb begin
+    int unsigned position;
+    track_z = (int'(track_index) >= Half);
+    position = track_z ? int'(track_index) - Half : int'(track_index);
+    track_y = '0;
+    track_x = '0;
+    for (int unsigned j = 0; j < Half; j++) begin
+      if (position == j) begin
+        track_y = KSC_Y_W'(j / RowWidth);
+        track_x = KSC_X_W'(j % RowWidth);
+      end
+    end
+  end
+
+  ksc_defect_cell_t cell_body;
+  ksc_final_info_t final_info;
+  logic [2:0] cell_records;
+  logic [2:0] cell_hits;
+  logic cell_done;
+  logic [CountW-1:0] records_q;
+  logic [CountW-1:0] hits_q;
+  logic done_q;
+  logic [TimeW-1:0] cycles_q;
+
+  assign cell_body = ksc_defect_cell_t'(enq_cell.data);
+  assign final_info = cell_body.final_info;
+  assign cell_records = (enq_cell.tag.kind == CELL_DEFECT) ? cell_body.records : 3'd0;
+  assign cell_done = enq_valid && enq_cell.tag.last;
+
+  always_comb begin
+    cell_hits = '0;
+    for (int unsigned r = 0; r < KSC_RECORDS_PER_CELL; r++) begin
+      if ((3'(r) < cell_records) && (cell_body.record[r].stype == track_z) &&
+          (cell_body.record[r].y == track_y) && (cell_body.record[r].x == track_x)) begin
+        cell_hits = cell_hits + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_q <= '0;
+      hits_q <= '0;
+      done_q <= 1'b0;
+      cycles_q <= '0;
+    end else begin
+      if (enq_valid && !done_q) begin
+        records_q <= records_q + CountW'(cell_records);
+        hits_q <= hits_q + CountW'(cell_hits);
+      end
+      if (cell_done) begin
+        done_q <= 1'b1;
+      end
+      if (cycles_q != '1) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
+    end
+  end
+
+  // Totals once the last cell is out
+  logic [CountW-1:0] records_total;
+  logic [CountW-1:0] hits_total;
+  logic [CountW-1:0] expected_total;
+  logic expected_hit;
+
+  assign records_total = records_q + CountW'(cell_records);
+  assign hits_total = hits_q + CountW'(cell_hits);
+  assign expected_total = ones(events);
+  assign expected_hit = events[track_index[5:0]];
+
+  logic tracked_once;
+  logic count_exact;
+  logic final_exact;
+  logic one_round;
+  logic in_time;
+
+  assign tracked_once = !cell_done || done_q || (hits_total == CountW'(expected_hit));
+  assign count_exact = !cell_done || done_q || (records_total == expected_total);
+  assign final_exact = !cell_done || done_q ||
+      ((final_info.status == REC_DATA) && (final_info.count == expected_total) &&
+       (final_info.distance == DIST_CODE) && (enq_port == '0));
+  assign one_round = !(enq_valid && done_q) && !overflow && !disabled;
+  assign in_time = done_q || (cycles_q < TimeW'(MAX_CYCLES));
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Reset in the first cycle only, and a stabilizer of the patch
+  always_comb begin
+    assume (init_i == first_q);
+    if (init_i) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    assume (int'(track_index) < Stabilizers);
+  end
+
+  TrackedOnce : assert property (@(posedge clk_i) !rst_ni || tracked_once);
+  CountExact : assert property (@(posedge clk_i) !rst_ni || count_exact);
+  FinalExact : assert property (@(posedge clk_i) !rst_ni || final_exact);
+  OneRoundOut : assert property (@(posedge clk_i) !rst_ni || one_round);
+  RoundInTime : assert property (@(posedge clk_i) !rst_ni || in_time);
+`else
+  `KSC_ASSERT(TrackedOnce, (cell_done && !done_q) |-> (hits_total == CountW'(expected_hit)))
+  `KSC_ASSERT(CountExact, (cell_done && !done_q) |-> (records_total == expected_total))
+  `KSC_ASSERT(FinalExact, (cell_done && !done_q) |-> (final_info.status == REC_DATA) &&
+              (final_info.count == expected_total) && (final_info.distance == DIST_CODE))
+  `KSC_ASSERT(OneRoundOut, one_round)
+  `KSC_ASSERT(RoundInTime, in_time)
+`endif
+
+endmodule

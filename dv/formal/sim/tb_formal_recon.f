@@ -1,0 +1,14 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_fifo.sv
+rtl/common/ksc_ram_1r1w.sv
+rtl/tx/ksc_tx_coder_pkg.sv
+rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_size.sv
+rtl/tx/ksc_tx_coder_emit.sv
+rtl/tx/ksc_tx_coder_pack.sv
+rtl/tx/ksc_tx_coder.sv
+rtl/rx/ksc_rx_recon_decode.sv
+rtl/rx/ksc_rx_recon.sv
+dv/formal/recon/ksc_formal_recon.sv
+dv/formal/sim/tb_formal_recon.sv
