@@ -162,19 +162,20 @@ module tb_txlink_top;
       for (int i = 0; i < Stabilizers; i++) begin
         if (results[p][i] != previous[i]) expected[key].push_back(i);
       end
+      // Every stream signal gets one nonblocking write per time step. Verilator
+      // keeps the first of two writes to a variable in one step, so clearing
+      // TVALID after a TLAST beat would drop the next patch's first beat.
       for (int b = 0; b < Beats; b++) begin
         s_valid <= 1'b1;
         s_data <= results[p][64*b+:64];
         s_last <= (b == Beats - 1);
-        s_user.erasure <= 1'b0;
-        s_user.patch <= 4'(p);
-        s_user.round <= 16'(round);
+        s_user <= '{erasure: 1'b0, patch: 4'(p), round: 16'(round)};
         @(posedge clk);
         while (!s_ready) @(posedge clk);
       end
       last_beat[key] = cycle - 1;
-      s_valid <= 1'b0;
     end
+    s_valid <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
