@@ -152,7 +152,7 @@ module ksc_tx_emit
         end
       end
       EmitCheck: begin
-        if (space >= CountW'(CheckBytes) && crc_count_q == '0) begin
+        if (space >= CountW'(CheckBytes)) begin
           push_count = PushW'(CheckBytes);
           push_bytes[CheckBytes-1:0] = crc;
           load_job = job_valid_i;
@@ -167,9 +167,13 @@ module ksc_tx_emit
 
   // Running CRC-32 over header and payload. The pushed bytes are registered
   // first, because the push selection and the eight-byte update do not fit in
-  // one cycle together, and the check bytes wait until the register is empty.
-  // The update is computed for every byte count and then selected, which
-  // keeps the per-byte enables out of the XOR trees.
+  // one cycle together. The update is computed for every byte count and then
+  // selected, which keeps the per-byte enables out of the XOR trees.
+  //
+  // The check bytes are taken from the update of the last payload push in the
+  // cycle after it, not from the register a cycle later. A two-byte payload
+  // that straddles a word boundary arrives as two one-byte pushes, and with
+  // the extra cycle two lanes would run dry before the check.
   logic crc_start_q;
   logic [PushMax-1:0][7:0] crc_data_q;
   logic [31:0] crc_q;
@@ -197,7 +201,7 @@ module ksc_tx_emit
     end
   end
 
-  assign crc = crc32_finalize(crc_q);
+  assign crc = crc32_finalize(crc_after[crc_count_q]);
 
   // Payload reads, one word per cycle while the queue has room for it. The
   // first read goes out with the header push, because a short segment
