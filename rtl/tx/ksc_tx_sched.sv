@@ -77,6 +77,8 @@ module ksc_tx_sched
   localparam int unsigned StatusMargin = 256;
   localparam int unsigned StatusTimerW = $clog2(KSC_STATUS_INTERVAL);
   localparam logic [StatusTimerW-1:0] StatusDueCount = StatusTimerW'(KSC_STATUS_INTERVAL - StatusMargin);
+  localparam int unsigned IdleW = $clog2(KSC_STATUS_IDLE_CYCLES);
+  localparam logic [IdleW-1:0] IdleLast = IdleW'(KSC_STATUS_IDLE_CYCLES - 1);
 
   typedef enum logic [1:0] {
     SourceNak,
@@ -287,6 +289,8 @@ module ksc_tx_sched
   logic take_job;
   logic status_due_q;
   logic [StatusTimerW-1:0] status_timer_q;
+  logic idle_armed_q;
+  logic [IdleW-1:0] idle_count_q;
   logic [CounterW-1:0] drops_q;
   logic [CounterW-1:0] ignored_q;
   logic [CounterW-1:0] replays_q;
@@ -469,8 +473,10 @@ module ksc_tx_sched
 
   // Sequence, flags, counters and status
   logic new_taken;
+  logic status_idle;
 
   assign new_taken = consume[SourceNew];
+  assign status_idle = idle_armed_q && !new_pending && idle_count_q == IdleLast;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -482,6 +488,8 @@ module ksc_tx_sched
       replays_q <= '0;
       status_due_q <= 1'b0;
       status_timer_q <= '0;
+      idle_armed_q <= 1'b0;
+      idle_count_q <= '0;
     end else begin
       if (new_taken) begin
         send_seq_q <= send_seq_q + 1'b1;
@@ -502,12 +510,29 @@ module ksc_tx_sched
       replays_q <= replays_q + CounterW'(count_replay);
       ignored_q <= ignored_q + CounterW'(nak_reject) + CounterW'(count_late_nak);
 
+      // Status after the new-segment queue has stayed empty for the idle
+      // wait, so it never lands between the segments of one round
+      if (send_status) begin
+        idle_armed_q <= 1'b0;
+      end else if (new_taken) begin
+        idle_armed_q <= 1'b1;
+        idle_count_q <= '0;
+      end else if (idle_armed_q) begin
+        if (new_pending) begin
+          idle_count_q <= '0;
+        end else if (idle_count_q == IdleLast) begin
+          idle_armed_q <= 1'b0;
+        end else begin
+          idle_count_q <= idle_count_q + 1'b1;
+        end
+      end
+
       if (send_status) begin
         status_due_q   <= 1'b0;
         status_timer_q <= '0;
       end else begin
         status_timer_q <= status_timer_q + 1'b1;
-        if ((new_taken && unsent == KSC_SEQ_W'(1)) || status_timer_q >= StatusDueCount) begin
+        if (status_idle || status_timer_q >= StatusDueCount) begin
           status_due_q <= 1'b1;
         end
       end
@@ -531,6 +556,7 @@ module ksc_tx_sched
   `KSC_ASSERT(PrefetchMatchesHead,
               entry_valid_q[SourceNak] |-> nak_pending && nak_entry_seq_q == nak_head)
   `KSC_ASSERT(OneDecisionPerCycle, $onehot0({consume, ack_ready_o, send_status}))
+  `KSC_COVER(StatusAfterIdle, status_idle)
   `KSC_COVER(DropSent, count_drop)
   `KSC_COVER(NakReplay, consume[SourceNak] && take_job)
   `KSC_COVER(CopyBooked, copy_push)
