@@ -58,6 +58,11 @@ flow_source $platform/setRC.tcl
 # Design
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
+
+# The release store's next-pointer array (512 x 9 bits) is a flop array on
+# purpose, because it needs three write and two read ports that no macro has.
+# Every array over 4,096 bits that goes through the RAM wrapper becomes macros.
+set_memory_limit 4608
 set_thread_count $::env(THREADS)
 set rtl_options [list -top $top -define SYNTHESIS -define KSC_ASAP7_MACROS]
 foreach dir $includes {
@@ -148,7 +153,7 @@ foreach line [split [file_text $outdir/endpoints.txt] \n] {
 }
 
 set summary [open $outdir/summary.txt w]
-puts $summary "Build $build ($top $parameters), ASAP7 RVT slow corner (SS, 0.63 V, 100 C), clock 2780 ps"
+puts $summary "Build $build ([string trim "$top $parameters"]), ASAP7 RVT slow corner (SS, 0.63 V, 100 C), clock 2780 ps"
 puts $summary [format "  cells %s, registers %s, macros %d, area %s um2" \
   $result(cells) $result(registers) $macros $result(area)]
 puts $summary [format "  worst setup slack %s ps by the layout estimate, %s ps with ideal clock and fan-out wires" \
