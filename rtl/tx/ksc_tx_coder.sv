@@ -2,7 +2,8 @@
 // words go into a 32-word store, and pass two reads the words back and emits
 // the chosen coding as payload words. Rounds move between the passes through
 // a queue of descriptors, so pass two of one round overlaps pass one of the
-// next ones.
+// next ones. Payload words wait in a gate until their segment's last word is
+// in, so every segment leaves on consecutive cycles while the framer is ready.
 `include "ksc_assert.svh"
 
 module ksc_tx_coder
@@ -20,7 +21,12 @@ module ksc_tx_coder
 );
 
   localparam int unsigned SliceQueueDepth = 4;
-  localparam int unsigned WordQueueDepth = 4;
+  // The longest segment plus two, so the next segment can fill while one drains
+  localparam int unsigned GateDepth = (KSC_MAX_PAYLOAD + KSC_BYTES_PER_WORD - 1) /
+      KSC_BYTES_PER_WORD + 2;
+  localparam int unsigned GatePtrW = $clog2(GateDepth);
+  localparam int unsigned GateCountW = $clog2(GateDepth + 1);
+  localparam logic [GatePtrW-1:0] GateLast = GatePtrW'(GateDepth - 1);
 
   logic                                             store_we;
   logic             [         KSC_STORE_ADDR_W-1:0] store_waddr;
@@ -44,7 +50,6 @@ module ksc_tx_coder
   ksc_coder_slice_t                                 pack_slice;
   logic             [        KSC_ROUND_COUNT_W-1:0] unused_round_count;
   logic             [$clog2(SliceQueueDepth+1)-1:0] unused_slice_count;
-  logic             [ $clog2(WordQueueDepth+1)-1:0] unused_word_count;
   logic                                             word_valid;
   logic                                             word_ready;
   ksc_tx_payload_t                                  word;
@@ -141,21 +146,60 @@ module ksc_tx_coder
       .word_o       (word)
   );
 
-  ksc_fifo #(
-      .WIDTH($bits(ksc_tx_payload_t)),
-      .DEPTH(WordQueueDepth)
-  ) u_words (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(word_valid),
-      .push_ready_o(word_ready),
-      .push_data_i (word),
-      .pop_valid_o (seg_valid_o),
-      .pop_ready_i (seg_ready_i),
-      .pop_data_o  (seg_o),
-      .count_o     (unused_word_count)
-  );
+  // ---------------------------------------------------------------------------
+  // Segment gate
+  // ---------------------------------------------------------------------------
+
+  ksc_tx_payload_t                  gate_q       [GateDepth];
+  logic            [  GatePtrW-1:0] gate_wptr_q;
+  logic            [  GatePtrW-1:0] gate_rptr_q;
+  logic            [GateCountW-1:0] gate_count_q;
+  logic            [GateCountW-1:0] gate_count_d;
+  logic            [GateCountW-1:0] gate_ends_q;
+  logic                             gate_full_q;
+  logic                             gate_empty;
+  logic                             gate_push;
+  logic                             gate_pop;
+  logic                             gate_open;
+
+  assign gate_empty = gate_count_q == '0;
+  assign word_ready = !gate_full_q;
+  assign gate_push = word_valid && word_ready;
+
+  // The head segment is whole once any last word is stored or arriving. An
+  // empty gate passes a one-word segment straight through.
+  assign gate_open = gate_ends_q != '0 || (gate_push && word.last);
+  assign seg_valid_o = gate_open && (!gate_empty || gate_push);
+  assign seg_o = gate_empty ? word : gate_q[gate_rptr_q];
+  assign gate_pop = seg_valid_o && seg_ready_i;
+  assign gate_count_d = gate_count_q + GateCountW'(gate_push) - GateCountW'(gate_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_wptr_q  <= '0;
+      gate_rptr_q  <= '0;
+      gate_count_q <= '0;
+      gate_ends_q  <= '0;
+      gate_full_q  <= 1'b0;
+    end else begin
+      if (gate_push) begin
+        gate_wptr_q <= (gate_wptr_q == GateLast) ? '0 : gate_wptr_q + 1'b1;
+      end
+      if (gate_pop) begin
+        gate_rptr_q <= (gate_rptr_q == GateLast) ? '0 : gate_rptr_q + 1'b1;
+      end
+      gate_count_q <= gate_count_d;
+      gate_ends_q  <= gate_ends_q + GateCountW'(gate_push && word.last) -
+                      GateCountW'(gate_pop && seg_o.last);
+      gate_full_q  <= gate_count_d == GateCountW'(GateDepth);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gate_push) begin
+      gate_q[gate_wptr_q] <= word;
+    end
+  end
 
   // Assertions
   `KSC_ASSERT_KNOWN(HandshakesKnown, {evt_valid_i, evt_ready_o, seg_valid_o, seg_ready_i})
@@ -168,5 +212,21 @@ module ksc_tx_coder
                                       (seg_o.bytes == 4'(KSC_BYTES_PER_WORD));
 
   `KSC_ASSERT(WordBytes, seg_valid_o |-> word_bytes_ok)
+
+  // Gate bounds, and a started segment never leaves a gap
+  logic out_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_open_q <= 1'b0;
+    end else if (gate_pop) begin
+      out_open_q <= !seg_o.last;
+    end
+  end
+
+  `KSC_ASSERT(GateBound, gate_count_q <= GateCountW'(GateDepth))
+  `KSC_ASSERT(GateEndsStored, gate_ends_q <= gate_count_q)
+  `KSC_ASSERT(GateFullHasEnd, gate_full_q |-> gate_ends_q != '0)
+  `KSC_ASSERT(SegmentContiguous, out_open_q |-> seg_valid_o)
 
 endmodule

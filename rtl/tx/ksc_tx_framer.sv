@@ -12,7 +12,7 @@ module ksc_tx_framer
 #(
     // Start a segment on the lanes as soon as its first word is stored. Only
     // for a coder that sends the words of a segment on consecutive cycles.
-    parameter bit CUT_THROUGH = 1'b0
+    parameter bit CUT_THROUGH = 1'b1
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
