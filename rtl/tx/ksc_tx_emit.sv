@@ -91,12 +91,32 @@ module ksc_tx_emit
   logic push_payload;
   logic push_start;
   logic load_job;
+  logic start_now;
+  ksc_seg_header_t header_cur;
+  logic from_ram_cur;
+  emit_state_e state_body;
   logic [HeaderBytes-1:0][7:0] header_bytes;
   logic [KSC_WORD_W-1:0] data_shifted;
   logic [31:0] crc;
 
+  // A job taken while idle pushes its header in the same cycle, straight
+  // from the scheduler's job register
+  assign start_now = state_q == EmitIdle && job_valid_i && space >= CountW'(HeaderBytes);
+  assign header_cur = start_now ? job_header_i : header_q;
+  assign from_ram_cur = start_now ? job_from_ram_i : from_ram_q;
+
   for (genvar b = 0; b < HeaderBytes; b++) begin : gen_header_bytes
-    assign header_bytes[b] = header_q[8*(HeaderBytes-1-b)+:8];
+    assign header_bytes[b] = header_cur[8*(HeaderBytes-1-b)+:8];
+  end
+
+  always_comb begin
+    if (header_cur.length == '0) begin
+      state_body = EmitCheck;
+    end else if (from_ram_cur) begin
+      state_body = EmitPayload;
+    end else begin
+      state_body = EmitControl;
+    end
   end
 
   assign data_shifted = ram_rdata_i >> (8 * data_offset_q);
@@ -112,7 +132,15 @@ module ksc_tx_emit
     unique case (state_q)
       EmitIdle: begin
         load_job = job_valid_i;
-        if (job_valid_i) begin
+        if (start_now) begin
+          push_count = PushW'(HeaderBytes);
+          for (int b = 0; b < HeaderBytes; b++) begin
+            push_bytes[b] = header_bytes[b];
+          end
+          push_payload = 1'b1;
+          push_start   = 1'b1;
+          state_d      = state_body;
+        end else if (job_valid_i) begin
           state_d = EmitHeader;
         end
       end
@@ -124,13 +152,7 @@ module ksc_tx_emit
           end
           push_payload = 1'b1;
           push_start   = 1'b1;
-          if (header_q.length == '0) begin
-            state_d = EmitCheck;
-          end else if (from_ram_q) begin
-            state_d = EmitPayload;
-          end else begin
-            state_d = EmitControl;
-          end
+          state_d      = state_body;
         end
       end
       EmitPayload: begin
@@ -206,6 +228,10 @@ module ksc_tx_emit
   // Payload reads, one word per cycle while the queue has room for it. The
   // first read goes out with the header push, because a short segment
   // started from an empty queue would otherwise leave the lanes waiting.
+  logic [PTR_W-1:0] read_ptr_cur;
+  logic [LeftW-1:0] read_left_cur;
+  logic [LeftW-1:0] total_cur;
+  logic [LeftW-1:0] pushed_cur;
   logic [OffsetW-1:0] read_offset;
   logic [PushW-1:0] read_room;
   logic [PushW-1:0] read_chunk;
@@ -213,20 +239,23 @@ module ksc_tx_emit
   logic [CountW-1:0] reserved;
   logic read_issue;
 
-  assign read_offset = read_ptr_q[OffsetW-1:0];
+  assign read_ptr_cur = start_now ? job_start_i : read_ptr_q;
+  assign read_left_cur = start_now ? (job_from_ram_i ? job_header_i.length : '0) : read_left_q;
+  assign total_cur = start_now ? job_header_i.length + LeftW'(SegmentOverhead) : total_q;
+  assign pushed_cur = start_now ? '0 : pushed_q;
+  assign read_offset = read_ptr_cur[OffsetW-1:0];
   assign read_room = PushW'(KSC_BYTES_PER_WORD) - PushW'(read_offset);
-  assign read_chunk = (LeftW'(read_room) < read_left_q) ? read_room : PushW'(read_left_q);
+  assign read_chunk = (LeftW'(read_room) < read_left_cur) ? read_room : PushW'(read_left_cur);
   // The distance is read as signed, since a new segment can be decided
   // before the writer has flushed the word it starts in
-  assign committed = commit_ptr_i - read_ptr_q;
+  assign committed = commit_ptr_i - read_ptr_cur;
   assign reserved = count_q + CountW'(push_count);
-  assign read_issue = (state_q == EmitPayload || (state_q == EmitHeader && push_start)) &&
-      read_left_q != '0 &&
+  assign read_issue = (state_q == EmitPayload || push_start) && read_left_cur != '0 &&
       reserved <= DepthCount - CountW'(PushMax) && !committed[PTR_W-1] &&
       committed >= PTR_W'(read_chunk);
 
   assign ram_re_o = read_issue;
-  assign ram_raddr_o = read_ptr_q[OffsetW+:KSC_BLOCK_W];
+  assign ram_raddr_o = read_ptr_cur[OffsetW+:KSC_BLOCK_W];
 
   // Pops by the lane transmitter
   logic [1:0] pop_count;
@@ -280,14 +309,19 @@ module ksc_tx_emit
         from_ram_q <= job_from_ram_i;
         control_q <= job_control_i;
         total_q <= job_header_i.length + LeftW'(SegmentOverhead);
+      end
+      if (load_job && !start_now) begin
         pushed_q <= '0;
         read_ptr_q <= job_start_i;
         read_left_q <= job_from_ram_i ? job_header_i.length : '0;
       end else begin
-        pushed_q <= pushed_q + LeftW'(push_count);
+        pushed_q <= pushed_cur + LeftW'(push_count);
         if (read_issue) begin
-          read_ptr_q  <= read_ptr_q + PTR_W'(read_chunk);
-          read_left_q <= read_left_q - LeftW'(read_chunk);
+          read_ptr_q  <= read_ptr_cur + PTR_W'(read_chunk);
+          read_left_q <= read_left_cur - LeftW'(read_chunk);
+        end else if (start_now) begin
+          read_ptr_q  <= read_ptr_cur;
+          read_left_q <= read_left_cur;
         end
       end
 
@@ -313,7 +347,7 @@ module ksc_tx_emit
     for (int b = 0; b < PushMax; b++) begin
       if (PushW'(b) < push_count) begin
         queue_byte_q[tail_q+QueueW'(b)] <= push_bytes[b];
-        queue_left_q[tail_q+QueueW'(b)] <= total_q - pushed_q - LeftW'(b + 1);
+        queue_left_q[tail_q+QueueW'(b)] <= total_cur - pushed_cur - LeftW'(b + 1);
       end
     end
   end
@@ -337,6 +371,7 @@ module ksc_tx_emit
   `KSC_ASSERT(NoUnderrunSecond,
               byte_ready_i[1] && byte_valid_o[0] && queue_left_q[head_q] != '0 |-> byte_valid_o[1])
   `KSC_COVER(BackToBack, state_q == EmitCheck && load_job)
+  `KSC_COVER(HeaderFromIdle, start_now)
   `KSC_COVER(QueueFull, count_q == DepthCount)
 
 endmodule
