@@ -81,7 +81,9 @@ module ksc_tx_framer
   logic [KSC_WORD_W-1:0] store_rdata;
 
   assign unsent = built_seq_q - send_seq;
-  assign ready_seq = CUT_THROUGH ? built_seq_q : complete_seq_q;
+  // With cut-through the scheduler sees a segment in the cycle its first word
+  // is stored, and its index entry is forwarded from the write
+  assign ready_seq = CUT_THROUGH ? built_seq_q + KSC_SEQ_W'(accept && seg_i.first) : complete_seq_q;
   assign seg_ready_o = space_q >= ReadySpace && unsent < UnsentLimit;
   assign accept = seg_valid_i && seg_ready_o;
   assign bytes_in = accept ? seg_i.bytes : '0;
@@ -165,6 +167,9 @@ module ksc_tx_framer
   logic index_re;
   logic [KSC_SEQ_W-1:0] index_raddr;
   logic [IndexW-1:0] index_rdata;
+  logic [IndexW-1:0] index_ram_rdata;
+  logic index_forward_q;
+  logic [IndexW-1:0] index_forward_data_q;
 
   assign index_we = accept && seg_i.first;
   assign index_wdata = {
@@ -190,8 +195,23 @@ module ksc_tx_framer
       .wdata_i(index_wdata),
       .re_i   (index_re),
       .raddr_i(index_raddr),
-      .rdata_o(index_rdata)
+      .rdata_o(index_ram_rdata)
   );
+
+  // The RAM returns the old entry when it is read in the cycle it is written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_forward_q <= 1'b0;
+      index_forward_data_q <= '0;
+    end else begin
+      index_forward_q <= index_we && index_re && index_raddr == built_seq_q;
+      if (index_we) begin
+        index_forward_data_q <= index_wdata;
+      end
+    end
+  end
+
+  assign index_rdata = index_forward_q ? index_forward_data_q : index_ram_rdata;
 
   // Scheduler
   logic [PtrW-1:0] new_ptr;
