@@ -20,7 +20,10 @@ module ksc_tx_coder
     output ksc_tx_payload_t seg_o
 );
 
+  localparam int unsigned RoundPtrW = $clog2(KSC_ROUND_QUEUE);
   localparam int unsigned SliceQueueDepth = 4;
+  localparam int unsigned SlicePtrW = $clog2(SliceQueueDepth);
+  localparam int unsigned SliceCountW = $clog2(SliceQueueDepth + 1);
   // The longest segment plus two, so the next segment can fill while one drains
   localparam int unsigned GateDepth = (KSC_MAX_PAYLOAD + KSC_BYTES_PER_WORD - 1) /
       KSC_BYTES_PER_WORD + 2;
@@ -48,8 +51,6 @@ module ksc_tx_coder
   logic                                             pack_valid;
   logic                                             pack_ready;
   ksc_coder_slice_t                                 pack_slice;
-  logic             [        KSC_ROUND_COUNT_W-1:0] unused_round_count;
-  logic             [$clog2(SliceQueueDepth+1)-1:0] unused_slice_count;
   logic                                             word_valid;
   logic                                             word_ready;
   ksc_tx_payload_t                                  word;
@@ -85,22 +86,39 @@ module ksc_tx_coder
       .rdata_o(store_rdata)
   );
 
-  // Sized rounds; the credit in pass one keeps this queue from filling
-  ksc_fifo #(
-      .WIDTH($bits(ksc_coder_round_t)),
-      .DEPTH(KSC_ROUND_QUEUE)
-  ) u_rounds (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(sized_valid),
-      .push_ready_o(sized_ready),
-      .push_data_i (sized_round),
-      .pop_valid_o (round_valid),
-      .pop_ready_i (round_ready),
-      .pop_data_o  (round),
-      .count_o     (unused_round_count)
-  );
+  // Sized rounds; the credit in pass one keeps this queue from filling. An
+  // empty queue passes a round on in the cycle it is sized.
+  ksc_coder_round_t                         rounds_q       [KSC_ROUND_QUEUE];
+  logic             [        RoundPtrW-1:0] rounds_wptr_q;
+  logic             [        RoundPtrW-1:0] rounds_rptr_q;
+  logic             [KSC_ROUND_COUNT_W-1:0] rounds_count_q;
+  logic                                     rounds_empty;
+  logic                                     rounds_pop;
+
+  assign rounds_empty = rounds_count_q == '0;
+  assign sized_ready = rounds_count_q < KSC_ROUND_COUNT_W'(KSC_ROUND_QUEUE);
+  assign round_valid = !rounds_empty || sized_valid;
+  assign round = rounds_empty ? sized_round : rounds_q[rounds_rptr_q];
+  assign rounds_pop = round_valid && round_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rounds_wptr_q  <= '0;
+      rounds_rptr_q  <= '0;
+      rounds_count_q <= '0;
+    end else begin
+      rounds_wptr_q  <= rounds_wptr_q + RoundPtrW'(sized_valid);
+      rounds_rptr_q  <= rounds_rptr_q + RoundPtrW'(rounds_pop);
+      rounds_count_q <= rounds_count_q + KSC_ROUND_COUNT_W'(sized_valid) -
+                        KSC_ROUND_COUNT_W'(rounds_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sized_valid) begin
+      rounds_q[rounds_wptr_q] <= sized_round;
+    end
+  end
 
   // Pass two
   ksc_tx_coder_emit u_emit (
@@ -119,21 +137,45 @@ module ksc_tx_coder
       .free_words_o (free_words)
   );
 
-  ksc_fifo #(
-      .WIDTH($bits(ksc_coder_slice_t)),
-      .DEPTH(SliceQueueDepth)
-  ) u_slices (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(slice_valid),
-      .push_ready_o(slice_ready),
-      .push_data_i (slice),
-      .pop_valid_o (pack_valid),
-      .pop_ready_i (pack_ready),
-      .pop_data_o  (pack_slice),
-      .count_o     (unused_slice_count)
-  );
+  // Slice queue with fall-through. Its ready is registered, so the packer's
+  // append logic stays out of pass two's stall path.
+  ksc_coder_slice_t                   slices_q       [SliceQueueDepth];
+  logic             [  SlicePtrW-1:0] slices_wptr_q;
+  logic             [  SlicePtrW-1:0] slices_rptr_q;
+  logic             [SliceCountW-1:0] slices_count_q;
+  logic             [SliceCountW-1:0] slices_count_d;
+  logic                             slices_full_q;
+  logic                             slices_empty;
+  logic                             slices_push;
+  logic                             slices_pop;
+
+  assign slices_empty = slices_count_q == '0;
+  assign slice_ready = !slices_full_q;
+  assign slices_push = slice_valid && slice_ready;
+  assign pack_valid = !slices_empty || slices_push;
+  assign pack_slice = slices_empty ? slice : slices_q[slices_rptr_q];
+  assign slices_pop = pack_valid && pack_ready;
+  assign slices_count_d = slices_count_q + SliceCountW'(slices_push) - SliceCountW'(slices_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slices_wptr_q  <= '0;
+      slices_rptr_q  <= '0;
+      slices_count_q <= '0;
+      slices_full_q  <= 1'b0;
+    end else begin
+      slices_wptr_q  <= slices_wptr_q + SlicePtrW'(slices_push);
+      slices_rptr_q  <= slices_rptr_q + SlicePtrW'(slices_pop);
+      slices_count_q <= slices_count_d;
+      slices_full_q  <= slices_count_d == SliceCountW'(SliceQueueDepth);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slices_push) begin
+      slices_q[slices_wptr_q] <= slice;
+    end
+  end
 
   ksc_tx_coder_pack u_pack (
       .clk_i        (clk_i),
@@ -224,6 +266,8 @@ module ksc_tx_coder
     end
   end
 
+  `KSC_ASSERT(RoundsBound, rounds_count_q <= KSC_ROUND_COUNT_W'(KSC_ROUND_QUEUE))
+  `KSC_ASSERT(SlicesBound, slices_count_q <= SliceCountW'(SliceQueueDepth))
   `KSC_ASSERT(GateBound, gate_count_q <= GateCountW'(GateDepth))
   `KSC_ASSERT(GateEndsStored, gate_ends_q <= gate_count_q)
   `KSC_ASSERT(GateFullHasEnd, gate_full_q |-> gate_ends_q != '0)
