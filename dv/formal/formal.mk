@@ -4,7 +4,7 @@
 # error or a time-out) is a FAIL.
 
 FORMAL_TIMEOUT ?= 1800
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc bitwuzla
 FORMAL_CHECKS := \
   xbar.wait \
   xbar.route \
@@ -13,6 +13,7 @@ FORMAL_CHECKS := \
   window.once \
   window.expected \
   release.word \
+  release.word_bounded \
   recon.d3 \
   recon.d5
 
@@ -29,8 +30,11 @@ formal:
 	for check in $(FORMAL_CHECKS); do \
 	  file=$${check%%.*}; task=$${check#*.}; \
 	  dir=$(BUILD)/formal/$$file-$$task; \
-	  depth=$$(sed -n "s/^$$task: depth \([0-9]*\)/\1/p" dv/formal/$$file.sby 2> /dev/null); \
-	  kind=$${depth:+bounded, depth $$depth}; kind=$${kind:-unbounded}; \
+	  mode=$$(sed -n -e "s/^$$task: mode \([a-z]*\)/\1/p" -e "s/^mode \([a-z]*\)/\1/p" \
+	    dv/formal/$$file.sby 2> /dev/null | head -n 1); \
+	  depth=$$(sed -n -e "s/^$$task: depth \([0-9]*\)/\1/p" -e "s/^depth \([0-9]*\)/\1/p" \
+	    dv/formal/$$file.sby 2> /dev/null | head -n 1); \
+	  if [ "$$mode" = bmc ]; then kind="bounded, depth $$depth"; else kind=unbounded; fi; \
 	  mkdir -p $(BUILD)/formal; rm -rf $$dir; \
 	  if [ ! -f dv/formal/$$file.sby ]; then \
 	    echo "FAIL formal:$$file-$$task (no dv/formal/$$file.sby)"; failed=1; \

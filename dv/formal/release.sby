@@ -9,13 +9,18 @@ word_bounded: depth 80
 
 [engines]
 word: abc pdr
-word_bounded: smtbmc bitwuzla
+word_bounded: abc bmc3
 
 [script]
 read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
 hierarchy -top ksc_formal_release
 cutpoint ksc_cell_store*
 prep -top ksc_formal_release
+flatten
+memory_map -formal
+techmap
+opt -fast
+setundef -anyseq
 
 [files]
 rtl/common/ksc_assert.svh

@@ -9,13 +9,13 @@ wait: mode prove
 route: mode prove
 fifo: mode prove
 switch: mode bmc
-switch: depth 12
+switch: depth 20
 
 [engines]
 wait: abc pdr
 route: abc pdr
 fifo: abc pdr
-switch: smtbmc bitwuzla
+switch: abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_voq.sv ksc_rx_xbar.sv ksc_formal_xbar.sv ksc_formal_voq.sv ksc_formal_switch.sv

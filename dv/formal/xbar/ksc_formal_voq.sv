@@ -199,8 +199,15 @@ module ksc_formal_voq
   logic tracked_arrives;
   logic ahead_in_queue;
 
+  // The proof compares a marker bit only, see the assumptions below
+`ifdef FORMAL
+  localparam int unsigned CompareW = 1;
+`else
+  localparam int unsigned CompareW = KSC_CELL_W;
+`endif
+
   assign tracked_arrives = !leave_pipe_q[VoqLatency-1] ||
-      (cell_valid && (deq_cell == leave_cell_q[VoqLatency-1]));
+      (cell_valid && (deq_cell[CompareW-1:0] == leave_cell_q[VoqLatency-1][CompareW-1:0]));
   assign ahead_in_queue = !tracking_q ||
       ((ahead_q != '0) && (ahead_q <= cells_q[track_port]));
 
@@ -221,11 +228,15 @@ module ksc_formal_voq
     end
   end
 
-  // Only the tracked cell carries data. The store never looks at a cell's
-  // contents, so this loses no case and keeps the solver off the RAM.
+  // Only the tracked cell carries data, a one in bit 0, and only that bit is
+  // compared. The store never looks at a cell's contents and moves every bit
+  // of a cell through the same addresses, so a marker bit loses no case of
+  // order, loss or duplication, and the unread RAM bits drop out of the proof.
   always_comb begin
     if (!track_start) begin
       assume (enq_cell_i == '0);
+    end else begin
+      assume (enq_cell_i[0]);
     end
   end
 
