@@ -3,7 +3,8 @@
 // round-level outcome (incomplete, history, readout erasure, data) is decided
 // in the stage that tracks the open round. The history is read and rewritten
 // in the same cycle at the same address, so the RAM returns the old results
-// without any forwarding. Event words wait in a small queue in front of the coder.
+// without any forwarding. Event words wait in a small queue in front of the coder,
+// which an empty queue passes straight through.
 `include "ksc_assert.svh"
 
 module ksc_tx_ingest
@@ -553,7 +554,10 @@ module ksc_tx_ingest
   logic            [QueueCountWidth+1:0] queue_need;
   logic            [                1:0] slots_pending;
 
+  logic queue_empty;
+
   assign push_count = {1'b0, out_close_q} + {1'b0, out_word_q};
+  assign queue_empty = queue_count_q == '0;
   assign pop = evt_valid_o && evt_ready_i;
   assign queue_count_d = queue_count_q + QueueCountWidth'(push_count) - QueueCountWidth'(pop);
 
@@ -587,8 +591,17 @@ module ksc_tx_ingest
     end
   end
 
-  assign evt_valid_o = (queue_count_q != '0);
-  assign evt_o = queue_q[queue_rptr_q];
+  // An empty queue offers the first word it takes in this cycle
+  always_comb begin
+    evt_valid_o = !queue_empty || push_count != '0;
+    if (!queue_empty) begin
+      evt_o = queue_q[queue_rptr_q];
+    end else if (out_close_q) begin
+      evt_o = out_close_word_q;
+    end else begin
+      evt_o = out_word;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
