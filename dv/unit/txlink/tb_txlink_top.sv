@@ -173,7 +173,6 @@ module tb_txlink_top;
         @(posedge clk);
         while (!s_ready) @(posedge clk);
       end
-      last_beat[key] = cycle - 1;
     end
     s_valid <= 1'b0;
   endtask
@@ -199,6 +198,15 @@ module tb_txlink_top;
   longint unsigned coded[int unsigned];
   longint unsigned worst_framing;
   longint unsigned framing_sum;
+
+  // Latency counts the cycles from the one in which the last beat of a patch
+  // round is transferred to the one in which its segment's last byte is on
+  // the lane. Both monitors read the cycle count at the edge that samples them.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && s_valid && s_ready && s_last) begin
+      last_beat[s_user.patch*65536+s_user.round] = cycle;
+    end
+  end
 
   // Coder output, for the share of the latency spent in the framer and lanes
   always @(posedge clk) begin
@@ -483,10 +491,11 @@ module tb_txlink_top;
     flip_per_mille = 10;
     run_rounds(20);
     $display("1%% density: %0d DATA segments, %0d others", data_segments, other_segments);
-    $display("1%% density: last beat to last byte on the lane: worst %0d, mean %0d cycles",
-             worst_latency, latency_count != 0 ? latency_sum / latency_count : 0);
-    $display("1%% density: last coder word to last byte on the lane: worst %0d, mean %0d cycles",
-             worst_framing, latency_count != 0 ? framing_sum / latency_count : 0);
+    $display("1%% density, two lanes: last beat to last byte on the lane: worst %0d, mean %0.1f cycles over %0d patch rounds",
+             worst_latency, latency_count != 0 ? real'(latency_sum) / latency_count : 0.0,
+             latency_count);
+    $display("1%% density, two lanes: last coder word to last byte on the lane: worst %0d, mean %0.1f cycles",
+             worst_framing, latency_count != 0 ? real'(framing_sum) / latency_count : 0.0);
 
     flip_per_mille = 40;
     worst_framing = 0;
