@@ -13,7 +13,7 @@ module ksc_formal_recon
   import ksc_pkg::*;
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
-    parameter int unsigned MAX_CYCLES = 48
+    parameter int unsigned MAX_CYCLES = 40
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,

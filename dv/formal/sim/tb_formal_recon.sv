@@ -8,7 +8,7 @@ module tb_formal_recon;
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter int unsigned ROUNDS = 400;
 
-  localparam int unsigned MaxCycles = 48;
+  localparam int unsigned MaxCycles = (DIST_CODE == 4'd1) ? 30 : 40;
   localparam int unsigned Stabilizers = (2 * DIST_CODE + 1) * (2 * DIST_CODE + 1) - 1;
 
   logic clk;
