@@ -1,0 +1,9 @@
+# Mutation check: one PASS (killed) or FAIL (survived or not run) line per mutant
+MUTANTS ?= *
+MUTANT_TIMEOUT ?= 1800
+
+.PHONY: mutants
+
+mutants:
+	@python3 dv/mutants/run.py --build $(BUILD)/mutants --only '$(MUTANTS)' \
+	  --jobs $(or $(TEST_JOBS),$(shell nproc)) --timeout $(MUTANT_TIMEOUT)

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Runs the mutants of mutants.tsv, each on its own copy of the committed tree."""
+
+import argparse
+import fnmatch
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import common  # noqa: E402
+
+RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN) test:(\S+)(?: \((.*)\))?$")
+
+
+def run_tests(tree, globs, output, jobs, timeout):
+    """Runs make test for each glob in tree; returns name -> (status, reason),
+    or a string when the run itself could not finish."""
+    results = {}
+    deadline = time.monotonic() + timeout
+    for glob in globs.split():
+        command = ["make", "--no-print-directory", "-C", str(tree), "test", f"TESTS={glob}",
+                   f"BUILD={output}", f"TEST_JOBS={jobs}"]
+        left = deadline - time.monotonic()
+        if left <= 0:
+            return f"wall-clock limit of {timeout} s reached"
+        try:
+            process = subprocess.run(command, capture_output=True, text=True, timeout=left,
+                                     start_new_session=True)
+        except subprocess.TimeoutExpired:
+            return f"wall-clock limit of {timeout} s reached"
+        for line in process.stdout.splitlines():
+            match = RESULT_LINE.match(line.strip())
+            if match:
+                results[match.group(2)] = (match.group(1), match.group(3) or "")
+    return results
+
+
+def find_line(lines, row):
+    """Index of the row's old line: at its number, else the nearest exact copy."""
+    number = int(row["line"]) - 1
+    if 0 <= number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    copies = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not copies:
+        return None
+    return min(copies, key=lambda index: abs(index - number))
+
+
+def run_mutant(row, clean, work, passing, elaborated, jobs, timeout):
+    """Returns (killed, result text)."""
+    tree = work / row["id"] / "tree"
+    shutil.rmtree(work / row["id"], ignore_errors=True)
+    shutil.copytree(clean, tree, ignore=lambda folder, names: ["build"] if Path(folder) == clean else [])
+
+    path = tree / row["file"]
+    if not path.is_file():
+        return False, f"not run: {row['file']} is gone"
+    lines = path.read_text().splitlines()
+    index = find_line(lines, row)
+    if index is None:
+        return False, f"not run: line gone from {row['file']}"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines) + "\n")
+
+    builds = common.elaborations(clean, row["tests"], row["file"], elaborated)
+    if not builds:
+        return False, "not run: no build elaborates on the clean tree"
+    for filelist in {build[0] for build in builds}:
+        target = tree / filelist
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy(clean / filelist, target)
+    problem = common.elaborates(tree, builds)
+    if problem:
+        return False, f"not run: does not build ({problem})"
+
+    wanted = [name for name in passing if any(fnmatch.fnmatch(name, glob) for glob in row["tests"].split())]
+    if not wanted:
+        return False, f"not run: no test of {row['tests']} passes on the clean tree"
+    results = run_tests(tree, row["tests"], work / row["id"] / "out", jobs, timeout)
+    if isinstance(results, str):
+        return False, f"not run: {results}"
+    missing = [name for name in wanted if name not in results]
+    failed = [name for name in wanted if name in results and results[name][0] == "FAIL"
+              and not results[name][1].startswith("timed out")]
+    timed_out = [name for name in wanted if name in results and results[name][1].startswith("timed out")]
+    if failed:
+        first = results[failed[0]][1].split(";")[0]
+        return True, f"killed by {', '.join(failed)} ({first})"
+    if timed_out:
+        return False, f"not run: {', '.join(timed_out)} timed out"
+    if missing:
+        return False, f"not run: no result for {', '.join(missing)}"
+    return False, f"survived {len(wanted)} tests"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/mutants", help="work folder")
+    parser.add_argument("--only", default="*", help="glob on the mutant ids")
+    parser.add_argument("--all", action="store_true", help="also run rows whose share waits")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
+    parser.add_argument("--record", action="store_true", help="write the results into mutants.tsv")
+    arguments = parser.parse_args()
+
+    work = Path(arguments.build)
+    if not work.is_absolute():
+        work = common.ROOT / work
+    try:
+        header, rows = common.read_table()
+    except OSError as error:
+        print(f"FAIL mutant:setup (cannot read the table: {error.strerror})")
+        return 1
+    selected = [row for row in rows if fnmatch.fnmatch(row["id"], arguments.only)
+                and (arguments.all or row["share"] == "in")]
+    if not selected:
+        print(f"FAIL mutant:setup (no mutant matches {arguments.only})")
+        return 1
+
+    # Clean copy and the tests that pass on it
+    clean = work / "clean"
+    shutil.rmtree(clean, ignore_errors=True)
+    try:
+        common.export_tree(clean)
+    except subprocess.CalledProcessError as error:
+        print(f"FAIL mutant:setup (cannot copy the tree: {error.stderr.decode().strip()})")
+        return 1
+    globs = " ".join(sorted({glob for row in selected for glob in row["tests"].split()}))
+    baseline = run_tests(clean, globs, work / "clean-out", arguments.jobs, arguments.timeout * 2)
+    if isinstance(baseline, str):
+        print(f"FAIL mutant:setup (clean run: {baseline})")
+        return 1
+    passing = sorted(name for name, (status, _) in baseline.items() if status == "PASS")
+    print(f"clean tree: {len(passing)} of {len(baseline)} tests pass", flush=True)
+
+    elaborated = {}
+    failures = 0
+    results = []
+    for row in selected:
+        killed, text = run_mutant(row, clean, work, passing, elaborated, arguments.jobs, arguments.timeout)
+        verdict = "PASS" if killed else "FAIL"
+        failures += not killed
+        print(f"{verdict} mutant:{row['id']} ({row['unit']}, {row['file']}:{row['line']}: {text})", flush=True)
+        results.append((row["id"], text))
+        shutil.rmtree(work / row["id"] / "tree", ignore_errors=True)
+
+    (work / "results.tsv").write_text("".join(f"{name}\t{text}\n" for name, text in results))
+    if arguments.record:
+        found = dict(results)
+        for row in rows:
+            if row["id"] in found:
+                row["result"] = found[row["id"]]
+        common.write_table(header, rows)
+    print(f"mutants: {len(selected) - failures} killed, {failures} survived or not run")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
