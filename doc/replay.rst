@@ -1,0 +1,183 @@
+Kagu-SCL replay protocol
+========================
+
+Every link runs its own replay loop. The transmitter keeps each segment in its transmit store until the segment's deadline has passed, and the receiver tracks sequence numbers in a window below the next number it expects. When a number goes missing or a segment fails its CRC-32, the receiver sends a NAK on the return lane and the transmitter answers it with one retransmission. Segments that end late in their round are also sent a second time without being asked. A segment is never sent more than twice, and one that still does not arrive becomes an erasure at release. It is never delivered twice.
+
+The rules below are the ones the RTL must implement. We model-checked them before the RTL was written, and the checker found three ways in which the first version of the rules could deliver a segment twice. The rules here already contain the fixes, and the section *What the models found* shows each failing case. Frame formats, registers and the timing of STATUS segments are in *Kagu-SCL interface specification*.
+
+Transmit side
+-------------
+
+DATA, ERASURE and DROP segments are numbered in the order they are built, from 0 after reset, modulo 128. CONTROL segments consume no number. Every number has an entry in the 128-entry replay index:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - meaning
+   * - start, length
+     - where the segment lies in the transmit store
+   * - round
+     - the round whose deadline applies to the segment
+   * - sent
+     - the first byte of the original has gone out on the lanes
+   * - replayed
+     - a retransmission or a proactive copy has been booked for this entry
+   * - live
+     - the entry can still be retransmitted. It stops being live when its deadline reference plus ``SEND_DEADLINE`` has passed, when it was sent as a DROP, or when 64 newer numbers have been assigned.
+
+A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live, sent and not yet replayed. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload. A booked retransmission or copy that has not started when its entry stops being live is dropped.
+
+A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The entry is marked replayed when the original ends, so a NAK that arrives later is ignored, and the copy goes out in a cycle that nothing of higher priority needs. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
+
+Number n is assigned only once the segment with number n − 64 has started on the lanes, and assigning n retires entry n − 64. Together with the rule that only sent entries answer NAKs, this keeps every copy of a number that can still be on the link within the receiver's window.
+
+The lanes carry, in this priority: NAK retransmissions, new segments, proactive copies, write acknowledgements, STATUS, idle. A STATUS segment is sent only when no new segment is waiting, and its sequence field holds the next number the transmitter will assign, so every lower number has already gone out. After a transmitter reset the index is empty, numbering starts again at 0, and the markers of the first 8 blocks carry the restart flag.
+
+Receive side
+------------
+
+For every link the segment checker keeps E, the next number it expects, and the state of the 64 numbers below E: received, pending (its segment arrived with a bad CRC-32) or missing (nothing arrived). A number s is *ahead* when (s − E) mod 128 is 0 to 63 and *behind* when it is one of the 64 numbers below E. After reset E is 0 and all 64 entries are received.
+
+.. list-table:: Arrivals at the segment checker
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - arrival, number s
+     - s ahead of E
+     - s behind E
+   * - good original, or DROP
+     - E to s − 1 become missing, each NAKed once. s is delivered (a DROP is recorded, nothing is delivered) and becomes received. E = s + 1.
+     - s is delivered and E = s + 1. The window is cleared to received, with no NAK.
+   * - first good original or DROP after a marker with the restart flag
+     - E = s + 1, the window is cleared to received, s is delivered, no NAK
+     - the same
+   * - good replay
+     - as a good original
+     - delivered if the entry is pending or missing, and the entry becomes received. Otherwise discarded as a duplicate.
+   * - header check good, CRC-32 fails
+     - no change, s is kept as a hint
+     - a missing entry becomes pending, otherwise no change
+   * - good CONTROL carrying N
+     - if N ≠ E, E to N − 1 become missing, each NAKed once, and E = N
+     - E = N and the window is cleared to received, with no NAK
+   * - CONTROL whose CRC-32 fails
+     - discarded
+     - discarded
+   * - header check fails
+     - no change, the search for the next header goes on
+     - no change
+
+A good original behind E can only follow an outage of 64 or more numbers, because originals are sent once. Delivering it and clearing the window keeps a healthy link delivering after such an outage. The restart flag matters for the other case, where the first numbers after a transmitter reset happen to lie ahead of the old E. Without it the receiver would NAK numbers of the old run.
+
+A CRC failure never moves E and sends no NAK of its own, because a header with a bad payload can carry any number that passes its 7-bit check. The number it shows is kept as a hint. When a later good segment or STATUS marks that number missing, its entry is marked pending instead, and its NAK is sent only if now + ``RETRY_BUDGET`` <= T(r) − C. Every other missing number is NAKed unconditionally, and the transmitter applies the deadline. The hint can only change an erasure's cause or hold back a NAK, never a delivery, so a corrupted hint is harmless.
+
+Each number is NAKed once. A NAK that finds the return-lane queue full is dropped and counted like a lost one. A received entry never returns to pending. A lost NAK or a lost retransmission ends as an erasure at release.
+
+For example, take E = 10 with segment 10 ending late, so its copy is booked. Segment 10 arrives and is delivered, so E = 11. Segment 11 is lost and 12 arrives intact, so 11 becomes missing and is NAKed, 12 is delivered and E = 13. The copy of 10 arrives next and is discarded because entry 10 is received. The retransmission of 11 then arrives and is delivered.
+
+What the models found
+---------------------
+
+The cases below are given at the model's size, with numbers modulo 8 and a window of 4, so "ahead" means 0 to 3 and "behind" means 1 to 4 below E. At full size the same cases occur with 64 in place of 4. Each case is also a directed test for the segment checker and the transmitter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 15 35
+
+   * - case
+     - stimulus
+     - expected
+     - seen, and the rule now in force
+   * - 1
+     - The receiver is at E = 0. The old run's segment 0 is lost and the STATUS behind it (N = 1) makes the receiver NAK 0. The transmitter resets, builds its new segment 0 and takes the NAK before that segment has gone out. The restart marker is lost.
+     - new segment 0 delivered once
+     - The retransmission goes out ahead of its original, because NAK replays come first. Entry 0 is missing, so the replay is delivered, and the original then arrives behind E and is delivered again. Only sent entries now answer NAKs.
+   * - 2
+     - E = 5. Segment 5 ends late and gets a copy. Segment 5 arrives, so E = 6. Segment 6 arrives with a bad payload and a header that passes its check with number 1.
+     - segment 5 delivered once
+     - Under the first rule the bad header marked 6, 7 and 0 missing and set E = 2. The copy of 5 then lies 3 ahead of E, is taken as new and is delivered again. A CRC failure now never moves E.
+   * - 2a
+     - A weaker fix for case 2 was tried, which moves E by one on a CRC failure at exactly E. E = 5. Segments 5, 6 and 7 end late, get copies and arrive, so E = 0. The copies of 6 and 7 arrive with bad payloads and headers that show exactly E (0, then 1). The copy of 5 follows.
+     - segment 5 delivered once
+     - The two bad headers move E to 2, past numbers the transmitter has not sent, and the copy of 5 lands 3 ahead of E and is delivered again. We kept the stricter rule. At full size one such header is enough when a retransmission 64 numbers back is in flight.
+   * - 3
+     - E = 5. Segment 5 ends late and gets a copy. Segments 6, 7, 0 and 1 go out before the copy, because new segments come first. Segments 7 and 0 are lost.
+     - segment 5 delivered once
+     - 5 and 6 are delivered, 1 opens the gap and sets E = 2, and the copy of 5 then lies 3 ahead of E and is delivered again. Assigning a number now retires the entry 64 numbers back, which drops the copy.
+   * - 4
+     - Pipeline without a bypass. Originals 0 and 1 arrive in consecutive cycles at E = 0.
+     - 1 delivered, no NAK
+     - Segment 1 reads E = 0 before segment 0 writes E = 1, so it marks 0 missing and NAKs it. A later copy of 0 would then be delivered twice.
+   * - 5
+     - Pipeline with a bypass of E and of the same number only. Original 1 and then a replay of 0 arrive in consecutive cycles at E = 0.
+     - replay of 0 delivered
+     - Original 1 marks 0 missing, but the replay read entry 0 before that write, when 0 was still outside the window, so its decision rests on a stale value. The model stops at that read. The bypass must carry every write of stage 2.
+
+Models
+------
+
+Both models are Murphi files in ``dv/murphi`` and are run by ``make model`` (see *Running the models*).
+
+The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay index, a queue of built segments, deadlines that pass in build order at any moment, proactive copies, DROP notices, STATUS segments and resets with restart markers. The forward lane delivers in order and may lose a segment (which also stands for a destroyed header), corrupt its payload, or corrupt its header so that the check still passes with another number. The return lane may lose NAKs. Each message carries, for the scoreboard only, the run and build index of the segment it holds. The model checks four properties:
+
+* No segment is delivered twice, counted per segment over the whole run, a DROP included.
+* A delivered payload is the one built for that number. The receiver never takes an older segment of a number after a newer one, nor a segment of an older transmitter run after a newer one.
+* A received entry never returns to pending.
+* From every state the link can reach quiescence, with both lanes empty and every transmitter entry resolved (rumur's liveness check), and no state is stuck.
+
+.. list-table:: Sizes of the message model
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - parameter
+     - design
+     - model
+   * - sequence numbers, window
+     - 128, 64
+     - 8, 4
+   * - segments per run
+     - unbounded
+     - 6 from number 5 (one wrap), then one transmitter reset and 3 from 0
+   * - forward lane, return lane, built segments waiting
+     - set by delay and rate
+     - 2 segments, 2 NAKs, 2 segments
+   * - lane faults and lost NAKs per run
+     - unbounded
+     - 2 in all
+
+Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case.
+
+The pipeline model, ``ksc_checker_pipe.m``, checks the window update of the segment checker as a two-stage pipeline. Stage 1 reads E, the restart flag and the entry of s. Stage 2 makes the writes of the rules above using the values that stage 1 read. A reference takes the same segments in one step, and after every write the model compares the decision (delivered or not, the NAKed range), E, the restart flag and every entry inside the window. The input is any sequence of originals, replays, CRC failures, CONTROL segments and restart markers, one per cycle or with idle cycles between them. The RTL's pipeline had not been written when this was modelled, so this model states the requirement that the RTL must meet. Stage 1 must see everything stage 2 writes in the same cycle: E, the restart flag, the single entry, the range of a gap and the clearing of the window. ``BYPASS`` selects what stage 1 sees (``BYPASS_FULL``, ``BYPASS_SAME_NUMBER`` for case 5, ``BYPASS_NONE`` for case 4). Only the full bypass passes. Segments on the link end at least 4 cycles apart, so one segment per cycle is a stricter load than the link can present.
+
+Decisions taken in the models
+-----------------------------
+
+The rules leave some cases open. The models fix them as follows, and the RTL must make the same choices.
+
+* A replay that arrives while the restart flag is armed is handled against the old E and leaves the flag armed. Only an original or a DROP rebases E.
+* A CONTROL segment that arrives while the restart flag is armed is handled by the CONTROL rule against the old E and leaves the flag armed.
+* A CONTROL segment whose CRC-32 fails changes nothing, because its sequence field is no segment number.
+* A proactive copy is booked, and its entry marked replayed, when the original ends. A DROP entry answers no NAK.
+* The first restart marker goes out before any segment of the new run. A second one may follow later segments.
+* Several booked retransmissions may go out in any order. The RTL may use a FIFO.
+* At power-up both ends start at the same number (5 in the first run of the message model, so that its numbers wrap).
+
+What the reduced sizes leave out
+--------------------------------
+
+The message model explores 916,044 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 73 and 24 seconds. To stay that small, the message model leaves out the following.
+
+* Runs longer than 6 segments, more than one transmitter reset and more than 2 faults in one run. An outage of 4 or more numbers therefore happens only across a transmitter reset.
+* The builder's wait for the segment 64 numbers back. At most 2 built segments wait, which is fewer than the window, so the wait never applies.
+* Time itself. Deadlines pass in build order at any moment, so rounds, release times, the retry budget and the round window of the receiver are not modelled.
+* The CRC-failure hint. It only relabels a missing entry as pending and may hold back its NAK, which the model covers as a lost NAK.
+* Everything below the segment level, namely header search, relock, LANE and WRITE messages, write acknowledgements, markers other than the restart markers, and a receiver reset.
+
+The pipeline model uses numbers modulo 6 with a window of 3, which still allows gaps of two numbers and clears. It does not model the NAK queue, stalls or the lane receiver.
+
+Running the models
+------------------
+
+``make model`` translates each file in ``dv/murphi`` with rumur, compiles the result with ``gcc -O2 -mcx16`` and runs it with a five-minute limit. Each model passes when its log ends with "No error found". A failing run prints the trace that led to the error, one rule and its changed variables per step. To see a case of the table again, set its constant as described above and run ``make model``.
