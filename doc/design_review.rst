@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case; the README's known-issues list names every planned row.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case; the README's known-issues list names every planned row.
 
 .. list-table::
    :header-rows: 1
@@ -122,3 +122,23 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - medium
      - The last defect cell carries the final information, and a separate final cell is sent only for rounds with no defect cells.
      - latency test (planned)
+   * - M1
+     - After a transmitter reset with a lost restart marker, a NAK left over from the old run is answered before the new segment of that number has gone out. The retransmission is delivered, and the original then arrives behind E and is delivered again.
+     - high
+     - Only an entry whose original has started on the lanes answers a NAK.
+     - protocol model (message model, case 1)
+   * - M2
+     - A segment with a bad payload carries a header that passes its check with a number a few ahead of E. Moving E there lets a pending copy of an older number land ahead of E, and it is delivered twice.
+     - high
+     - A CRC failure never moves E and sends no NAK of its own. Its number is kept as a hint for the retry budget.
+     - protocol model (cases 2 and 2a)
+   * - M3
+     - A proactive copy waits behind newer segments while two of them are lost. When the gap rule moves E, the copy lies ahead of E and is delivered a second time.
+     - high
+     - Assigning number n retires entry n − 64, and number n is assigned only once n − 64 has started on the lanes.
+     - protocol model (case 3)
+   * - M4
+     - If the window were read in one pipeline stage and written in the next, back-to-back originals would read a stale E and NAK a number that was just delivered.
+     - medium
+     - The segment checker reads and writes the window in the cycle a segment ends, and segment ends are at least 4 cycles apart. A pipelined window must bypass every stage-2 write.
+     - protocol model (pipeline model, cases 4 and 5)

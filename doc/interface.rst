@@ -604,7 +604,7 @@ The APB4 completer decodes a transfer in its setup phase and answers in the acce
    * - ``0x014``
      - RETRY_BUDGET
      - RW
-     - [15:0] cycles a NAK retry needs; a CRC failure is NAKed only if now + RETRY_BUDGET <= T(r) − C
+     - [15:0] cycles a NAK retry needs. A number last seen with a bad CRC-32 is NAKed, when its gap opens, only if now + RETRY_BUDGET <= T(r) − C
      - 512
    * - ``0x018``
      - LANE_CFG
