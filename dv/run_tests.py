@@ -22,6 +22,7 @@ from pathlib import Path
 CLOSING_LINE = "TEST PASSED"
 MODEL_CLOSING_LINE = "MODEL CHECK PASSED"
 MODEL = "dv/model/ksc_model.py"
+LOG_LIMIT_BYTES = 256 << 20
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 
@@ -99,12 +100,21 @@ def run_step(command, log_path, timeout, root):
                                        stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             return f"cannot start {command[0]}: {error.strerror}"
-        try:
-            code = process.wait(timeout=max(1.0, timeout - (time.monotonic() - started)))
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return f"timed out after {timeout} s"
+        # Poll rather than wait, so that a run flooding its log is stopped before the disk fills
+        while True:
+            try:
+                code = process.wait(timeout=1.0)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            if time.monotonic() - started > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return f"timed out after {timeout} s"
+            if log_path.stat().st_size > LOG_LIMIT_BYTES:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return f"log passed {LOG_LIMIT_BYTES >> 20} MiB"
     if code < 0:
         return f"killed by signal {-code}"
     if code != 0:
