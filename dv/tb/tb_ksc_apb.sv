@@ -27,7 +27,7 @@ module tb_ksc_apb
   localparam logic [11:0] REG_LANE_ALLOW = 12'h01C;
   localparam logic [11:0] FWD_FIRST = 12'h400;
   localparam logic [11:0] FWD_LAST = 12'h47F;
-  localparam int unsigned POLL_CYCLES = 8;
+  localparam longint POLL_CYCLES = 8;
   localparam longint PREADY_LIMIT = 100000;
 
   typedef struct {
@@ -39,12 +39,33 @@ module tb_ksc_apb
     logic        err;
   } operation_t;
 
+  typedef enum int {
+    IDLE,
+    SETUP,
+    ACCESS,
+    POLL_GAP
+  } phase_e;
+
   tb_ksc_case scenario;
   operation_t plan[$];
   int         apb_fd;
   int         executed;
   int         left_out;
   int         probes;
+
+  // Transfer in flight
+  phase_e     phase;
+  int         next_op;
+  operation_t current;
+  bit         probing;
+  longint     started;
+  longint     setup_cycle;
+  longint     resume_at;
+  longint     waited;
+  longint     low_cycles;
+  longint     first_low;
+  longint     allowed_low;
+  bit         reset_inside;
 
   initial begin
     psel_o = 1'b0;
@@ -61,13 +82,15 @@ module tb_ksc_apb
     executed = 0;
     left_out = 0;
     probes = 0;
+    phase = IDLE;
+    next_op = 0;
+    probing = 0;
     scenario = get_case();
     load_plan();
     apb_fd = $fopen(scenario.path("dump_apb.txt"), "w");
     if (apb_fd == 0) begin
       $fatal(1, "tb: can't write dump_apb.txt");
     end
-    run();
   end
 
   function automatic void load_plan();
@@ -132,167 +155,161 @@ module tb_ksc_apb
     return cycle + 1 >= scenario.end_cycle;
   endfunction
 
-  task automatic next_cycle();
-    @(posedge clk_i);
-    write_valid_o <= 1'b0;
-  endtask
-
-  // One transfer; called at a rising edge, returns at the edge that completes it
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          output logic [31:0] rdata, output logic err, output longint done_cycle);
-    longint waited;
-    longint low_cycles;
-    longint first_low;
-    longint allowed_low;
-    bit reset_inside;
+  // Setup phase in the next cycle
+  function automatic void begin_transfer(longint cycle);
+    setup_cycle = cycle + 1;
+    waited = 0;
     low_cycles = 0;
     first_low = 0;
     reset_inside = 0;
 
     // A setup phase that the completer could not see, in reset, costs one wait state
-    allowed_low = scenario.rx_down(cycle_i + 1) ? 1 : 0;
+    allowed_low = scenario.rx_down(setup_cycle) ? 1 : 0;
     psel_o <= 1'b1;
     penable_o <= 1'b0;
-    pwrite_o <= write;
-    paddr_o <= addr;
-    pwdata_o <= wdata;
-    next_cycle();
-    penable_o <= 1'b1;
-    waited = 0;
-    forever begin
-      next_cycle();
-      if ($isunknown(pready_i)) begin
-        fail($sformatf("cycle %0d: pready_o is unknown in an access phase", cycle_i));
-      end
-      if (pready_i === 1'b1) begin
-        if (scenario.rx_down(cycle_i)) begin
-          fail($sformatf("cycle %0d: pready_o is high while the receiver is in reset", cycle_i));
-        end
-        break;
-      end
-      if (!scenario.rx_down(cycle_i)) begin
-        if (low_cycles == 0) begin
-          first_low = cycle_i;
-        end
-        low_cycles++;
-      end else begin
-        reset_inside = 1;
-      end
-      waited++;
-      if (waited > PREADY_LIMIT) begin
-        fail($sformatf("cycle %0d: pready_o never came for %03h", cycle_i, addr));
-        break;
-      end
+    pwrite_o <= current.op == "W";
+    paddr_o <= current.addr;
+    pwdata_o <= current.data;
+    phase = SETUP;
+  endfunction
+
+  function automatic void start_next(longint cycle);
+    while (next_op < plan.size() && !served(plan[next_op])) begin
+      left_out++;
+      next_op++;
     end
+    if (next_op < plan.size() && may_start(plan[next_op], cycle)) begin
+      current = plan[next_op];
+      next_op++;
+      probing = 0;
+      started = cycle + 1;
+      begin_transfer(cycle);
+    end else if (!FORWARD_ONLY && scenario.rx_first(cycle + 1)) begin
+      // Nothing is due in the first cycle after a receive reset, so a read of ID goes there
+      current = '{at: 0, op: "R", addr: REG_ID, data: TB_ID_VALUE, mask: '1, err: 1'b0};
+      probing = 1;
+      probes++;
+      started = cycle + 1;
+      begin_transfer(cycle);
+    end else if (next_op >= plan.size()) begin
+      done_o <= 1'b1;
+    end
+  endfunction
+
+  function automatic bit read_matches(logic [31:0] rdata);
+    return (rdata & current.mask) === (current.data & current.mask);
+  endfunction
+
+  // Access phase answered in this cycle
+  function automatic void complete(longint cycle, logic [31:0] rdata, logic err);
+    bit write;
+    write = current.op == "W";
+    psel_o <= 1'b0;
+    penable_o <= 1'b0;
+    phase = IDLE;
+
     if (reset_inside) begin
       allowed_low = 1;
     end
     if (low_cycles > allowed_low) begin
       fail($sformatf("cycle %0d: pready_o was low in %0d cycles of an access phase to %03h from cycle %0d, %0d allowed",
-                     cycle_i, low_cycles, addr, first_low, allowed_low));
+                     cycle, low_cycles, current.addr, first_low, allowed_low));
     end
-    rdata = prdata_i;
-    err = pslverr_i;
-    done_cycle = cycle_i;
-    if ($isunknown(pslverr_i) || (!write && $isunknown(prdata_i))) begin
-      fail($sformatf("cycle %0d: unknown bits in the answer from %03h", cycle_i, addr));
+    if (scenario.rx_first(setup_cycle) && cycle != setup_cycle + 1) begin
+      fail($sformatf("cycle %0d: the transfer set up in the first cycle after the receive reset ended late",
+                     cycle));
     end
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
-    if (write && pslverr_i === 1'b0) begin
+    if ($isunknown(err) || (!write && $isunknown(rdata))) begin
+      fail($sformatf("cycle %0d: unknown bits in the answer from %03h", cycle, current.addr));
+    end
+    if (write && err === 1'b0) begin
       write_valid_o <= 1'b1;
-      write_addr_o <= addr;
-      write_data_o <= wdata;
+      write_addr_o <= current.addr;
+      write_data_o <= current.data;
     end
-  endtask
 
-
-  // A transfer whose setup phase is in the first cycle after a receive reset completes in the next
-  task automatic probe();
-    logic [31:0] rdata;
-    logic err;
-    longint done_cycle;
-    probes++;
-    transfer(0, REG_ID, '0, rdata, err, done_cycle);
-    if (!scenario.rx_first(done_cycle - 1)) begin
-      fail($sformatf("cycle %0d: the read set up in the first cycle after the receive reset was not taken in the next cycle",
-                     done_cycle));
+    // A poll reads again every POLL_CYCLES cycles
+    if (current.op == "P" && !read_matches(rdata) && cycle - started < scenario.poll_timeout) begin
+      resume_at = setup_cycle + POLL_CYCLES;
+      phase = POLL_GAP;
+      return;
     end
-    if (!FORWARD_ONLY && (rdata !== TB_ID_VALUE || err !== 1'b0)) begin
-      fail($sformatf("cycle %0d: ID reads %08h with pslverr %b in the first cycle after reset", done_cycle,
-                     rdata, err));
-    end
-  endtask
 
-  task automatic wait_until_allowed(operation_t entry);
-    while (!may_start(entry, cycle_i)) begin
-      if (!FORWARD_ONLY && scenario.rx_first(cycle_i + 1)) begin
-        probe();
-        continue;
+    if (probing) begin
+      if (rdata !== TB_ID_VALUE || err !== 1'b0) begin
+        fail($sformatf("cycle %0d: ID reads %08h with pslverr %b right after the receive reset", cycle,
+                       rdata, err));
       end
-      next_cycle();
+      return;
     end
-  endtask
-
-  task automatic execute(operation_t entry);
-    logic [31:0] rdata;
-    logic err;
-    longint done_cycle;
-    longint started;
-    bit write;
-
-    write = entry.op == "W";
-    started = cycle_i;
-    transfer(write, entry.addr, entry.data, rdata, err, done_cycle);
-    if (entry.op == "P") begin
-      while ((rdata & entry.mask) !== (entry.data & entry.mask) && done_cycle - started < scenario.poll_timeout) begin
-        repeat (POLL_CYCLES - 2) next_cycle();
-        transfer(0, entry.addr, entry.data, rdata, err, done_cycle);
-      end
-      if ((rdata & entry.mask) !== (entry.data & entry.mask)) begin
-        fail($sformatf("cycle %0d: poll of %03h timed out with %08h, waiting for %08h under mask %08h",
-                       done_cycle, entry.addr, rdata, entry.data, entry.mask));
-      end
+    if (current.op == "P" && !read_matches(rdata)) begin
+      fail($sformatf("cycle %0d: poll of %03h timed out with %08h, waiting for %08h under mask %08h", cycle,
+                     current.addr, rdata, current.data, current.mask));
     end
-    if (entry.op == "R" && (rdata & entry.mask) !== (entry.data & entry.mask)) begin
-      fail($sformatf("cycle %0d: read of %03h gives %08h, expected %08h under mask %08h", done_cycle,
-                     entry.addr, rdata, entry.data, entry.mask));
+    if (current.op == "R" && !read_matches(rdata)) begin
+      fail($sformatf("cycle %0d: read of %03h gives %08h, expected %08h under mask %08h", cycle, current.addr,
+                     rdata, current.data, current.mask));
     end
-    if (entry.op != "C" && err !== entry.err) begin
-      fail($sformatf("cycle %0d: %s %03h answered pslverr %b, expected %b", done_cycle, string'(entry.op),
-                     entry.addr, err, entry.err));
+    if (current.op != "C" && err !== current.err) begin
+      fail($sformatf("cycle %0d: %s %03h answered pslverr %b, expected %b", cycle, string'(current.op),
+                     current.addr, err, current.err));
     end
-    if (entry.at == 0 && done_cycle >= scenario.first_strobe) begin
-      fail($sformatf("cycle %0d: set-up operation %s %03h ended after the first strobe at %0d", done_cycle,
-                     string'(entry.op), entry.addr, scenario.first_strobe));
+    if (current.at == 0 && cycle >= scenario.first_strobe) begin
+      fail($sformatf("cycle %0d: set-up operation %s %03h ended after the first strobe at %0d", cycle,
+                     string'(current.op), current.addr, scenario.first_strobe));
     end
-    $fwrite(apb_fd, "%0d %s %03h %08h %08h %0h\n", done_cycle, string'(entry.op), entry.addr, entry.data,
+    $fwrite(apb_fd, "%0d %s %03h %08h %08h %0h\n", cycle, string'(current.op), current.addr, current.data,
             write ? 32'h0 : rdata, err);
     executed++;
-  endtask
+  endfunction
 
-  task automatic run();
-    next_cycle();
-    foreach (plan[i]) begin
-      if (!served(plan[i])) begin
-        left_out++;
-        continue;
-      end
-      wait_until_allowed(plan[i]);
-      execute(plan[i]);
-    end
-    next_cycle();
-    done_o <= 1'b1;
+  always @(posedge clk_i) begin
+    longint cycle;
+    cycle = cycle_i;
+    write_valid_o <= 1'b0;
 
-    // Later receive resets still get their first-cycle access
-    forever begin
-      if (!FORWARD_ONLY && scenario.rx_first(cycle_i + 1)) begin
-        probe();
-      end else begin
-        next_cycle();
+    case (phase)
+      SETUP: begin
+        penable_o <= 1'b1;
+        phase = ACCESS;
       end
+      ACCESS: begin
+        if ($isunknown(pready_i)) begin
+          fail($sformatf("cycle %0d: pready_o is unknown in an access phase", cycle));
+        end
+        if (pready_i === 1'b1) begin
+          if (scenario.rx_down(cycle)) begin
+            fail($sformatf("cycle %0d: pready_o is high while the receiver is in reset", cycle));
+          end
+          complete(cycle, prdata_i, pslverr_i);
+        end else begin
+          if (scenario.rx_down(cycle)) begin
+            reset_inside = 1;
+          end else begin
+            if (low_cycles == 0) begin
+              first_low = cycle;
+            end
+            low_cycles++;
+          end
+          waited++;
+          if (waited > PREADY_LIMIT) begin
+            fail($sformatf("cycle %0d: pready_o never came for %03h", cycle, current.addr));
+            psel_o <= 1'b0;
+            penable_o <= 1'b0;
+            phase = IDLE;
+          end
+        end
+      end
+      default: ;
+    endcase
+
+    if (phase == POLL_GAP && cycle + 1 >= resume_at) begin
+      begin_transfer(cycle);
     end
-  endtask
+    if (phase == IDLE) begin
+      start_next(cycle);
+    end
+  end
 
   final begin
     $fclose(apb_fd);
