@@ -260,8 +260,10 @@ module ksc_tx_sched
   logic [2:0] deadline_ok;
   logic [2:0] intact;
 
+  // A held job is taken in every cycle that decides, so its bytes count
+  // without the emitter's ready, which keeps that ready off the deadline path
   assign two_lane = lane_mask_i == 2'b11;
-  assign queued   = ahead_i + ((job_valid_q && job_ready_i) ? job_bytes_q : '0);
+  assign queued   = ahead_i + (job_valid_q ? job_bytes_q : '0);
 
   for (genvar s = 0; s < 3; s++) begin : gen_checks
     logic [ AheadW:0] bytes;
