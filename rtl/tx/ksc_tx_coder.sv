@@ -24,9 +24,9 @@ module ksc_tx_coder
   localparam int unsigned SliceQueueDepth = 4;
   localparam int unsigned SlicePtrW = $clog2(SliceQueueDepth);
   localparam int unsigned SliceCountW = $clog2(SliceQueueDepth + 1);
-  // The longest segment plus two, so the next segment can fill while one drains
+  // Room for the longest segment, so a full gate always holds a whole one
   localparam int unsigned GateDepth = (KSC_MAX_PAYLOAD + KSC_BYTES_PER_WORD - 1) /
-      KSC_BYTES_PER_WORD + 2;
+      KSC_BYTES_PER_WORD;
   localparam int unsigned GatePtrW = $clog2(GateDepth);
   localparam int unsigned GateCountW = $clog2(GateDepth + 1);
   localparam logic [GatePtrW-1:0] GateLast = GatePtrW'(GateDepth - 1);
