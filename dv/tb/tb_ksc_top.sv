@@ -19,6 +19,9 @@ module tb_ksc_top
   longint     cycle_q;
   int         strobe_fd;
   longint     watchdog;
+  bit         ending;
+  bit         hung;
+  longint     last_cycle;
 
   // Resets and strobe
   logic [NUM_LINKS-1:0] tx_rst_n;
@@ -77,6 +80,9 @@ module tb_ksc_top
   initial begin
     cycle_q = 0;
     strobe = 1'b0;
+    ending = 0;
+    hung = 0;
+    last_cycle = 0;
     scenario = get_case();
     if (scenario.num_links != NUM_LINKS || scenario.num_ports != NUM_PORTS) begin
       $fatal(1, "tb: the case wants %0d links and %0d ports, the testbench is built with %0d and %0d",
@@ -126,16 +132,26 @@ module tb_ksc_top
       fail($sformatf("cycle %0d: irq_o is unknown", cycle));
     end
 
-    if (apb_done && cycle >= scenario.end_cycle) begin
-      finish(cycle, 0);
-    end else if (cycle >= watchdog) begin
+    if (!ending && apb_done && cycle >= scenario.end_cycle) begin
+      ending <= 1'b1;
+      last_cycle <= cycle;
+    end else if (!ending && cycle >= watchdog) begin
       $display("TEST FAILED watchdog");
       fail($sformatf("cycle %0d: watchdog, the run did not end by cycle %0d", cycle, watchdog));
-      finish(cycle, 1);
+      ending <= 1'b1;
+      hung <= 1'b1;
+      last_cycle <= cycle;
     end
   end
 
-  task automatic finish(longint cycle, bit hung);
+  // Stop between edges, once every unit has dumped the last cycle
+  always @(negedge clk) begin
+    if (ending) begin
+      finish(last_cycle, hung);
+    end
+  end
+
+  task automatic finish(longint cycle, bit timed_out);
     int end_fd;
     end_fd = $fopen(scenario.path("dump_end.txt"), "w");
     if (end_fd == 0) begin
@@ -147,7 +163,7 @@ module tb_ksc_top
     $fclose(strobe_fd);
     $display("tb: run ended at cycle %0d with %0d testbench errors", cycle, errors);
     $fflush();
-    if (errors != 0 || hung) begin
+    if (errors != 0 || timed_out) begin
       $display("TEST FAILED %0d errors", errors);
       $fatal(1, "tb: %0d testbench checks failed", errors);
     end
