@@ -4,9 +4,8 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_THREADS ?= $(shell nproc)
-SYNTH_TIMEOUT ?= 3600
+SYNTH_TIMEOUT ?= 7200
 PNR_TIMEOUT ?= 7200
-EQUIV_TIMEOUT ?= 3600
 SDC := syn/constraints.sdc
 LAYOUT_CONFIG := syn/config.mk
 
