@@ -31,29 +31,29 @@ module ksc_tx_coder
   localparam int unsigned GateCountW = $clog2(GateDepth + 1);
   localparam logic [GatePtrW-1:0] GateLast = GatePtrW'(GateDepth - 1);
 
-  logic                                             store_we;
-  logic             [         KSC_STORE_ADDR_W-1:0] store_waddr;
-  logic             [              KSC_STORE_W-1:0] store_wdata;
-  logic                                             store_re;
-  logic             [         KSC_STORE_ADDR_W-1:0] store_raddr;
-  logic             [              KSC_STORE_W-1:0] store_rdata;
-  logic                                             sized_valid;
-  ksc_coder_round_t                                 sized_round;
-  logic                                             sized_ready;
-  logic                                             round_valid;
-  logic                                             round_ready;
-  ksc_coder_round_t                                 round;
-  logic                                             free_valid;
-  logic             [               KSC_BEAT_W-1:0] free_words;
-  logic                                             slice_valid;
-  logic                                             slice_ready;
-  ksc_coder_slice_t                                 slice;
-  logic                                             pack_valid;
-  logic                                             pack_ready;
-  ksc_coder_slice_t                                 pack_slice;
-  logic                                             word_valid;
-  logic                                             word_ready;
-  ksc_tx_payload_t                                  word;
+  logic                                    store_we;
+  logic             [KSC_STORE_ADDR_W-1:0] store_waddr;
+  logic             [     KSC_STORE_W-1:0] store_wdata;
+  logic                                    store_re;
+  logic             [KSC_STORE_ADDR_W-1:0] store_raddr;
+  logic             [     KSC_STORE_W-1:0] store_rdata;
+  logic                                    sized_valid;
+  ksc_coder_round_t                        sized_round;
+  logic                                    sized_ready;
+  logic                                    round_valid;
+  logic                                    round_ready;
+  ksc_coder_round_t                        round;
+  logic                                    free_valid;
+  logic             [      KSC_BEAT_W-1:0] free_words;
+  logic                                    slice_valid;
+  logic                                    slice_ready;
+  ksc_coder_slice_t                        slice;
+  logic                                    pack_valid;
+  logic                                    pack_ready;
+  ksc_coder_slice_t                        pack_slice;
+  logic                                    word_valid;
+  logic                                    word_ready;
+  ksc_tx_payload_t                         word;
 
   // Pass one
   ksc_tx_coder_size u_size (
@@ -107,8 +107,8 @@ module ksc_tx_coder
       rounds_rptr_q  <= '0;
       rounds_count_q <= '0;
     end else begin
-      rounds_wptr_q  <= rounds_wptr_q + RoundPtrW'(sized_valid);
-      rounds_rptr_q  <= rounds_rptr_q + RoundPtrW'(rounds_pop);
+      rounds_wptr_q <= rounds_wptr_q + RoundPtrW'(sized_valid);
+      rounds_rptr_q <= rounds_rptr_q + RoundPtrW'(rounds_pop);
       rounds_count_q <= rounds_count_q + KSC_ROUND_COUNT_W'(sized_valid) -
                         KSC_ROUND_COUNT_W'(rounds_pop);
     end
@@ -144,10 +144,10 @@ module ksc_tx_coder
   logic             [  SlicePtrW-1:0] slices_rptr_q;
   logic             [SliceCountW-1:0] slices_count_q;
   logic             [SliceCountW-1:0] slices_count_d;
-  logic                             slices_full_q;
-  logic                             slices_empty;
-  logic                             slices_push;
-  logic                             slices_pop;
+  logic                               slices_full_q;
+  logic                               slices_empty;
+  logic                               slices_push;
+  logic                               slices_pop;
 
   assign slices_empty = slices_count_q == '0;
   assign slice_ready = !slices_full_q;
@@ -233,7 +233,7 @@ module ksc_tx_coder
       gate_count_q <= gate_count_d;
       gate_ends_q  <= gate_ends_q + GateCountW'(gate_push && word.last) -
                       GateCountW'(gate_pop && seg_o.last);
-      gate_full_q  <= gate_count_d == GateCountW'(GateDepth);
+      gate_full_q <= gate_count_d == GateCountW'(GateDepth);
     end
   end
 

@@ -554,7 +554,7 @@ module ksc_tx_ingest
   logic            [QueueCountWidth+1:0] queue_need;
   logic            [                1:0] slots_pending;
 
-  logic queue_empty;
+  logic                                  queue_empty;
 
   assign push_count = {1'b0, out_close_q} + {1'b0, out_word_q};
   assign queue_empty = queue_count_q == '0;

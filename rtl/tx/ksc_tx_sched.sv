@@ -477,7 +477,7 @@ module ksc_tx_sched
   logic new_taken;
   logic status_idle;
 
-  assign new_taken = consume[SourceNew];
+  assign new_taken   = consume[SourceNew];
   assign status_idle = idle_armed_q && !new_pending && idle_count_q == IdleLast;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -167,9 +167,9 @@ module tb_txlink_top;
       // TVALID after a TLAST beat would drop the next patch's first beat.
       for (int b = 0; b < Beats; b++) begin
         s_valid <= 1'b1;
-        s_data <= results[p][64*b+:64];
-        s_last <= (b == Beats - 1);
-        s_user <= '{erasure: 1'b0, patch: 4'(p), round: 16'(round)};
+        s_data  <= results[p][64*b+:64];
+        s_last  <= (b == Beats - 1);
+        s_user  <= '{erasure: 1'b0, patch: 4'(p), round: 16'(round)};
         @(posedge clk);
         while (!s_ready) @(posedge clk);
       end
@@ -491,11 +491,13 @@ module tb_txlink_top;
     flip_per_mille = 10;
     run_rounds(20);
     $display("1%% density: %0d DATA segments, %0d others", data_segments, other_segments);
-    $display("1%% density, two lanes: last beat to last byte on the lane: worst %0d, mean %0.1f cycles over %0d patch rounds",
-             worst_latency, latency_count != 0 ? real'(latency_sum) / latency_count : 0.0,
-             latency_count);
-    $display("1%% density, two lanes: last coder word to last byte on the lane: worst %0d, mean %0.1f cycles",
-             worst_framing, latency_count != 0 ? real'(framing_sum) / latency_count : 0.0);
+    $display(
+        "1%% density, two lanes: last beat to last byte on the lane: worst %0d, mean %0.1f cycles over %0d patch rounds",
+        worst_latency, latency_count != 0 ? real'(latency_sum) / latency_count : 0.0,
+        latency_count);
+    $display(
+        "1%% density, two lanes: last coder word to last byte on the lane: worst %0d, mean %0.1f cycles",
+        worst_framing, latency_count != 0 ? real'(framing_sum) / latency_count : 0.0);
 
     flip_per_mille = 40;
     worst_framing = 0;
