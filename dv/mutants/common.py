@@ -28,7 +28,7 @@ UNITS = [
      "xbar_* cell_store_*"),
     ("release", ["rtl/rx/ksc_rx_release*.sv"], "release_*"),
     ("control", ["rtl/rx/ksc_rx_control*.sv", "rtl/rx/ksc_rx_map.sv", "rtl/rx/ksc_rx_forward.sv",
-                 "rtl/rx/ksc_rx_counters.sv", "rtl/rx/ksc_rx_timebase.sv"], "control_*"),
+                 "rtl/rx/ksc_rx_counters.sv", "rtl/rx/ksc_rx_timebase.sv"], "control_* rx_top_reset_*"),
 ]
 
 # Builds that elaborate a unit whose tests do not exist yet

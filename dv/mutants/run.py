@@ -91,7 +91,8 @@ def run_mutant(row, clean, work, passing, elaborated, jobs, timeout):
     timed_out = [name for name in wanted if name in results and results[name][1].startswith("timed out")]
     if failed:
         first = results[failed[0]][1].split(";")[0]
-        return True, f"killed by {', '.join(failed)} ({first})"
+        more = f" and {len(failed) - 1} more" if len(failed) > 1 else ""
+        return True, f"killed by {failed[0]}{more} ({first})"
     if timed_out:
         return False, f"not run: {', '.join(timed_out)} timed out"
     if missing:
