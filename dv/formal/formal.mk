@@ -4,7 +4,7 @@
 # error or a time-out) is a FAIL.
 
 FORMAL_TIMEOUT ?= 1800
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc bitwuzla
+FORMAL_TOOLS := sby yosys yosys-abc
 FORMAL_CHECKS := \
   xbar.wait \
   xbar.route \
@@ -15,7 +15,10 @@ FORMAL_CHECKS := \
   release.word \
   release.word_bounded \
   recon.d3 \
-  recon.d5
+  recon.d5 \
+  recon.d5_raw \
+  recon.d5_sparse \
+  recon.d5_rice
 
 .PHONY: formal
 

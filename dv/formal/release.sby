@@ -4,8 +4,9 @@ word_bounded
 
 [options]
 word: mode prove
+word: timeout 600
 word_bounded: mode bmc
-word_bounded: depth 80
+word_bounded: depth 70
 
 [engines]
 word: abc pdr

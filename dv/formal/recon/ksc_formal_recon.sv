@@ -13,14 +13,16 @@ module ksc_formal_recon
   import ksc_pkg::*;
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
-    parameter int unsigned MAX_CYCLES = 40
+    parameter int unsigned MAX_CYCLES = 40,
+    // Compression mode of the proof, or -1 to leave it free
+    parameter int MODE = -1
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    init_i,
-    input logic [  KSC_WORD_W-1:0] events_i,
-    input ksc_comp_mode_e          comp_mode_i,
-    input logic [  KSC_STAB_W-1:0] track_index_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            init_i,
+    input logic           [KSC_WORD_W-1:0] events_i,
+    input ksc_comp_mode_e                  comp_mode_i,
+    input logic           [KSC_STAB_W-1:0] track_index_i
 );
 
   localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
@@ -193,10 +195,10 @@ module ksc_formal_recon
 
   always_comb begin
     int unsigned position;
-    track_z = (int'(track_index) >= Half);
+    track_z  = (int'(track_index) >= Half);
     position = track_z ? int'(track_index) - Half : int'(track_index);
-    track_y = '0;
-    track_x = '0;
+    track_y  = '0;
+    track_x  = '0;
     for (int unsigned j = 0; j < Half; j++) begin
       if (position == j) begin
         track_y = KSC_Y_W'(j / RowWidth);
@@ -291,18 +293,27 @@ module ksc_formal_recon
       assume (rst_ni);
     end
     assume (int'(track_index) < Stabilizers);
+    if (MODE >= 0) begin
+      assume (comp_mode == ksc_comp_mode_e'(MODE));
+    end
   end
 
-  TrackedOnce : assert property (@(posedge clk_i) !rst_ni || tracked_once);
-  CountExact : assert property (@(posedge clk_i) !rst_ni || count_exact);
-  FinalExact : assert property (@(posedge clk_i) !rst_ni || final_exact);
-  OneRoundOut : assert property (@(posedge clk_i) !rst_ni || one_round);
-  RoundInTime : assert property (@(posedge clk_i) !rst_ni || in_time);
+  TrackedOnce :
+  assert property (@(posedge clk_i) !rst_ni || tracked_once);
+  CountExact :
+  assert property (@(posedge clk_i) !rst_ni || count_exact);
+  FinalExact :
+  assert property (@(posedge clk_i) !rst_ni || final_exact);
+  OneRoundOut :
+  assert property (@(posedge clk_i) !rst_ni || one_round);
+  RoundInTime :
+  assert property (@(posedge clk_i) !rst_ni || in_time);
 `else
   `KSC_ASSERT(TrackedOnce, (cell_done && !done_q) |-> (hits_total == CountW'(expected_hit)))
   `KSC_ASSERT(CountExact, (cell_done && !done_q) |-> (records_total == expected_total))
-  `KSC_ASSERT(FinalExact, (cell_done && !done_q) |-> (final_info.status == REC_DATA) &&
-              (final_info.count == expected_total) && (final_info.distance == DIST_CODE))
+  `KSC_ASSERT(
+      FinalExact,
+      (cell_done && !done_q) |-> (final_info.status == REC_DATA) && (final_info.count == expected_total) && (final_info.distance == DIST_CODE))
   `KSC_ASSERT(OneRoundOut, one_round)
   `KSC_ASSERT(RoundInTime, in_time)
 `endif

@@ -14,19 +14,19 @@ module ksc_formal_release
   import ksc_pkg::*;
   import ksc_rx_release_pkg::*;
 (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   init_i,
-    input logic      [    KSC_PERIOD_W-1:0]       period_i,
-    input logic      [   KSC_LATENCY_W-1:0]       latency_i,
-    input logic      [       KSC_SLOTS-1:0]       slots_i,
-    input logic                                   enable_i,
-    input logic                                   round_strobe_i,
-    input logic                                   round_set_valid_i,
-    input logic      [     KSC_ROUND_W-1:0]       round_set_i,
-    input logic                                   cell_req_i,
-    input ksc_cell_t                              cell_i,
-    input logic      [KSC_ROUND_SLOT_W-1:0]       cell_age_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             init_i,
+    input logic      [    KSC_PERIOD_W-1:0] period_i,
+    input logic      [   KSC_LATENCY_W-1:0] latency_i,
+    input logic      [       KSC_SLOTS-1:0] slots_i,
+    input logic                             enable_i,
+    input logic                             round_strobe_i,
+    input logic                             round_set_valid_i,
+    input logic      [     KSC_ROUND_W-1:0] round_set_i,
+    input logic                             cell_req_i,
+    input ksc_cell_t                        cell_i,
+    input logic      [KSC_ROUND_SLOT_W-1:0] cell_age_i
 );
 
   localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
@@ -44,17 +44,17 @@ module ksc_formal_release
 
   always_ff @(posedge clk_i) begin
     if (init_i) begin
-      period_q <= period_i;
+      period_q  <= period_i;
       latency_q <= latency_i;
-      slots_q <= slots_i;
-      enable_q <= enable_i;
+      slots_q   <= slots_i;
+      enable_q  <= enable_i;
     end
   end
 
-  assign period = init_i ? period_i : period_q;
+  assign period  = init_i ? period_i : period_q;
   assign latency = init_i ? latency_i : latency_q;
-  assign slots = init_i ? slots_i : slots_q;
-  assign enable = init_i ? enable_i : enable_q;
+  assign slots   = init_i ? slots_i : slots_q;
+  assign enable  = init_i ? enable_i : enable_q;
 
   ksc_rx_version_t version;
 
@@ -98,8 +98,7 @@ module ksc_formal_release
   // ---------------------------------------------------------------------------
 
   localparam int unsigned ListW = KSC_RELEASE_LIST_W;
-  localparam logic [KSC_RELEASE_CREDIT_W-1:0] FullCredit =
-      KSC_RELEASE_CREDIT_W'(KSC_RELEASE_DEPTH);
+  localparam logic [KSC_RELEASE_CREDIT_W-1:0] FullCredit = KSC_RELEASE_CREDIT_W'(KSC_RELEASE_DEPTH);
   localparam int unsigned StatusLsb = KSC_WORD_W - 4;
   localparam int unsigned RecordsLsb = 40;
 
@@ -235,7 +234,7 @@ module ksc_formal_release
       end
       if (round_set_valid_i) begin
         set_pending_q <= 1'b1;
-        set_round_q <= round_set_i;
+        set_round_q   <= round_set_i;
       end else if (round_strobe_i) begin
         set_pending_q <= 1'b0;
       end
@@ -327,17 +326,22 @@ module ksc_formal_release
     end
   end
 
-  WordWhenDue : assert property (@(posedge clk_i) !rst_ni || word_when_due);
-  WordOnlyWhenDue : assert property (@(posedge clk_i) !rst_ni || word_only_when_due);
-  WordRecords : assert property (@(posedge clk_i) !rst_ni || word_records);
+  WordWhenDue :
+  assert property (@(posedge clk_i) !rst_ni || word_when_due);
+  WordOnlyWhenDue :
+  assert property (@(posedge clk_i) !rst_ni || word_only_when_due);
+  WordRecords :
+  assert property (@(posedge clk_i) !rst_ni || word_records);
 `else
   `KSC_ASSERT(WordWhenDue, word_when_due)
   `KSC_ASSERT(WordOnlyWhenDue, word_beat |-> word_expected)
   `KSC_ASSERT(WordRecords, word_beat |-> records_match)
-  `KSC_ASSUME(PeriodInRange, (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) &&
-              (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
-  `KSC_ASSUME(LatencyInRange, (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
-              ({1'b0, latency} <= 3 * {2'b0, period}))
+  `KSC_ASSUME(
+      PeriodInRange,
+      (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) && (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
+  `KSC_ASSUME(
+      LatencyInRange,
+      (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) && ({1'b0, latency} <= 3 * {2'b0, period}))
   `KSC_ASSUME(SetBeforeFirstRound, round_set_valid_i |-> (opened_q == '0))
   `KSC_ASSUME(StrobesApart, round_strobe_i |-> (since_strobe_q >= (KSC_PERIOD_W + 1)'(period)))
   `KSC_COVER(WordSent, word_beat)

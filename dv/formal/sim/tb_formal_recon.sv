@@ -59,9 +59,9 @@ module tb_formal_recon;
   initial begin
     int unsigned errors;
     int unsigned done;
-    worst = 0;
+    worst  = 0;
     errors = 0;
-    done = 0;
+    done   = 0;
     for (int unsigned r = 0; r < ROUNDS; r++) begin
       rst_n <= 1'b0;
       init <= 1'b1;
@@ -71,12 +71,13 @@ module tb_formal_recon;
       @(posedge clk);
       @(posedge clk);
       rst_n <= 1'b1;
-      init <= 1'b0;
+      init  <= 1'b0;
       repeat (MaxCycles + 4) @(posedge clk);
       done += int'(u_harness.done_q);
     end
-    $display("distance %0d: %0d of %0d rounds reconstructed, last cell at most %0d cycles after reset",
-             2 * DIST_CODE + 1, done, ROUNDS, worst);
+    $display(
+        "distance %0d: %0d of %0d rounds reconstructed, last cell at most %0d cycles after reset",
+        2 * DIST_CODE + 1, done, ROUNDS, worst);
     if (done != ROUNDS) begin
       $error("a round did not come out");
       errors++;

@@ -56,7 +56,7 @@ module tb_formal_release;
       next.data[63:60] = 4'(REC_DATA);
     end
     cell_req <= chance(30);
-    cell_in <= next;
+    cell_in  <= next;
     cell_age <= KSC_ROUND_SLOT_W'($urandom);
   endtask
 
@@ -88,7 +88,7 @@ module tb_formal_release;
     cell_age = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    init <= 1'b0;
+    init  <= 1'b0;
     gap = period;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       logic strobe_now;

@@ -176,7 +176,7 @@ module tb_formal_switch;
     drive();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    init <= 1'b0;
+    init  <= 1'b0;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       phase = (c / 2000) % 3;
       drive();

@@ -94,7 +94,7 @@ module tb_formal_window;
     header.round = round[KSC_ROUND_TAG_W-1:0] - 4'($urandom_range(chance(95) ? 2 : 15));
     header.seq = pick_seq(u_harness.expected);
     header.length = KSC_LEN_W'($urandom_range(KSC_MAX_PAYLOAD));
-    end_valid <= 1'b1;
+    end_valid  <= 1'b1;
     end_header <= header;
     end_crc_ok <= chance(80);
     end_search <= chance(5);
@@ -142,7 +142,7 @@ module tb_formal_window;
     gap = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    init <= 1'b0;
+    init  <= 1'b0;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       cycle <= cycle + 1'b1;
       nak_ready <= chance(70);

@@ -12,27 +12,27 @@ module ksc_formal_window
     // The simulation check of E can be left out to run the other one alone
     parameter bit CHECK_EXPECTED = 1'b1
 ) (
-    input logic                                                      clk_i,
-    input logic                                                      rst_ni,
-    input logic                                                      init_i,
-    input logic            [        KSC_SEQ_W-1:0]                  track_seq_i,
-    input logic                                                      enable_i,
-    input logic                                                      restart_i,
-    input logic                                                      end_valid_i,
-    input ksc_seg_header_t                                           end_header_i,
-    input logic                                                      end_crc_ok_i,
-    input logic                                                      end_search_i,
-    input logic                                                      end_fits_i,
-    input logic            [                  3:0]                  end_words_i,
-    input logic            [      KSC_COUNT_W-1:0]                  end_raw_count_i,
-    input logic            [       KSC_WORD_W-1:0]                  end_payload_i,
-    input logic            [      KSC_ROUND_W-1:0]                  round_i,
-    input logic                                                      round_valid_i,
-    input logic            [  KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
-    input logic            [  KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
-    input logic            [      KSC_CYCLE_W-1:0]                  cycle_i,
-    input logic            [                 15:0]                  retry_budget_i,
-    input logic                                                      nak_ready_i
+    input logic                                                   clk_i,
+    input logic                                                   rst_ni,
+    input logic                                                   init_i,
+    input logic            [      KSC_SEQ_W-1:0]                  track_seq_i,
+    input logic                                                   enable_i,
+    input logic                                                   restart_i,
+    input logic                                                   end_valid_i,
+    input ksc_seg_header_t                                        end_header_i,
+    input logic                                                   end_crc_ok_i,
+    input logic                                                   end_search_i,
+    input logic                                                   end_fits_i,
+    input logic            [                3:0]                  end_words_i,
+    input logic            [    KSC_COUNT_W-1:0]                  end_raw_count_i,
+    input logic            [     KSC_WORD_W-1:0]                  end_payload_i,
+    input logic            [    KSC_ROUND_W-1:0]                  round_i,
+    input logic                                                   round_valid_i,
+    input logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
+    input logic            [KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
+    input logic            [    KSC_CYCLE_W-1:0]                  cycle_i,
+    input logic            [               15:0]                  retry_budget_i,
+    input logic                                                   nak_ready_i
 );
 
   localparam logic [KSC_SEQ_W-1:0] Window = KSC_SEQ_W'(KSC_SEQ_WINDOW);
@@ -159,8 +159,10 @@ module ksc_formal_window
     end
   end
 
-  ReplayDeliversOnce : assert property (@(posedge clk_i) !rst_ni || replay_once);
-  ReplayKeepsExpected : assert property (@(posedge clk_i) !rst_ni || replay_keeps_expected);
+  ReplayDeliversOnce :
+  assert property (@(posedge clk_i) !rst_ni || replay_once);
+  ReplayKeepsExpected :
+  assert property (@(posedge clk_i) !rst_ni || replay_keeps_expected);
 `else
   `KSC_ASSERT(ReplayDeliversOnce,
               (track_delivered && end_header_i.replay && !track_ahead) |-> !delivered_q)
@@ -168,8 +170,9 @@ module ksc_formal_window
     `KSC_ASSERT(ReplayKeepsExpected, good_replay |=> (expected == $past(expected)))
   end
   `KSC_COVER(ReplayDelivered, track_delivered && end_header_i.replay && !track_ahead)
-  `KSC_COVER(DuplicateRefused, good_replay && (end_header_i.seq == track_seq) && delivered_q &&
-             !track_ahead && !push_deliver)
+  `KSC_COVER(
+      DuplicateRefused,
+      good_replay && (end_header_i.seq == track_seq) && delivered_q && !track_ahead && !push_deliver)
 `endif
 
 endmodule

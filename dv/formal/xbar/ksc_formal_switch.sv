@@ -20,25 +20,25 @@ module ksc_formal_switch
     localparam int unsigned CountW = $clog2(DEPTH + 1),
     localparam int unsigned CreditW = $clog2(CREDITS + 1)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             init_i,
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               init_i,
     // Choice of the tracked VOQ, taken while init_i is set
-    input logic      [    PortW-1:0]        track_link_i,
-    input logic      [    PortW-1:0]        track_port_i,
-    input logic                             track_pick_i,
+    input logic      [PortW-1:0]              track_link_i,
+    input logic      [PortW-1:0]              track_port_i,
+    input logic                               track_pick_i,
     // Link side
-    input logic      [        N-1:0]        reserve_req_i,
-    input logic      [        N-1:0][PortW-1:0] reserve_port_i,
-    input logic      [        N-1:0][CountW-1:0] reserve_cells_i,
-    input logic      [        N-1:0]        unreserve_req_i,
-    input logic      [        N-1:0][PortW-1:0] unreserve_port_i,
-    input logic      [        N-1:0][CountW-1:0] unreserve_cells_i,
-    input logic      [        N-1:0]        enq_req_i,
-    input logic      [        N-1:0][PortW-1:0] enq_port_i,
-    input ksc_cell_t [        N-1:0]        enq_cell_i,
+    input logic      [    N-1:0]              reserve_req_i,
+    input logic      [    N-1:0][  PortW-1:0] reserve_port_i,
+    input logic      [    N-1:0][ CountW-1:0] reserve_cells_i,
+    input logic      [    N-1:0]              unreserve_req_i,
+    input logic      [    N-1:0][  PortW-1:0] unreserve_port_i,
+    input logic      [    N-1:0][ CountW-1:0] unreserve_cells_i,
+    input logic      [    N-1:0]              enq_req_i,
+    input logic      [    N-1:0][  PortW-1:0] enq_port_i,
+    input ksc_cell_t [    N-1:0]              enq_cell_i,
     // Port side
-    input logic      [        N-1:0][CreditW-1:0] credit_req_i
+    input logic      [    N-1:0][CreditW-1:0] credit_req_i
 );
 
   localparam int unsigned VoqLatency = 2;
@@ -203,7 +203,7 @@ module ksc_formal_switch
   logic track_start;
   logic track_leaves;
 
-  assign track_start = track_enq && track_pick_i && !tracking_q;
+  assign track_start  = track_enq && track_pick_i && !tracking_q;
   assign track_leaves = tracking_q && track_deq && (ahead_q == CountW'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,10 +234,10 @@ module ksc_formal_switch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deq_pipe_q <= '0;
+      deq_pipe_q   <= '0;
       leave_pipe_q <= '0;
     end else begin
-      deq_pipe_q <= {deq_pipe_q[OutLatency-2:0], track_deq};
+      deq_pipe_q   <= {deq_pipe_q[OutLatency-2:0], track_deq};
       leave_pipe_q <= {leave_pipe_q[OutLatency-2:0], track_leaves};
     end
   end
@@ -313,16 +313,22 @@ module ksc_formal_switch
     end
   end
 
-  DeqOnlyFromCells : assert property (@(posedge clk_i) !rst_ni || deq_legal);
-  WaitWithinSlots : assert property (@(posedge clk_i) !rst_ni || served_in_time);
-  TrackedLeavesInOrder : assert property (@(posedge clk_i) !rst_ni || tracked_arrives);
-  OutputMatchesDequeue : assert property (@(posedge clk_i) !rst_ni || nothing_spurious);
-  TrackedStaysQueued : assert property (@(posedge clk_i) !rst_ni || ahead_in_queue);
+  DeqOnlyFromCells :
+  assert property (@(posedge clk_i) !rst_ni || deq_legal);
+  WaitWithinSlots :
+  assert property (@(posedge clk_i) !rst_ni || served_in_time);
+  TrackedLeavesInOrder :
+  assert property (@(posedge clk_i) !rst_ni || tracked_arrives);
+  OutputMatchesDequeue :
+  assert property (@(posedge clk_i) !rst_ni || nothing_spurious);
+  TrackedStaysQueued :
+  assert property (@(posedge clk_i) !rst_ni || ahead_in_queue);
 `else
   `KSC_ASSERT(DeqOnlyFromCells, track_deq |-> (cells_q != '0))
   `KSC_ASSERT(WaitWithinSlots, (waiting && (waited_q >= (PortW + 1)'(N - 1))) |-> track_deq)
-  `KSC_ASSERT(TrackedLeavesInOrder, track_leaves |-> ##OutLatency out_here &&
-              (out_cell[track_port] == $past(track_cell_q, OutLatency)))
+  `KSC_ASSERT(TrackedLeavesInOrder,
+              track_leaves |-> ##OutLatency out_here && (out_cell[track_port] == $past
+              (track_cell_q, OutLatency)))
   `KSC_ASSERT(OutputMatchesDequeue, track_deq |-> ##OutLatency out_here)
   `KSC_ASSERT(OutputHasDequeue, out_here |-> $past(track_deq, OutLatency))
   `KSC_ASSERT(TrackedStaysQueued, tracking_q |-> (ahead_q != '0) && (ahead_q <= cells_q))

@@ -180,10 +180,10 @@ module ksc_formal_voq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deq_pipe_q <= '0;
+      deq_pipe_q   <= '0;
       leave_pipe_q <= '0;
     end else begin
-      deq_pipe_q <= {deq_pipe_q[VoqLatency-2:0], deq_valid};
+      deq_pipe_q   <= {deq_pipe_q[VoqLatency-2:0], deq_valid};
       leave_pipe_q <= {leave_pipe_q[VoqLatency-2:0], track_leaves};
     end
   end
@@ -208,8 +208,7 @@ module ksc_formal_voq
 
   assign tracked_arrives = !leave_pipe_q[VoqLatency-1] ||
       (cell_valid && (deq_cell[CompareW-1:0] == leave_cell_q[VoqLatency-1][CompareW-1:0]));
-  assign ahead_in_queue = !tracking_q ||
-      ((ahead_q != '0) && (ahead_q <= cells_q[track_port]));
+  assign ahead_in_queue = !tracking_q || ((ahead_q != '0) && (ahead_q <= cells_q[track_port]));
 
 `ifdef FORMAL
   logic first_q = 1'b1;
@@ -240,17 +239,20 @@ module ksc_formal_voq
     end
   end
 
-  RequestExact : assert property (@(posedge clk_i) !rst_ni || (request == counted_request));
-  CellOutOnTime : assert property (@(posedge clk_i) !rst_ni ||
-                                    (cell_valid == deq_pipe_q[VoqLatency-1]));
-  TrackedLeavesInOrder : assert property (@(posedge clk_i) !rst_ni || tracked_arrives);
-  TrackedStaysQueued : assert property (@(posedge clk_i) !rst_ni || ahead_in_queue);
+  RequestExact :
+  assert property (@(posedge clk_i) !rst_ni || (request == counted_request));
+  CellOutOnTime :
+  assert property (@(posedge clk_i) !rst_ni || (cell_valid == deq_pipe_q[VoqLatency-1]));
+  TrackedLeavesInOrder :
+  assert property (@(posedge clk_i) !rst_ni || tracked_arrives);
+  TrackedStaysQueued :
+  assert property (@(posedge clk_i) !rst_ni || ahead_in_queue);
 `else
   `KSC_ASSERT(RequestExact, request == counted_request)
   `KSC_ASSERT(CellOutOnTime, deq_valid |-> ##VoqLatency cell_valid)
   `KSC_ASSERT(CellOnlyAfterDequeue, cell_valid |-> deq_pipe_q[VoqLatency-1])
-  `KSC_ASSERT(TrackedLeavesInOrder, track_leaves |-> ##VoqLatency cell_valid &&
-              (deq_cell == $past(track_cell_q, VoqLatency)))
+  `KSC_ASSERT(TrackedLeavesInOrder, track_leaves |-> ##VoqLatency cell_valid && (deq_cell == $past
+                                    (track_cell_q, VoqLatency)))
   `KSC_ASSERT(TrackedStaysQueued,
               tracking_q |-> (ahead_q != '0) && (ahead_q <= cells_q[track_port]))
   `KSC_COVER(TrackedCellOut, track_leaves)

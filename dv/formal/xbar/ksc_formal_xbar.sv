@@ -14,13 +14,13 @@ module ksc_formal_xbar
     localparam int unsigned PortW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned CreditW = $clog2(CREDITS + 1)
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 init_i,
-    input logic      [PortW-1:0]                track_port_i,
-    input logic      [    N-1:0][    N-1:0]     request_i,
-    input ksc_cell_t [    N-1:0]                cell_i,
-    input logic      [    N-1:0][CreditW-1:0]   credit_req_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               init_i,
+    input logic      [PortW-1:0]              track_port_i,
+    input logic      [    N-1:0][      N-1:0] request_i,
+    input ksc_cell_t [    N-1:0]              cell_i,
+    input logic      [    N-1:0][CreditW-1:0] credit_req_i
 );
 
   localparam int unsigned VoqLatency = 2;
@@ -201,12 +201,18 @@ module ksc_formal_xbar
     end
   end
 
-  WaitWithinSlots : assert property (@(posedge clk_i) !rst_ni || (served_late == '0));
-  OneMatchPerPort : assert property (@(posedge clk_i) !rst_ni || (&one_per_port));
-  MatchHasRequest : assert property (@(posedge clk_i) !rst_ni || (&request_kept));
-  MatchHasCredit : assert property (@(posedge clk_i) !rst_ni || (&credit_kept));
-  RouteOnTime : assert property (@(posedge clk_i) !rst_ni || route_valid_ok);
-  RouteCarriesCell : assert property (@(posedge clk_i) !rst_ni || route_data_ok);
+  WaitWithinSlots :
+  assert property (@(posedge clk_i) !rst_ni || (served_late == '0));
+  OneMatchPerPort :
+  assert property (@(posedge clk_i) !rst_ni || (&one_per_port));
+  MatchHasRequest :
+  assert property (@(posedge clk_i) !rst_ni || (&request_kept));
+  MatchHasCredit :
+  assert property (@(posedge clk_i) !rst_ni || (&credit_kept));
+  RouteOnTime :
+  assert property (@(posedge clk_i) !rst_ni || route_valid_ok);
+  RouteCarriesCell :
+  assert property (@(posedge clk_i) !rst_ni || route_data_ok);
 `else
   `KSC_ASSERT(WaitWithinSlots, served_late == '0)
   `KSC_ASSERT(OneMatchPerPort, &one_per_port)
@@ -214,9 +220,8 @@ module ksc_formal_xbar
   `KSC_ASSERT(MatchHasCredit, &credit_kept)
   `KSC_ASSERT(RouteOnTime, route_now |-> ##OutLatency out_valid[track_port])
   `KSC_ASSERT(RouteOnlyAfterMatch, out_valid[track_port] |-> route_valid_q[OutLatency-1])
-  `KSC_ASSERT(RouteCarriesCell, route_now |-> ##OutLatency
-              (out_link[track_port] == $past(route_link, OutLatency)) &&
-              (out_cell[track_port] == route_cell_q))
+  `KSC_ASSERT(RouteCarriesCell, route_now |-> ##OutLatency(out_link[track_port] == $past
+                                (route_link, OutLatency)) && (out_cell[track_port] == route_cell_q))
 `endif
 
 endmodule
