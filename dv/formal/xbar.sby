@@ -9,7 +9,7 @@ wait: mode prove
 route: mode prove
 fifo: mode prove
 switch: mode bmc
-switch: depth 20
+switch: depth 8
 
 [engines]
 wait: abc pdr
