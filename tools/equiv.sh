@@ -20,7 +20,8 @@ cp "$SYNTH_DIR/reference.v" "$SYNTH_DIR/reference.v.boxes" "$EQUIV_DIR/in/"
 cp "$NETLIST" "$EQUIV_DIR/in/netlist.v"
 cp -r "$SYNTH_DIR/stages" "$EQUIV_DIR/in/stages"
 
-# The reference holds x where an index can pass the end of an array
+# The reference holds x where an index can pass the end of an array. The reset
+# is held through the two synchronizer stages and two more clocks.
 cat > "$EQUIV_DIR/job.yaml" <<JOB
 input_paths:
   - ['in/reference.v', 'in/reference.v.boxes']
@@ -29,6 +30,8 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
+reset: {rst_ni: 0}
+reset_cycles: 4
 golden_x: dont_care
 coarse_cells: true
 clock: ['clk_i']

@@ -166,7 +166,7 @@ foreach path $paths {
   set endpoint [point_of $endpoint]
   puts $summary [format "    %8s %6d  %-24s %s -> %s" $slack [expr {$levels - 1}] [unit_of $endpoint] $startpoint $endpoint]
 }
-puts $summary "  Worst endpoint of each unit (ideal clock)"
+puts $summary "  Worst endpoint of each unit among the 100000 worst (ideal clock)"
 dict for {unit path} $worst_by_unit {
   lassign $path slack startpoint endpoint
   puts $summary [format "    %8s  %-24s %s -> %s" $slack $unit $startpoint $endpoint]
