@@ -77,8 +77,9 @@ def main():
     config = work / f"{row['id']}.eqy"
     text = template.format(gold=sources(gold), gate=sources(gate), top=top)
     if arguments.nomatch:
-        patterns = " ".join(arguments.nomatch)
-        text += f"\n[match {top}]\ngold-nomatch {patterns}\ngate-nomatch {patterns}\n"
+        text += f"\n[match {top}]\n"
+        for pattern in arguments.nomatch:
+            text += f"gold-nomatch {pattern}\ngate-nomatch {pattern}\n"
     config.write_text(text)
     log = work / "eqy.log"
     environment = dict(os.environ, TMPDIR="/tmp")

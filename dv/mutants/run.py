@@ -138,7 +138,8 @@ def main():
         print(f"FAIL mutant:setup (clean run: {baseline})")
         return 1
     passing = sorted(name for name, (status, _) in baseline.items() if status == "PASS")
-    print(f"clean tree: {len(passing)} of {len(baseline)} tests pass", flush=True)
+    commit = common.git("rev-parse", "--short=12", "HEAD").decode().strip()
+    print(f"clean tree at {commit}: {len(passing)} of {len(baseline)} tests pass", flush=True)
 
     elaborated = {}
     failures = 0
