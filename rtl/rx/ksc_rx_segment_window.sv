@@ -1,10 +1,9 @@
-// Sequence window, round extension and NAK decision of one link. Each segment
-// end from the framing stage is decided in one cycle: the window (E and the
-// 64 entries below it, received, pending or missing) is read and written in
-// that same cycle, so ends in consecutive cycles need no bypass. Numbers
-// marked missing queue a NAK request each; the requests leave one per
-// handshake, oldest number first, through an output register that is loaded
-// only when it is empty or taken.
+// Sequence window, round extension and NAK decision of one link. Every segment
+// end is decided in the cycle it arrives: E and the 64 entries below it are
+// read and written in that cycle, so back-to-back ends need no bypass. A CRC-32
+// failure ahead of E only leaves its number and round as a hint, which turns
+// that number pending instead of missing when a later gap covers it, and then
+// holds its NAK back unless the retry still fits before the round's cut-off.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_window
@@ -100,17 +99,37 @@ module ksc_rx_segment_window
   logic [KSC_ROUND_W-1:0] full_round;
   logic round_ok;
   logic round_numbering;
-  logic [KSC_CYCLE_W-1:0] budget_slack;
-  logic budget_ok;
 
   assign round_age = round_i[KSC_ROUND_TAG_W-1:0] - header.round;
   assign full_round = round_i - KSC_ROUND_W'(round_age);
   assign round_ok = round_valid_i && (round_age <= 4'd3);
   assign round_numbering = !round_valid_i || (round_age >= 4'd13);
-  assign budget_slack = due_i[full_round[KSC_ROUND_SLOT_W-1:0]] - Cutoff - cycle_i -
-      KSC_CYCLE_W'(retry_budget_i);
-  assign budget_ok = round_ok && slot_valid_i[full_round[KSC_ROUND_SLOT_W-1:0]] &&
-      !budget_slack[KSC_CYCLE_W-1];
+
+  // Hint of the last CRC-32 failure ahead of E
+  logic hint_valid_q;
+  logic hint_valid_d;
+  logic [KSC_SEQ_W-1:0] hint_seq_q;
+  logic [KSC_SEQ_W-1:0] hint_seq_d;
+  logic [KSC_ROUND_W-1:0] hint_round_q;
+  logic [KSC_ROUND_W-1:0] hint_round_d;
+  logic hint_timed_q;
+  logic hint_timed_d;
+  logic [KSC_SEQ_W-1:0] hint_offset;
+  logic hint_live;
+  logic [KSC_ROUND_W-1:0] hint_age;
+  logic [KSC_ROUND_SLOT_W-1:0] hint_slot;
+  logic [KSC_CYCLE_W-1:0] hint_slack;
+  logic hint_budget_ok;
+
+  assign hint_offset = hint_seq_q - expected_q;
+  assign hint_live = hint_valid_q && !hint_offset[KSC_SEQ_W-1];
+
+  // The retry must fit: now + RETRY_BUDGET <= T(r) - C, with r still open
+  assign hint_age = round_i - hint_round_q;
+  assign hint_slot = hint_round_q[KSC_ROUND_SLOT_W-1:0];
+  assign hint_slack = due_i[hint_slot] - Cutoff - cycle_i - KSC_CYCLE_W'(retry_budget_i);
+  assign hint_budget_ok = hint_timed_q && round_valid_i && (hint_age <= KSC_ROUND_W'(3)) &&
+      slot_valid_i[hint_slot] && !hint_slack[KSC_CYCLE_W-1];
 
   // Release record of a segment that passed
   ksc_release_rec_e good_status;
@@ -137,9 +156,11 @@ module ksc_rx_segment_window
   logic clear_window;
   logic set_slot;
   entry_state_e slot_value;
-  logic nak_slot;
   logic move_expected;
   logic [KSC_SEQ_W-1:0] new_expected;
+  logic [KSC_SEQ_W-1:0] moved;
+  logic take_hint;
+  logic hint_in_gap;
   logic deliver;
   logic corrupted;
   logic delivered;
@@ -150,9 +171,9 @@ module ksc_rx_segment_window
     clear_window = 1'b0;
     set_slot = 1'b0;
     slot_value = EntryReceived;
-    nak_slot = 1'b0;
     move_expected = 1'b0;
     new_expected = header.seq + 1'b1;
+    take_hint = 1'b0;
     deliver = 1'b0;
     corrupted = 1'b0;
     restart_pending_d = restart_pending_q || restart_i;
@@ -162,21 +183,19 @@ module ksc_rx_segment_window
       if (end_crc_ok_i) begin
         events[LCNT_SEGMENTS] = 1'b1;
         if (header.kind == SEG_CONTROL) begin
-          // Rule 4; numbers mean nothing until the restart is taken
+          // Taken against the old E even while a restart is armed
           new_expected = header.seq;
-          if (!restart_pending_q) begin
-            if (!enable_i || !ahead) begin
-              move_expected = 1'b1;
-              clear_window  = 1'b1;
-            end else if (distance != '0) begin
-              move_expected = 1'b1;
-              mark_gap = 1'b1;
-            end
+          if (!enable_i || !ahead) begin
+            move_expected = 1'b1;
+            clear_window  = 1'b1;
+          end else if (distance != '0) begin
+            move_expected = 1'b1;
+            mark_gap = 1'b1;
           end
         end else if (!end_fits_i) begin
           events[LCNT_BUFFER] = 1'b1;
         end else if (restart_pending_q && !header.replay) begin
-          // Rule 5
+          // First original after a restart marker
           restart_pending_d = restart_i;
           move_expected = 1'b1;
           clear_window = 1'b1;
@@ -187,18 +206,17 @@ module ksc_rx_segment_window
             clear_window  = 1'b1;
           end
         end else if (ahead) begin
-          // Rules 1 and 2, ahead
+          // Original or replay ahead
           mark_gap = 1'b1;
           set_slot = 1'b1;
           move_expected = 1'b1;
           deliver = 1'b1;
         end else if (!header.replay) begin
-          // Rule 1, behind
+          // Original behind, after an outage of a whole window
           move_expected = 1'b1;
           clear_window = 1'b1;
           deliver = 1'b1;
         end else if (slot_entry != EntryReceived) begin
-          // Rule 2, behind
           set_slot = 1'b1;
           deliver  = 1'b1;
         end else begin
@@ -208,16 +226,13 @@ module ksc_rx_segment_window
         // A search candidate that was not confirmed only frees its words. The
         // search itself goes on and was counted once, when it started.
       end else begin
-        // Rule 3
+        // Bad CRC-32 after a good header. E never moves and no NAK is sent,
+        // because the header may show any number that passes its check.
         events[LCNT_CRC_BAD] = 1'b1;
         if ((header.kind != SEG_CONTROL) && enable_i && !restart_pending_q) begin
           if (ahead) begin
-            mark_gap = 1'b1;
-            set_slot = 1'b1;
-            slot_value = EntryPending;
-            nak_slot = budget_ok;
-            move_expected = 1'b1;
-            deliver = 1'b1;
+            take_hint = 1'b1;
+            deliver   = 1'b1;
             corrupted = 1'b1;
           end else if (slot_entry == EntryMissing) begin
             set_slot = 1'b1;
@@ -242,6 +257,41 @@ module ksc_rx_segment_window
     end
     if (delivered && header.replay && !corrupted) begin
       events[LCNT_REPLAY_OK] = 1'b1;
+    end
+  end
+
+  // Hint update. A move of E drops the hint once E has passed it, and a
+  // cleared window drops it as well.
+  assign moved = new_expected - expected_q;
+  assign hint_in_gap = mark_gap && hint_live && (hint_offset < distance);
+
+  always_comb begin
+    hint_valid_d = hint_live;
+    hint_seq_d   = hint_seq_q;
+    hint_round_d = hint_round_q;
+    hint_timed_d = hint_timed_q;
+    if (move_expected && (clear_window || (hint_offset < moved))) begin
+      hint_valid_d = 1'b0;
+    end
+    if (take_hint) begin
+      hint_valid_d = 1'b1;
+      hint_seq_d   = header.seq;
+      hint_round_d = full_round;
+      hint_timed_d = round_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= 1'b0;
+      hint_seq_q   <= '0;
+      hint_round_q <= '0;
+      hint_timed_q <= 1'b0;
+    end else begin
+      hint_valid_q <= hint_valid_d;
+      hint_seq_q   <= hint_seq_d;
+      hint_round_q <= hint_round_d;
+      hint_timed_q <= hint_timed_d;
     end
   end
 
@@ -292,10 +342,19 @@ module ksc_rx_segment_window
           nak_request_d[i] = 1'b1;
         end
       end
+      if (hint_in_gap) begin
+        entry_d[hint_seq_q[SlotW-1:0]] = EntryPending;
+        nak_request_d[hint_seq_q[SlotW-1:0]] = hint_budget_ok;
+      end
     end
+
+    // A NAK still waiting for a number that has now arrived is not sent. A
+    // missing entry turned pending keeps the NAK its gap asked for.
     if (set_slot) begin
       entry_d[slot] = slot_value;
-      nak_request_d[slot] = nak_slot;
+      if (slot_value == EntryReceived) begin
+        nak_request_d[slot] = 1'b0;
+      end
     end
     expected_d = move_expected ? new_expected : expected_q;
   end
@@ -328,19 +387,14 @@ module ksc_rx_segment_window
 
   logic [9:0] missing_todo_q;
   logic [9:0] missing_todo_d;
+  logic [SlotW-1:0] missing_new;
+  logic [10:0] missing_sum;
   logic missing_event;
 
   assign missing_event = (missing_todo_q != '0);
-
-  always_comb begin
-    missing_todo_d = missing_todo_q - 10'(missing_event);
-    if (mark_gap) begin
-      missing_todo_d = missing_todo_d + 10'(distance[SlotW-1:0]);
-      if (missing_todo_d < missing_todo_q) begin
-        missing_todo_d = '1;
-      end
-    end
-  end
+  assign missing_new = mark_gap ? distance[SlotW-1:0] - SlotW'(hint_in_gap) : '0;
+  assign missing_sum = 11'(missing_todo_q) - 11'(missing_event) + 11'(missing_new);
+  assign missing_todo_d = missing_sum[10] ? '1 : missing_sum[9:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,6 +479,10 @@ module ksc_rx_segment_window
   `KSC_COVER(GapCover, mark_gap && distance > 7'd1)
   `KSC_COVER(ReplayCover, events[LCNT_REPLAY_OK])
   `KSC_COVER(DuplicateCover, events[LCNT_DUPLICATE])
-  `KSC_COVER(NakBudgetCover, nak_slot)
+  `KSC_ASSERT(CrcFailKeepsExpected, end_valid_i && !end_crc_ok_i |-> !move_expected)
+  `KSC_ASSERT(HintAhead, hint_valid_q |-> !hint_offset[KSC_SEQ_W-1])
+  `KSC_COVER(HintPendingCover, hint_in_gap)
+  `KSC_COVER(HintNakCover, hint_in_gap && hint_budget_ok)
+  `KSC_COVER(HintHeldCover, hint_in_gap && !hint_budget_ok)
 
 endmodule

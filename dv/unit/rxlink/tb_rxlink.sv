@@ -12,7 +12,9 @@ module tb_rxlink;
   int unsigned offset[2] = '{3, 5};
   bit errors = 1'b0;
   bit restart_test = 1'b0;
-  bit budget_fail = 1'b0;
+  // Round slots whose due cycle has already passed, so a held NAK stays held
+  logic [3:0] budget_fail_slots = 4'h0;
+  string directed = "";
   int unsigned ready_percent = 85;
   bit round_test = 1'b0;
   bit enable_test = 1'b0;
@@ -108,7 +110,8 @@ module tb_rxlink;
     SendLost,
     SendHeaderHit,
     SendPayloadHit,
-    SendCut
+    SendCut,
+    SendHeaderAlias
   } fate_e;
 
   class segment_c;
@@ -120,10 +123,12 @@ module tb_rxlink;
     int unsigned distance;
     int unsigned round_tag;
     int unsigned seq;
+    // Number in the header as received; a header alias shows another one
+    int unsigned shown_seq;
     byte unsigned payload[$];
     fate_e fate;
 
-    function automatic void header_bytes(ref byte unsigned bytes[$]);
+    function automatic void header_bytes(ref byte unsigned bytes[$], input int unsigned number);
       logic [39:0] header;
       header[39:38] = 2'(kind);
       header[37:35] = 3'(coding);
@@ -132,7 +137,7 @@ module tb_rxlink;
       header[32:29] = 4'(patch);
       header[28:25] = 4'(distance);
       header[24:21] = 4'(round_tag);
-      header[20:14] = 7'(seq);
+      header[20:14] = 7'(number);
       header[13:7] = 7'(payload.size());
       header[6:0] = ref_crc7(header[39:7]);
       for (int i = 4; i >= 0; i--) bytes.push_back(header[8*i+:8]);
@@ -141,7 +146,7 @@ module tb_rxlink;
     function automatic void link_bytes(ref byte unsigned bytes[$]);
       logic [31:0] crc;
       byte unsigned all[$];
-      header_bytes(all);
+      header_bytes(all, seq);
       foreach (payload[i]) all.push_back(payload[i]);
       crc = ref_crc32(all);
       for (int i = 0; i < 4; i++) all.push_back(crc[8*i+:8]);
@@ -192,6 +197,13 @@ module tb_rxlink;
       header_hits++;
     end
     if (seg.fate == SendPayloadHit) bytes[bytes.size()-2] = bytes[bytes.size()-2] ^ 8'h04;
+    if (seg.fate == SendHeaderAlias) begin
+      // A header hit that still passes its check: the CRC-32 stays that of the
+      // number sent, so only the check over the whole segment fails
+      byte unsigned shown[$];
+      seg.header_bytes(shown, seg.shown_seq);
+      for (int i = 0; i < 5; i++) bytes[i] = shown[i];
+    end
     foreach (bytes[i]) begin
       stream.push_back(bytes[i]);
       boundary.push_back(i == 0);
@@ -208,6 +220,7 @@ module tb_rxlink;
     seg = new();
     seg.kind = kind;
     seg.seq = seq;
+    seg.shown_seq = seq;
     seg.replay = 1'b0;
     seg.fate = SendClean;
     seg.round_tag = 4'(round_now[3:0] - 4'($urandom_range(0, 3)));
@@ -263,6 +276,7 @@ module tb_rxlink;
     seg.distance = original.distance;
     seg.round_tag = original.round_tag;
     seg.seq = original.seq;
+    seg.shown_seq = original.seq;
     seg.payload = original.payload;
     seg.fate = SendClean;
     return seg;
@@ -481,6 +495,193 @@ module tb_rxlink;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed streams
+  // ---------------------------------------------------------------------------
+
+  // Outcome worked out by hand from the replay rules for each directed stream
+  int unsigned want_deliveries;
+  int unsigned want_duplicates;
+  int unsigned want_missing;
+  int unsigned want_naks[$];
+  segment_c originals[128];
+
+  // An original of number seq in the round age rounds back, sent with a fate
+  task automatic send_original(input int unsigned seq, input int unsigned age, input fate_e fate);
+    segment_c seg;
+    seg = new_segment(0, seq);
+    seg.round_tag = 4'(round_now[3:0] - 4'(age));
+    seg.fate = fate;
+    originals[seq] = seg;
+    append_segment(seg);
+    append_idle(3);
+  endtask
+
+  task automatic send_originals(input int unsigned first, input int unsigned last);
+    for (int unsigned n = first; n <= last; n++) send_original(n, 0, SendClean);
+  endtask
+
+  // A retransmission or proactive copy of an original, with a fate
+  task automatic send_copy(input int unsigned seq, input fate_e fate, input int unsigned shown);
+    segment_c seg;
+    seg = replay_of(originals[seq]);
+    seg.fate = fate;
+    seg.shown_seq = shown;
+    append_segment(seg);
+    append_idle(3);
+  endtask
+
+  task automatic send_status(input int unsigned next);
+    segment_c seg;
+    seg = new_segment(3, next);
+    seg.coding = 0;
+    seg.payload.delete();
+    repeat (KSC_STATUS_PAYLOAD) seg.payload.push_back(8'($urandom));
+    append_segment(seg);
+    append_idle(3);
+  endtask
+
+  task automatic send_restart();
+    int unsigned pad;
+    pad = (block_bytes - (stream.size() % block_bytes)) % block_bytes;
+    append_idle(pad + block_bytes);
+    restart_blocks.push_back(stream.size() / block_bytes);
+    event_kind.push_back(EventRestart);
+    event_segment.push_back(null);
+  endtask
+
+  task automatic build_directed();
+    segment_c seg;
+    append_idle(3 * block_bytes);
+    event_kind.push_back(EventRestart);
+    event_segment.push_back(null);
+
+    if (directed == "case2") begin
+      // E = 6 after 0 to 5. Segment 6 arrives with a bad payload under a
+      // header that shows 69, the farthest number ahead. Moving E to 70 would
+      // put the copy of 5 ahead of E.
+      send_originals(0, 5);
+      seg = new_segment(0, 6);
+      seg.fate = SendHeaderAlias;
+      seg.shown_seq = 69;
+      originals[6] = seg;
+      append_segment(seg);
+      append_idle(3);
+      send_copy(5, SendClean, 5);
+      send_originals(7, 12);
+      send_copy(6, SendClean, 6);
+      // 12 originals, the retransmission of 6 and the corrupted record
+      want_deliveries = 14;
+      want_duplicates = 1;
+      want_missing = 1;
+      want_naks = '{6};
+    end else if (directed == "case2a") begin
+      // E = 68 after 0 to 67, so 5 is 63 behind. The copies of 66 and 67
+      // arrive with bad payloads under headers that show exactly E and E + 1.
+      // Moving E by one for each would put the copy of 5 ahead of E.
+      send_originals(0, 67);
+      send_copy(66, SendHeaderAlias, 68);
+      send_copy(67, SendHeaderAlias, 69);
+      send_copy(5, SendClean, 5);
+      // 69 is the hint: lost, then pending when 70 opens its gap, and NAKed
+      // because its round leaves room for the retry
+      send_original(68, 0, SendClean);
+      send_original(69, 0, SendLost);
+      send_original(70, 0, SendClean);
+      send_copy(69, SendClean, 69);
+      // 70 originals, two corrupted records and the retransmission of 69
+      want_deliveries = 73;
+      want_duplicates = 1;
+      want_missing = 0;
+      want_naks = '{69};
+    end else if (directed == "hint_budget") begin
+      // Run with the due cycles of round slot 3 (age 0) in the past
+      send_originals(0, 9);
+
+      // Hinted round with room: pending, NAKed
+      send_original(10, 1, SendPayloadHit);
+      send_original(11, 0, SendClean);
+
+      // Hinted round without room: pending, held, while 13 is NAKed
+      send_original(12, 0, SendPayloadHit);
+      send_original(13, 0, SendLost);
+      send_original(14, 0, SendClean);
+
+      // Behind E: a missing entry turns pending, a received one stays
+      send_copy(13, SendPayloadHit, 13);
+      send_copy(11, SendPayloadHit, 11);
+      send_copy(10, SendClean, 10);
+      send_copy(13, SendClean, 13);
+      send_copy(12, SendClean, 12);
+      send_copy(12, SendClean, 12);
+
+      // A header alias of 17 in a round without room holds back the NAK of
+      // the lost 17, and 15 is NAKed unconditionally
+      seg = new_segment(0, 15);
+      seg.round_tag = 4'(round_now[3:0]);
+      seg.fate = SendHeaderAlias;
+      seg.shown_seq = 17;
+      originals[15] = seg;
+      append_segment(seg);
+      append_idle(3);
+      send_original(16, 0, SendClean);
+      send_original(17, 0, SendLost);
+      send_original(18, 1, SendClean);
+
+      // A round outside the window: no record and no NAK
+      send_original(19, 6, SendPayloadHit);
+      send_original(20, 0, SendClean);
+
+      // A STATUS that opens the gap over a hint with room
+      send_original(21, 2, SendPayloadHit);
+      send_status(22);
+      send_copy(21, SendClean, 21);
+      send_originals(22, 24);
+      // 18 originals, records of 10, 12, 13 (behind), 15 (shown as 17) and 21,
+      // and the replays of 10, 13, 12 and 21
+      want_deliveries = 27;
+      want_duplicates = 1;
+      want_missing = 2;
+      want_naks = '{10, 13, 15, 21};
+    end else if (directed == "restart_armed") begin
+      // While the restart is armed, a replay and a STATUS are taken against
+      // the old E = 10, and the first original then rebases E
+      send_originals(0, 9);
+      // Past the restart markers of power-up, so this restart counts again
+      if (stream.size() < 10 * block_bytes) append_idle(10 * block_bytes - stream.size());
+      send_restart();
+      send_copy(9, SendClean, 9);
+      send_status(13);
+      // Room for the three NAKs to leave before the rebase clears the window
+      append_idle(40);
+      send_original(3, 0, SendClean);
+      send_originals(4, 6);
+      want_deliveries = 14;
+      want_duplicates = 1;
+      want_missing = 3;
+      want_naks = '{10, 11, 12};
+    end else if (directed == "missing_burst") begin
+      // Short DROP notices right behind a gap, while its missing numbers are
+      // still being counted
+      send_originals(0, 3);
+      for (int unsigned n = 4; n <= 9; n++) send_original(n, 0, SendLost);
+      send_original(10, 0, SendClean);
+      for (int unsigned n = 11; n <= 14; n++) begin
+        seg = new_segment(2, n);
+        append_segment(seg);
+      end
+      append_idle(3);
+      send_originals(15, 16);
+      want_deliveries = 11;
+      want_duplicates = 0;
+      want_missing = 6;
+      want_naks = '{4, 5, 6, 7, 8, 9};
+    end else begin
+      $fatal(1, "unknown directed stream %s", directed);
+    end
+    append_idle(2 * block_bytes);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Window model
   // ---------------------------------------------------------------------------
 
@@ -541,20 +742,69 @@ module tb_rxlink;
     if (seg.replay && !corrupted) expect_count[LCNT_REPLAY_OK]++;
   endtask
 
+  // The arrival table of the replay rules, one event at a time
+  model_entry_e entry[128];
+  int unsigned expected;
+  bit hint_valid;
+  int unsigned hint_seq;
+  int unsigned hint_age;
+
+  function automatic bit ahead_of_expected(input int unsigned number);
+    return ((number - expected + 128) % 128) < 64;
+  endfunction
+
+  // now + RETRY_BUDGET <= T(r) - C, for a round that is still open
+  function automatic bit hint_retry_fits();
+    int unsigned slot;
+    slot = (round_now - hint_age) % 4;
+    return hint_age <= 3 && !budget_fail_slots[slot];
+  endfunction
+
+  // E up to number, exclusive, become missing and are NAKed, except the
+  // hinted number, which becomes pending and is NAKed only if its retry fits
+  task automatic open_gap(input int unsigned number);
+    while (expected != number) begin
+      if (hint_valid && expected == hint_seq) begin
+        entry[expected] = ModelPending;
+        if (hint_retry_fits()) expect_nak.push_back(expected);
+      end else begin
+        entry[expected] = ModelMissing;
+        expect_nak.push_back(expected);
+        expect_count[LCNT_MISSING]++;
+      end
+      expected = (expected + 1) % 128;
+    end
+  endtask
+
+  // A good segment ahead is received and E moves past it; a CONTROL sets E to N
+  task automatic move_to(input int unsigned number, input bit received);
+    open_gap(number);
+    if (received) begin
+      entry[number] = ModelReceived;
+      expected = (number + 1) % 128;
+    end
+    if (hint_valid && !ahead_of_expected(hint_seq)) hint_valid = 1'b0;
+  endtask
+
+  task automatic clear_to(input int unsigned new_expected);
+    foreach (entry[i]) entry[i] = ModelReceived;
+    expected   = new_expected;
+    hint_valid = 1'b0;
+  endtask
+
   task automatic run_model();
-    model_entry_e entry[128];
-    int unsigned expected;
     bit restart_pending;
     bit enabled;
 
     expected = 0;
+    hint_valid = 1'b0;
     restart_pending = 1'b0;
     enabled = 1'b1;
     foreach (entry[i]) entry[i] = ModelReceived;
 
     foreach (event_kind[e]) begin
       segment_c seg;
-      int unsigned distance;
+      int unsigned number;
       if (event_kind[e] == EventRestart) begin
         restart_pending = 1'b1;
         expect_count[LCNT_RESTART]++;
@@ -565,76 +815,56 @@ module tb_rxlink;
         continue;
       end
       seg = event_segment[e];
-      distance = (seg.seq - expected + 128) % 128;
 
-      // Bad CRC-32 after a good header
-      if (seg.fate == SendPayloadHit || seg.fate == SendCut) begin
+      // Header check good, CRC-32 fails: E never moves, no NAK of its own
+      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias}) begin
         expect_count[LCNT_CRC_BAD]++;
+        number = seg.shown_seq;
         if (seg.kind == 3 || restart_pending || !enabled) continue;
-        if (distance < 64) begin
-          for (int n = 0; n < distance; n++) begin
-            entry[(expected+n)%128] = ModelMissing;
-            expect_nak.push_back((expected + n) % 128);
-            expect_count[LCNT_MISSING]++;
-          end
-          entry[seg.seq] = ModelPending;
-          if (!budget_fail && age_of(seg) <= 3) expect_nak.push_back(seg.seq);
-          expected = (seg.seq + 1) % 128;
+        if (ahead_of_expected(number)) begin
+          hint_valid = 1'b1;
+          hint_seq   = number;
+          hint_age   = age_of(seg);
           model_deliver(seg, 1'b1);
-        end else if (entry[seg.seq] == ModelMissing) begin
-          entry[seg.seq] = ModelPending;
+        end else if (entry[number] == ModelMissing) begin
+          entry[number] = ModelPending;
           model_deliver(seg, 1'b1);
         end
         continue;
       end
 
       expect_count[LCNT_SEGMENTS]++;
+      number = seg.seq;
+
+      // Good CONTROL carrying N, against the old E while a restart is armed
       if (seg.kind == 3) begin
         logic [63:0] value;
         value = '0;
         foreach (seg.payload[i]) value[8*i+:8] = seg.payload[i];
         if (seg.coding == 0) expect_txstat.push_back(value);
         else expect_ack.push_back(value[7:0]);
-        if (restart_pending) continue;
-        if (enabled && distance < 64) begin
-          for (int n = 0; n < distance; n++) begin
-            entry[(expected+n)%128] = ModelMissing;
-            expect_nak.push_back((expected + n) % 128);
-            expect_count[LCNT_MISSING]++;
-          end
-        end else begin
-          foreach (entry[i]) entry[i] = ModelReceived;
-        end
-        expected = seg.seq;
+        if (enabled && ahead_of_expected(number)) move_to(number, 1'b0);
+        else clear_to(number);
         continue;
       end
 
       if (restart_pending && !seg.replay) begin
+        // First original or DROP after a restart marker
         restart_pending = 1'b0;
-        foreach (entry[i]) entry[i] = ModelReceived;
-        expected = (seg.seq + 1) % 128;
+        clear_to((number + 1) % 128);
         if (enabled) model_deliver(seg, 1'b0);
       end else if (!enabled) begin
         // Disabled: originals still move E, nothing is delivered or NAKed
-        if (!seg.replay) begin
-          foreach (entry[i]) entry[i] = ModelReceived;
-          expected = (seg.seq + 1) % 128;
-        end
-      end else if (distance < 64) begin
-        for (int n = 0; n < distance; n++) begin
-          entry[(expected+n)%128] = ModelMissing;
-          expect_nak.push_back((expected + n) % 128);
-          expect_count[LCNT_MISSING]++;
-        end
-        entry[seg.seq] = ModelReceived;
-        expected = (seg.seq + 1) % 128;
+        if (!seg.replay) clear_to((number + 1) % 128);
+      end else if (ahead_of_expected(number)) begin
+        // Original, DROP or replay ahead
+        move_to(number, 1'b1);
         model_deliver(seg, 1'b0);
       end else if (!seg.replay) begin
-        foreach (entry[i]) entry[i] = ModelReceived;
-        expected = (seg.seq + 1) % 128;
+        clear_to((number + 1) % 128);
         model_deliver(seg, 1'b0);
-      end else if (entry[seg.seq] != ModelReceived) begin
-        entry[seg.seq] = ModelReceived;
+      end else if (entry[number] != ModelReceived) begin
+        entry[number] = ModelReceived;
         model_deliver(seg, 1'b0);
       end else begin
         expect_count[LCNT_DUPLICATE]++;
@@ -909,9 +1139,9 @@ module tb_rxlink;
     else cycle <= cycle + 1'b1;
   end
 
-  // Every round due far ahead, or already past for the budget test
+  // Every round due far ahead, or already past for the budget tests
   always_comb begin
-    for (int r = 0; r < 4; r++) due[r] = budget_fail ? cycle : cycle + 24'd100000;
+    for (int r = 0; r < 4; r++) due[r] = budget_fail_slots[r] ? cycle : cycle + 24'd100000;
   end
 
   always @(posedge clk) begin
@@ -1036,6 +1266,18 @@ module tb_rxlink;
   task automatic final_checks();
     int unsigned sorted_seen[$];
     int unsigned sorted_want[$];
+    if (directed != "") begin
+      sorted_seen = seen_nak;
+      sorted_seen.sort();
+      if (delivered != want_deliveries || seen_count[LCNT_DUPLICATE] != want_duplicates ||
+          seen_count[LCNT_MISSING] != want_missing || sorted_seen != want_naks) begin
+        $error(
+            "%s: %0d delivered, %0d duplicates, %0d missing, NAKs %p; expected %0d, %0d, %0d, %p",
+            directed, delivered, seen_count[LCNT_DUPLICATE], seen_count[LCNT_MISSING], sorted_seen,
+            want_deliveries, want_duplicates, want_missing, want_naks);
+        error_count++;
+      end
+    end
     if (expect_seg.size() != 0) begin
       $error("%0d expected segments never delivered, next %p", expect_seg.size(),
              expect_seg[0].desc);
@@ -1119,7 +1361,9 @@ module tb_rxlink;
     if ($value$plusargs("ready=%d", value)) ready_percent = value;
     errors = $test$plusargs("errors");
     restart_test = $test$plusargs("restart");
-    budget_fail = $test$plusargs("budget_fail");
+    if ($test$plusargs("budget_fail")) budget_fail_slots = 4'hF;
+    if ($value$plusargs("budget_fail_slots=%h", value)) budget_fail_slots = 4'(value);
+    void'($value$plusargs("directed=%s", directed));
     trace = $test$plusargs("trace");
     round_test = $test$plusargs("round");
     enable_test = $test$plusargs("disable");
@@ -1141,7 +1385,8 @@ module tb_rxlink;
     block_bytes = KSC_BLOCK_PAYLOAD_BYTES * lanes;
     round_now   = 16'h1237;
 
-    build_stream();
+    if (directed != "") build_directed();
+    else build_stream();
     if (errors) begin
       for (int b = 12; b < stream.size() / block_bytes; b += 7) begin
         // Single hits stay clear of a planned loss and its relock
