@@ -38,7 +38,7 @@ Transmit build
 
 The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word.
 
-The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. Erased rounds become zero-length ERASURE segments with their cause.
+The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. A 10-word gate holds a segment's words until its last word is in and then passes them on consecutive cycles, so the framer can start a segment on the lanes as soon as its first word is stored (cut-through) without ever running dry. Erased rounds become zero-length ERASURE segments with their cause.
 
 The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
 

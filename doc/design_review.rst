@@ -115,7 +115,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
    * - R5
      - A header error in a round's last segment is seen only when the next round's first segment arrives, too late for a retry.
      - medium
-     - A STATUS segment follows whenever the transmit queue empties, and its sequence field lets the gap rule see the loss at once.
+     - A STATUS segment follows once the queue of new segments has been empty for 16 cycles, and its sequence field lets the gap rule see the loss within the round.
      - protocol model; recovery-rate test (planned)
    * - R6
      - With two patches of every link on each port, about 47 cells reach one port at once at 1%, so the latency budget is exceeded.
