@@ -1,0 +1,72 @@
+# Kagu-SCL
+
+Kagu-SCL is a syndrome compression link for surface-code error correction, delivered as SystemVerilog RTL in two builds that share one package. The transmit build (`ksc_tx_top`) takes the measurement results of up to 16 surface-code patches, turns them into detection events and sends each patch round as one CRC-protected segment over one or two 8-bit lanes. The receive build (`ksc_rx_top`) terminates up to 8 such links, checks and rebuilds every segment, and releases each patch round on one of 8 decoder ports exactly L cycles after the round's strobe, or an erasure record in that same cycle.
+
+```text
+ readout ──AXI4-S──> ingest ─> coder ─> framer/replay ─> lane tx ═══ 1 or 2 lanes ═══> lane rx ─> segment checker ─> recon ─> VOQ store ─┐
+ (64 bit)            history   RAW/       CRC-32,        markers,        (channel)      deskew    CRC, window,       cells     8 queues   │
+                     XOR       SPARSE/    replay index   striping                                 NAK decision                          │
+                               RICE k          ^                                                        │                               v
+                                               └──── NAK, WRITE, LANE ◄═══ return lane ◄═══ return tx ◄─┘          decoders ◄── release ◄── SBRG crossbar
+                                                                                                                  (AXI4-S)    at T(r)     8 x 8
+```
+
+Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The receive build is configured over APB4 and forwards the transmit registers over the return lane.
+
+## Documents
+
+| document | content |
+| --- | --- |
+| `doc/interface.rst` | ports, link format, segment codings, release timing, registers, resets: everything needed to verify from |
+| `doc/replay.rst` | the NAK and replay rules, and what the protocol models found |
+| `doc/architecture.rst` | how each unit is built |
+| `doc/design_review.rst` | faults found in the plan, their fixes and the tests that cover them |
+| `dv/README.rst`, `dv/model/README.rst`, `dv/model/FORMATS.rst` | tests, the reference model and the top-level file formats |
+| `dv/formal/README.rst`, `dv/mutants/mutants.rst` | proofs and the mutation table |
+| `syn/README.rst` | constraints, synthesis and layout |
+| `tools/README.rst` | which tool runs each step, with versions |
+
+## Features
+
+- Ingest of a 64-bit AXI4-Stream with patch, round tag and readout-erasure flag, XOR against the previous round in a 160 x 64 history RAM, per-patch history reset, and erasures for incomplete, out-of-order and readout-flagged rounds.
+- Defect coder that sizes RAW, SPARSE and RICE k = 2 to 6 in parallel, up to 8 defects per cycle, and emits the shortest payload, or the coding that the per-patch mode forces.
+- Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies.
+- Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests.
+- Segment checker with byte-wise header search, store-and-forward buffer and the sequence window of the replay protocol.
+- Reconstruction of all three codings into defect records or dense bitmaps, exact VOQ admission, never stalling.
+- 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles.
+- Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule.
+- APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts.
+
+## Running the checks
+
+The test command, which `.ci/run` runs on a clean clone:
+
+```sh
+make lint test elab
+```
+
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator), and `make elab` runs the synthesis front end's structural checks. `make model` (protocol models), `make formal` (proofs), `make mutants` (mutation table), `make synth` and `make pnr` run the other steps. The tool commands behind every target are in `tools/`.
+
+## Measured results
+
+Each figure names the target that measured it.
+
+| item | result | target |
+| --- | --- | --- |
+| end-to-end raw coding, one lane, one port, 2,000 rounds at d = 3, 5 and 25 | every release word at its exact cycle, every delivered defect set equal to the model | `make test TESTS=top_raw_*` |
+| erasures for missing, incomplete and readout-flagged rounds | released in their cycle with the right cause | `make test TESTS=top_erasures` |
+| reset of each build alone in mid-traffic | exact release cycles kept, first-cycle access taken | `make test TESTS=top_tx_reset`, `top_rx_reset` |
+| decoder stall, lane loss | other ports exact, passed rounds dropped and counted | `make test TESTS=top_decoder_stall`, `top_lane_loss` |
+| crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
+| crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
+| transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
+| protocol models | no duplicate delivery, no wrong data, no deadlock at the model's size | `make model` |
+
+## Known issues
+
+These are open. Every test listed here still runs in `make test` and is reported as KNOWN (see `dv/known_issues.txt`).
+
+| issue | reason |
+| --- | --- |
+| `rxlink_false_candidate_pair` | While two overlapping header-search candidates are both unconfirmed, no third is followed, so a real header inside both is missed and ends as a gap NAK (about one search in 10^5). |
