@@ -53,6 +53,9 @@ module ksc_tx_framer
   // The free space takes two cycles to compute, so two more words may have
   // been written since
   localparam logic [PtrW-1:0] ReadySpace = PtrW'(3 * KSC_BYTES_PER_WORD);
+  // The scheduler's send number counts originals that have started on the
+  // lanes, so number n is assigned only after n - 62 has started. That keeps
+  // the rule that n - 64 has started before n is assigned, with two spare.
   localparam logic [KSC_SEQ_W-1:0] UnsentLimit = KSC_SEQ_W'(KSC_SEQ_WINDOW - 2);
 
   // Writer
@@ -359,5 +362,7 @@ module ksc_tx_framer
   `KSC_ASSERT(StoreNotOverrun, used <= StoreLimit)
   `KSC_ASSERT(CommitBehindWrite, write_ptr_q - commit_ptr_q < PtrW'(KSC_BYTES_PER_WORD))
   `KSC_ASSERT(UnsentBound, unsent <= UnsentLimit)
+  `KSC_ASSERT(AssignAfterWindowStarted,
+              accept && seg_i.first |-> unsent < KSC_SEQ_W'(KSC_SEQ_WINDOW))
 
 endmodule

@@ -1,10 +1,10 @@
-// Segment scheduler of the framer. It keeps the replayed flags of the replay
-// index, takes NAKs, and decides which segment goes to the lanes next: NAK
+// Segment scheduler of the framer. It keeps the live and replayed flags of the
+// replay index, follows each original onto the lanes to learn when it starts
+// and ends, takes NAKs, and decides which segment goes to the lanes next: NAK
 // replays, new segments (or their DROP notices), proactive copies, write
 // acknowledgements and status, in that order. Index entries are prefetched
 // from the index RAM into one register per source, so a decision needs no RAM
-// read of its own, and the send deadline is checked against the bytes already
-// queued for the lanes.
+// read of its own, and spare read cycles sweep the index for passed deadlines.
 `include "ksc_assert.svh"
 
 module ksc_tx_sched
@@ -83,8 +83,22 @@ module ksc_tx_sched
   typedef enum logic [1:0] {
     SourceNak,
     SourceNew,
-    SourceCopy
+    SourceCopy,
+    SourceSweep
   } source_e;
+
+  // Originals handed to the emitter and not yet started on the lanes, in
+  // number order. Offsets count bytes handed to the emitter.
+  localparam int unsigned OffsetW = 12;
+  localparam int unsigned StartDepth = 8;
+
+  typedef struct packed {
+    logic [KSC_SEQ_W-1:0] seq;
+    logic [OffsetW-1:0] start;
+    logic [OffsetW-1:0] finish;
+    logic [KSC_TX_TIME_W-1:0] strobe_time;
+    logic drop;
+  } original_t;
 
   // Index entry: start pointer and descriptor with the low round bits
   typedef struct packed {
@@ -125,12 +139,13 @@ module ksc_tx_sched
   endfunction
 
   // Sequence state
-  logic [KSC_SEQ_W-1:0] send_seq_q;
+  logic [KSC_SEQ_W-1:0] decided_seq_q;
+  logic [KSC_SEQ_W-1:0] start_seq_q;
   logic [PTR_W-1:0] new_ptr_q;
   logic [KSC_SEQ_W-1:0] unsent;
   logic new_pending;
 
-  assign unsent = ready_seq_i - send_seq_q;
+  assign unsent = ready_seq_i - decided_seq_q;
   assign new_pending = unsent != '0;
 
   // NAK and copy queues
@@ -182,16 +197,21 @@ module ksc_tx_sched
 
   // NAK check
   logic [Entries-1:0] replayed_q;
-  logic [KSC_SEQ_W-1:0] nak_since_sent;
+  logic [Entries-1:0] live_q;
+  logic [KSC_SEQ_W-1:0] nak_since_started;
   logic [KSC_SEQ_W-1:0] nak_since_built;
-  logic nak_in_window;
+  logic nak_sent;
+  logic nak_live;
   logic nak_reject;
 
-  assign nak_since_sent = send_seq_q - nak_seq_i;
+  // Sent means the first byte of the original has left for the lanes. The
+  // window check on the built number covers the cycle before the retired
+  // entry's live flag clears.
+  assign nak_since_started = start_seq_q - nak_seq_i;
   assign nak_since_built = built_seq_i - nak_seq_i;
-  assign nak_in_window = nak_since_sent != '0 && nak_since_sent <= SeqWindow &&
-      nak_since_built <= SeqWindow;
-  assign nak_push = nak_valid_i && ret_locked_i && nak_in_window && !replayed_q[nak_seq_i] &&
+  assign nak_sent = nak_since_started != '0 && nak_since_started <= SeqWindow;
+  assign nak_live = live_q[nak_seq_i] && nak_since_built != '0 && nak_since_built <= SeqWindow;
+  assign nak_push = nak_valid_i && ret_locked_i && nak_live && nak_sent && !replayed_q[nak_seq_i] &&
       nak_push_ready && !(copy_push && copy_seq == nak_seq_i);
   assign nak_reject = nak_valid_i && !nak_push;
 
@@ -213,19 +233,33 @@ module ksc_tx_sched
         !(read_busy_q && read_source_q == SourceCopy);
   end
 
+  logic [KSC_SEQ_W-1:0] sweep_seq_q;
+  logic [KSC_SEQ_W-1:0] sweep_read_seq_q;
+
+  // The index is swept for passed deadlines in cycles that no source reads
   always_comb begin
-    index_re_o = |need;
-    read_source = SourceNak;
-    index_raddr_o = nak_head;
+    index_re_o = 1'b1;
+    read_source = SourceSweep;
+    index_raddr_o = sweep_seq_q;
     if (need[SourceNak]) begin
       read_source   = SourceNak;
       index_raddr_o = nak_head;
     end else if (need[SourceNew]) begin
       read_source   = SourceNew;
-      index_raddr_o = send_seq_q;
+      index_raddr_o = decided_seq_q;
     end else if (need[SourceCopy]) begin
       read_source   = SourceCopy;
       index_raddr_o = copy_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_seq_q <= '0;
+      sweep_read_seq_q <= '0;
+    end else if (read_source == SourceSweep) begin
+      sweep_seq_q <= sweep_seq_q + 1'b1;
+      sweep_read_seq_q <= sweep_seq_q;
     end
   end
 
@@ -236,10 +270,8 @@ module ksc_tx_sched
       entry_valid_q <= '0;
       entry_q <= '0;
     end else begin
-      read_busy_q <= index_re_o;
-      if (index_re_o) begin
-        read_source_q <= read_source;
-      end
+      read_busy_q   <= index_re_o;
+      read_source_q <= read_source;
       for (int s = 0; s < 3; s++) begin
         if (consume[s]) begin
           entry_valid_q[s] <= 1'b0;
@@ -297,7 +329,6 @@ module ksc_tx_sched
   logic [CounterW-1:0] ignored_q;
   logic [CounterW-1:0] replays_q;
   logic count_drop;
-  logic count_replay;
   logic count_late_nak;
   logic send_status;
   ksc_seg_header_t header;
@@ -327,8 +358,8 @@ module ksc_tx_sched
 
   assign nak_since = built_seq_i - nak_entry_seq_q;
   assign copy_since = built_seq_i - copy_entry_seq_q;
-  assign nak_entry_live = nak_since != '0 && nak_since <= SeqWindow;
-  assign copy_entry_live = copy_since != '0 && copy_since <= SeqWindow;
+  assign nak_entry_live = nak_since != '0 && nak_since <= SeqWindow && live_q[nak_entry_seq_q];
+  assign copy_entry_live = copy_since != '0 && copy_since <= SeqWindow && live_q[copy_entry_seq_q];
 
   assign decide = !job_valid_q || job_ready_i;
 
@@ -336,12 +367,9 @@ module ksc_tx_sched
     consume = '0;
     nak_pop = 1'b0;
     copy_pop = 1'b0;
-    copy_push = 1'b0;
-    copy_seq = send_seq_q;
     ack_ready_o = 1'b0;
     take_job = 1'b0;
     count_drop = 1'b0;
-    count_replay = 1'b0;
     count_late_nak = 1'b0;
     send_status = 1'b0;
     from_ram = 1'b0;
@@ -356,7 +384,6 @@ module ksc_tx_sched
           nak_pop = 1'b1;
           if (nak_entry_live && intact[SourceNak] && deadline_ok[SourceNak]) begin
             take_job = 1'b1;
-            count_replay = 1'b1;
             from_ram = entry_q[SourceNak].desc.length != '0;
             start = entry_q[SourceNak].start;
             header.kind = entry_q[SourceNak].desc.kind;
@@ -379,7 +406,7 @@ module ksc_tx_sched
           header.patch = entry_q[SourceNew].desc.patch;
           header.distance = entry_q[SourceNew].desc.distance;
           header.round = entry_q[SourceNew].desc.round[KSC_ROUND_TAG_W-1:0];
-          header.seq = send_seq_q;
+          header.seq = decided_seq_q;
           if (deadline_ok[SourceNew]) begin
             from_ram = entry_q[SourceNew].desc.length != '0;
             start = entry_q[SourceNew].start;
@@ -387,10 +414,6 @@ module ksc_tx_sched
             header.coding = entry_q[SourceNew].desc.coding;
             header.reset = entry_q[SourceNew].desc.reset;
             header.length = entry_q[SourceNew].desc.length;
-            if (elapsed[SourceNew] > retry_horizon_i && copy_push_ready &&
-                !replayed_q[send_seq_q]) begin
-              copy_push = 1'b1;
-            end
           end else begin
             header.kind = SEG_DROP;
             count_drop  = 1'b1;
@@ -402,7 +425,6 @@ module ksc_tx_sched
           copy_pop = 1'b1;
           if (copy_entry_live && intact[SourceCopy] && deadline_ok[SourceCopy]) begin
             take_job = 1'b1;
-            count_replay = 1'b1;
             from_ram = entry_q[SourceCopy].desc.length != '0;
             start = entry_q[SourceCopy].start;
             header.kind = entry_q[SourceCopy].desc.kind;
@@ -446,7 +468,20 @@ module ksc_tx_sched
     end
   end
 
-  // Job register
+  // Job register. A replay whose entry stops being live while it waits here
+  // is withdrawn, since it has not started.
+  logic job_original_q;
+  logic job_nak_q;
+  logic [KSC_TX_TIME_W-1:0] job_strobe_q;
+  logic job_handoff;
+  logic job_withdraw;
+  logic count_replay;
+
+  assign job_handoff = job_valid_q && job_ready_i;
+  assign job_withdraw = job_valid_q && !job_ready_i && job_header_q.replay &&
+      !live_q[job_header_q.seq];
+  assign count_replay = job_handoff && job_header_q.replay;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
@@ -455,6 +490,9 @@ module ksc_tx_sched
       job_start_q <= '0;
       job_control_q <= '0;
       job_bytes_q <= '0;
+      job_original_q <= 1'b0;
+      job_nak_q <= 1'b0;
+      job_strobe_q <= '0;
     end else if (decide) begin
       job_valid_q <= take_job;
       if (take_job) begin
@@ -463,9 +501,93 @@ module ksc_tx_sched
         job_start_q <= start;
         job_control_q <= control;
         job_bytes_q <= AheadW'(header.length) + AheadW'(SegmentOverhead);
+        job_original_q <= consume[SourceNew];
+        job_nak_q <= consume[SourceNak];
+        job_strobe_q <= entry_q[SourceNew].desc.strobe_time;
+      end
+    end else if (job_withdraw) begin
+      job_valid_q <= 1'b0;
+    end
+  end
+
+  // Originals on the lanes. The emitter's byte count behind the handed bytes
+  // tells which bytes have gone out, so an original has started once the byte
+  // at its start offset has gone and has ended once its last byte has.
+  logic [OffsetW-1:0] handed_q;
+  logic [OffsetW-1:0] popped;
+  logic start_push;
+  logic start_push_ready;
+  logic start_pending;
+  logic start_pop;
+  original_t start_entry;
+  original_t start_head;
+  logic [$clog2(StartDepth+1)-1:0] start_count;
+  logic [OffsetW-1:0] start_distance;
+  logic original_started;
+  logic sending_q;
+  original_t sending_entry_q;
+  logic [OffsetW-1:0] finish_distance;
+  logic original_ended;
+  logic [KSC_TX_TIME_W-1:0] end_elapsed;
+
+  assign popped = handed_q - OffsetW'(ahead_i);
+  assign start_push = job_handoff && job_original_q;
+  assign start_entry = '{
+          seq: job_header_q.seq,
+          start: handed_q,
+          finish: handed_q + OffsetW'(job_bytes_q),
+          strobe_time: job_strobe_q,
+          drop: job_header_q.kind == SEG_DROP
+      };
+
+  ksc_fifo #(
+      .WIDTH($bits(original_t)),
+      .DEPTH(StartDepth)
+  ) u_start_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(start_push),
+      .push_ready_o(start_push_ready),
+      .push_data_i (start_entry),
+      .pop_valid_o (start_pending),
+      .pop_ready_i (start_pop),
+      .pop_data_o  (start_head),
+      .count_o     (start_count)
+  );
+
+  assign start_distance = popped - start_head.start;
+  assign original_started = start_pending && !start_distance[OffsetW-1] && start_distance != '0;
+  assign start_pop = original_started;
+  assign finish_distance = popped - sending_entry_q.finish;
+  assign original_ended = sending_q && !finish_distance[OffsetW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+      start_seq_q <= '0;
+      sending_q <= 1'b0;
+      sending_entry_q <= '0;
+    end else begin
+      if (job_handoff) begin
+        handed_q <= handed_q + OffsetW'(job_bytes_q);
+      end
+      if (original_started) begin
+        start_seq_q <= start_seq_q + 1'b1;
+        sending_q <= 1'b1;
+        sending_entry_q <= start_head;
+      end else if (original_ended) begin
+        sending_q <= 1'b0;
       end
     end
   end
+
+  // A late original books its proactive copy, and marks its entry replayed,
+  // when it ends
+  assign end_elapsed = time_i - sending_entry_q.strobe_time;
+  assign copy_seq = sending_entry_q.seq;
+  assign copy_push = original_ended && !sending_entry_q.drop && end_elapsed > retry_horizon_i &&
+      live_q[copy_seq] && !replayed_q[copy_seq] && copy_push_ready;
 
   assign job_valid_o = job_valid_q;
   assign job_header_o = job_header_q;
@@ -476,15 +598,29 @@ module ksc_tx_sched
   // Sequence, flags, counters and status
   logic new_taken;
   logic status_idle;
+  logic [KSC_SEQ_W-1:0] built_seen_q;
+  logic [KSC_SEQ_W-1:0] retired_seq;
+  logic sweep_check;
+  logic [KSC_TX_TIME_W-1:0] sweep_elapsed;
+  logic sweep_expired;
+  logic count_withdrawn;
 
-  assign new_taken   = consume[SourceNew];
+  assign new_taken = consume[SourceNew];
   assign status_idle = idle_armed_q && !new_pending && idle_count_q == IdleLast;
+  // Assigning number n retires n - 64, the number 65 below the next one
+  assign retired_seq = built_seq_i - KSC_SEQ_W'(KSC_SEQ_WINDOW + 1);
+  assign sweep_check = read_busy_q && read_source_q == SourceSweep;
+  assign sweep_elapsed = time_i - unpack_entry(index_rdata_i).desc.strobe_time;
+  assign sweep_expired = sweep_check && sweep_elapsed >= send_deadline_i;
+  assign count_withdrawn = job_withdraw && job_nak_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_seq_q <= '0;
+      decided_seq_q <= '0;
       new_ptr_q <= '0;
       replayed_q <= '0;
+      live_q <= '0;
+      built_seen_q <= '0;
       drops_q <= '0;
       ignored_q <= '0;
       replays_q <= '0;
@@ -494,8 +630,8 @@ module ksc_tx_sched
       idle_count_q <= '0;
     end else begin
       if (new_taken) begin
-        send_seq_q <= send_seq_q + 1'b1;
-        new_ptr_q  <= new_ptr_q + PTR_W'(entry_q[SourceNew].desc.length);
+        decided_seq_q <= decided_seq_q + 1'b1;
+        new_ptr_q <= new_ptr_q + PTR_W'(entry_q[SourceNew].desc.length);
       end
 
       // The next number to be built is far outside the window, so its flag
@@ -508,9 +644,24 @@ module ksc_tx_sched
         replayed_q[copy_seq] <= 1'b1;
       end
 
-      drops_q   <= drops_q + CounterW'(count_drop);
+      // Live flags. The flag of a newly assigned number is set last, so it
+      // wins over a sweep that read the entry before it was written.
+      live_q[retired_seq] <= 1'b0;
+      if (sweep_expired) begin
+        live_q[sweep_read_seq_q] <= 1'b0;
+      end
+      if (count_drop) begin
+        live_q[decided_seq_q] <= 1'b0;
+      end
+      built_seen_q <= built_seq_i;
+      if (built_seen_q != built_seq_i) begin
+        live_q[built_seen_q] <= 1'b1;
+      end
+
+      drops_q <= drops_q + CounterW'(count_drop);
       replays_q <= replays_q + CounterW'(count_replay);
-      ignored_q <= ignored_q + CounterW'(nak_reject) + CounterW'(count_late_nak);
+      ignored_q <= ignored_q + CounterW'(nak_reject) + CounterW'(count_late_nak) +
+          CounterW'(count_withdrawn);
 
       // Status after the new-segment queue has stayed empty for the idle
       // wait, so it never lands between the segments of one round
@@ -541,16 +692,23 @@ module ksc_tx_sched
     end
   end
 
-  assign send_seq_o = send_seq_q;
+  assign send_seq_o = start_seq_q;
   assign new_ptr_o  = new_ptr_q;
 
   logic unused;
-  assign unused = ^{nak_count, copy_count, intact[SourceNew]};
+  assign unused = ^{nak_count, copy_count, intact[SourceNew], start_count, sending_entry_q.start};
 
   // Assertions
   `KSC_ASSERT_KNOWN(NakValidKnown, nak_valid_i)
   `KSC_ASSERT(NakSeqKnown, nak_valid_i |-> !$isunknown(nak_seq_i))
-  `KSC_ASSERT(JobHeld, job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_header_o))
+  `KSC_ASSERT(JobHeld, job_valid_o && !job_ready_i && !job_withdraw |=> job_valid_o && $stable
+                       (job_header_o))
+  `KSC_ASSERT(WithdrawOnlyReplays, job_withdraw |-> job_header_q.replay)
+  `KSC_ASSERT(StartQueueRoom, start_push |-> start_push_ready)
+  `KSC_ASSERT(OriginalsInOrder, original_started |-> start_head.seq == start_seq_q)
+  `KSC_ASSERT(OneOriginalOnLanes, original_started && sending_q |-> original_ended)
+  `KSC_ASSERT(StartedBeforeDecided, decided_seq_q - start_seq_q <= KSC_SEQ_W'(StartDepth + 1))
+  `KSC_ASSERT(NakNeedsSentLive, nak_push |-> live_q[nak_seq_i] && nak_sent)
   `KSC_ASSERT(AckTakenOnlyWhenValid, ack_ready_o |-> ack_valid_i)
   `KSC_ASSERT(UnsentBelowWindow, unsent <= SeqWindow)
   `KSC_ASSERT(OneReplayPerNak, nak_push |-> !replayed_q[nak_seq_i])
@@ -563,6 +721,9 @@ module ksc_tx_sched
   `KSC_COVER(NakReplay, consume[SourceNak] && take_job)
   `KSC_COVER(CopyBooked, copy_push)
   `KSC_COVER(CopySent, consume[SourceCopy] && take_job)
+  `KSC_COVER(ReplayWithdrawn, job_withdraw)
+  `KSC_COVER(DeadlineSwept, sweep_expired && live_q[sweep_read_seq_q])
+  `KSC_COVER(NakBeforeStart, nak_valid_i && live_q[nak_seq_i] && !nak_sent)
   `KSC_COVER(NakIgnored, nak_reject)
 
 endmodule
