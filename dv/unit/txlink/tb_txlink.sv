@@ -1,10 +1,12 @@
-// Smoke test of the transmit link: framer, lane transmitter, return lane and registers
+// Transmit link: framer, lane transmitter, return lane and registers, with
+// directed cases for the transmit rules of the replay protocol
 `timescale 1ns / 1ps
 
 module tb_txlink;
   import ksc_pkg::*;
 
   localparam int unsigned Segments = 300;
+  localparam int unsigned ModelCase1Delays[5] = '{0, 2, 3, 5, 30};
   localparam realtime ClockPeriod = 2.78ns;
 
   logic clk;
@@ -76,6 +78,10 @@ module tb_txlink;
   logic ret_valid;
   logic nak_valid;
   logic [KSC_SEQ_W-1:0] nak_seq;
+  logic inject_valid;
+  logic [KSC_SEQ_W-1:0] inject_seq;
+  logic framer_nak_valid;
+  logic [KSC_SEQ_W-1:0] framer_nak_seq;
   logic wr_valid;
   logic [7:0] wr_tag;
   logic [7:0] wr_addr;
@@ -101,6 +107,10 @@ module tb_txlink;
     if (!rst_n) now <= '0;
     else now <= now + 1'b1;
   end
+
+  // Directed NAKs reach the framer in the exact cycle chosen
+  assign framer_nak_valid = nak_valid || inject_valid;
+  assign framer_nak_seq   = inject_valid ? inject_seq : nak_seq;
 
   ksc_tx_return u_return (
       .clk_i         (clk),
@@ -141,8 +151,8 @@ module tb_txlink;
       .seg_i       (seg),
       .time_i      (now),
       .cfg_i       (cfg),
-      .nak_valid_i (nak_valid),
-      .nak_seq_i   (nak_seq),
+      .nak_valid_i (framer_nak_valid),
+      .nak_seq_i   (framer_nak_seq),
       .ret_locked_i(ret_locked),
       .ack_valid_i (ack_valid),
       .ack_ready_o (ack_ready),
@@ -323,6 +333,9 @@ module tb_txlink;
 
   // Parser state; a marker that falls inside a header is checked once the length is known
   bit pointer_pending;
+  longint unsigned segment_start_cycle;
+  longint unsigned first_on_lanes[int unsigned];  // originals, by number
+  longint unsigned last_on_lanes[int unsigned];
   int unsigned pointer_value;
   int unsigned pointer_offset;
   byte unsigned current[$];
@@ -335,6 +348,7 @@ module tb_txlink;
       in_segment = 1'b1;
       current = {};
       expected_total = 0;
+      segment_start_cycle = cycle;
     end
     current.push_back(value);
     if (current.size() == 5) begin
@@ -347,6 +361,13 @@ module tb_txlink;
         return;
       end
       expected_total = 9 + header[13:7];
+      begin
+        ksc_seg_header_t fields;
+        fields = header;
+        if (fields.kind != SEG_CONTROL && !fields.replay) begin
+          first_on_lanes[fields.seq] = segment_start_cycle;
+        end
+      end
       if (pointer_pending) begin
         pointer_pending = 1'b0;
         if (pointer_value != expected_total - pointer_offset) begin
@@ -374,6 +395,11 @@ module tb_txlink;
       r.header = {current[0], current[1], current[2], current[3], current[4]};
       r.payload = current[5:expected_total-5];
       r.end_cycle = cycle;
+      begin
+        ksc_seg_header_t fields;
+        fields = r.header;
+        if (fields.kind != SEG_CONTROL && !fields.replay) last_on_lanes[fields.seq] = cycle;
+      end
       received.push_back(r);
       in_segment = 1'b0;
     end
@@ -595,8 +621,264 @@ module tb_txlink;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Directed replay cases. Expected outcomes follow the transmit rules of the
+  // replay protocol: a NAK books a retransmission only for a live entry whose
+  // original has started on the lanes and that has no replay booked yet.
+  // ---------------------------------------------------------------------------
+
+  // Cycles from the framer handing a byte to the lanes to the monitor seeing
+  // it. A NAK this far ahead of the first byte on the lanes certainly came
+  // before the original started.
+  localparam int unsigned LaneSlack = 4;
+  localparam int unsigned SweepBound = 700;
+
+  int unsigned  expected_ignored;
+  byte unsigned write_tag = 8'h40;
+
+  task automatic write_register(input byte unsigned address, input logic [31:0] data);
+    send_write(write_tag, address, data);
+    expect_ack(write_tag, address, 8'h00);
+    write_tag++;
+  endtask
+
+  task automatic build_directed(input int unsigned length, input int unsigned age,
+                                output int unsigned index);
+    segment_t s;
+    s.desc = '0;
+    s.desc.kind = SEG_DATA;
+    s.desc.coding = 3'($urandom_range(0, 6));
+    s.desc.patch = 4'($urandom_range(0, 15));
+    s.desc.distance = 4'($urandom_range(1, 12));
+    s.desc.round = 16'($urandom());
+    s.desc.strobe_time = now - 16'(age);
+    s.desc.length = 7'(length);
+    for (int i = 0; i < length; i++) s.payload.push_back(8'($urandom()));
+    s.built = $time;
+    index   = build_count;
+    first_on_lanes.delete(index % 128);
+    last_on_lanes.delete(index % 128);
+    built.push_back(s);
+    send_segment(s);
+    build_count++;
+  endtask
+
+  task automatic inject_nak(input int unsigned index, output longint unsigned when);
+    inject_valid <= 1'b1;
+    inject_seq   <= 7'(index);
+    when = cycle;
+    @(posedge clk);
+    inject_valid <= 1'b0;
+  endtask
+
+  task automatic wait_on_lanes(input int unsigned index, input bit till_end);
+    int unsigned guard;
+    guard = 0;
+    while (!(till_end ? last_on_lanes.exists(
+        index % 128
+    ) : first_on_lanes.exists(
+        index % 128
+    ))) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        $error("segment %0d never reached the lanes", index);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_replays(input string name, input int unsigned index, input bit wanted);
+    if (replay_seen.exists(index) != wanted) begin
+      $error("%s: segment %0d %s a replay", name, index, wanted ? "has no" : "has");
+      errors++;
+    end
+  endtask
+
+  task automatic directed_rules();
+    int unsigned long_index;
+    int unsigned short_index;
+    int unsigned index;
+    int unsigned first_index;
+    longint unsigned when;
+
+    // A NAK for an original that has not gone out is ignored, and once it has
+    // gone out the NAK books exactly one retransmission
+    wait_drained();
+    build_directed(78, 0, long_index);
+    build_directed(8, 0, short_index);
+    repeat (10) @(posedge clk);
+    if (first_on_lanes.exists(short_index % 128) || !first_on_lanes.exists(long_index % 128)) begin
+      $error("not sent: segment %0d is not queued behind %0d", short_index, long_index);
+      errors++;
+    end
+    inject_nak(short_index, when);
+    expected_ignored++;
+    wait_on_lanes(short_index, 1'b1);
+    repeat (200) @(posedge clk);
+    expect_replays("not sent", short_index, 1'b0);
+    inject_nak(short_index, when);
+    repeat (200) @(posedge clk);
+    expect_replays("sent", short_index, 1'b1);
+    inject_nak(short_index, when);
+    expected_ignored++;
+    repeat (200) @(posedge clk);
+
+    // A DROP entry answers no NAK
+    build_directed(8, 2000, index);
+    wait_on_lanes(index, 1'b1);
+    inject_nak(index, when);
+    expected_ignored++;
+    repeat (200) @(posedge clk);
+    expect_replays("DROP", index, 1'b0);
+
+    // The entry dies when its deadline passes, and stays dead after the
+    // 16-bit time has wrapped back close to its deadline reference. Each
+    // case has its own segment, so that no earlier NAK can have marked it.
+    build_directed(8, 0, first_index);
+    build_directed(8, 0, index);
+    wait_on_lanes(index, 1'b1);
+    repeat (KSC_SEND_DEADLINE_DEFAULT + SweepBound) @(posedge clk);
+    inject_nak(first_index, when);
+    expected_ignored++;
+    repeat (200) @(posedge clk);
+    expect_replays("deadline", first_index, 1'b0);
+    while (16'(now - built[index].desc.strobe_time) != 16'd300) @(posedge clk);
+    inject_nak(index, when);
+    expected_ignored++;
+    repeat (200) @(posedge clk);
+    expect_replays("deadline after time wrap", index, 1'b0);
+
+    // Longer deadlines from here, so that only the window retires entries
+    write_register(KSC_TX_REG_SEND_DEADLINE, 32'd8000);
+
+    // 64 newer numbers retire an entry, 63 do not
+    build_directed(8, 0, first_index);
+    for (int i = 0; i < 64; i++) build_directed(8, 0, index);
+    wait_drained();
+    inject_nak(first_index, when);
+    expected_ignored++;
+    inject_nak(first_index + 1, when);
+    repeat (300) @(posedge clk);
+    expect_replays("64 newer", first_index, 1'b0);
+    expect_replays("63 newer", first_index + 1, 1'b1);
+
+    // Model case 3: a late original books a copy, which waits behind new
+    // segments until 64 newer numbers exist and must then never go out
+    write_register(KSC_TX_REG_RETRY_HORIZON, 32'd3000);
+    build_directed(78, 3500, first_index);
+    for (int i = 0; i < 70; i++) build_directed(8, 0, index);
+    wait_drained();
+    repeat (500) @(posedge clk);
+    expect_replays("model case 3", first_index, 1'b0);
+
+    // The copy is booked when the original ends, so a later NAK is ignored
+    build_directed(78, 3500, index);
+    wait_on_lanes(index, 1'b1);
+    repeat (20) @(posedge clk);
+    inject_nak(index, when);
+    expected_ignored++;
+    repeat (300) @(posedge clk);
+    expect_replays("copy then NAK", index, 1'b1);
+
+    // A NAK while the late original is still on the lanes books the
+    // retransmission, and the end of the original books no copy
+    build_directed(78, 3500, index);
+    wait_on_lanes(index, 1'b0);
+    repeat (LaneSlack + 4) @(posedge clk);
+    if (last_on_lanes.exists(index % 128)) begin
+      $error("NAK then copy: segment %0d ended too early for the case", index);
+      errors++;
+    end
+    inject_nak(index, when);
+    repeat (300) @(posedge clk);
+    expect_replays("NAK then copy", index, 1'b1);
+
+    write_register(KSC_TX_REG_RETRY_HORIZON, 32'h0000_FFFF);
+    write_register(KSC_TX_REG_SEND_DEADLINE, KSC_SEND_DEADLINE_DEFAULT);
+  endtask
+
+  // Transmitter reset with the testbench's own state cleared
+  task automatic reset_transmitter();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    built.delete();
+    build_count   = 0;
+    next_original = 0;
+    replay_seen.delete();
+    last_word_cycle.delete();
+    received.delete();
+    first_on_lanes.delete();
+    last_on_lanes.delete();
+    return_queue.delete();
+    acks.delete();
+    in_segment = 1'b0;
+    pointer_pending = 1'b0;
+    aligned = 1'b0;
+    marker_count = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!ret_locked) @(posedge clk);
+  endtask
+
+  // Model case 1: after a transmitter reset, a NAK for the new segment 0
+  // that arrives before segment 0 has gone out is ignored, and segment 0 is
+  // delivered once
+  task automatic model_case_1(input int unsigned delay);
+    int unsigned index;
+    int unsigned originals_before;
+    longint unsigned when;
+    bit checked;
+    bit wanted;
+    reset_transmitter();
+    originals_before = originals;
+    fork
+      build_directed(40, 0, index);
+      begin
+        @(posedge clk iff (seg_valid && seg_ready));
+        repeat (delay) @(posedge clk);
+        inject_nak(0, when);
+      end
+    join
+    wait_drained();
+    repeat (4500) @(posedge clk);
+    if (originals != originals_before + 1) begin
+      $error("model case 1: %0d originals after reset", originals - originals_before);
+      errors++;
+    end
+    checked = 1'b1;
+    wanted  = 1'b0;
+    if (!first_on_lanes.exists(0)) begin
+      $error("model case 1: segment 0 never went out");
+      errors++;
+      checked = 1'b0;
+    end else if (when + LaneSlack < first_on_lanes[0]) begin
+      wanted = 1'b0;
+    end else if (when > first_on_lanes[0]) begin
+      wanted = 1'b1;
+    end else begin
+      checked = 1'b0;
+    end
+    $display(
+        "model case 1: NAK %0d cycles after the first word, %0s", delay,
+        !checked ? "too close to the first byte to judge" : wanted ? "after the first byte" : "before the first byte");
+    if (checked) begin
+      expect_replays($sformatf("model case 1, NAK %0d cycles after the first word", delay), 0,
+                     wanted);
+      if (last_status[47:32] != 16'(!wanted)) begin
+        $error("model case 1: %0d NAKs ignored, expected %0d", last_status[47:32], !wanted);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
+    expected_ignored = 0;
+    inject_valid = 1'b0;
+    inject_seq = '0;
     source_on = 1'b0;
     gap_max = 20;
     stale_strobe = 1'b0;
@@ -643,6 +925,7 @@ module tb_txlink;
       send_nak((next_original - 3) % 128);
       send_nak((next_original + 5) % 128);
       send_nak((next_original - 1) % 128);
+      expected_ignored += 2;
       repeat (400) @(posedge clk);
       if (replays != count_before + 2) begin
         $error("%0d replays for two good NAKs", replays - count_before);
@@ -691,6 +974,8 @@ module tb_txlink;
     end
     stale_strobe = 1'b0;
 
+    directed_rules();
+
     repeat (5000) @(posedge clk);
     if (statuses == 0) begin
       $error("no STATUS segment");
@@ -699,10 +984,13 @@ module tb_txlink;
     $display("originals %0d drops %0d replays %0d statuses %0d last status %h", originals, drops,
              replays, statuses, last_status);
     if (last_status[15:0] != 16'h000E || last_status[31:16] != 16'(drops) ||
-        last_status[63:48] != 16'(replays)) begin
-      $error("STATUS payload %h does not match drops %0d replays %0d", last_status, drops, replays);
+        last_status[47:32] != 16'(expected_ignored) || last_status[63:48] != 16'(replays)) begin
+      $error("STATUS payload %h does not match drops %0d ignored %0d replays %0d", last_status,
+             drops, expected_ignored, replays);
       errors++;
     end
+
+    foreach (ModelCase1Delays[i]) model_case_1(ModelCase1Delays[i]);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
