@@ -2,6 +2,9 @@
 # writes only under $(BUILD).
 
 include tools/tools.mk
+include tools/flow.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 # Run every requested target even when an earlier one fails
 MAKEFLAGS += --keep-going
