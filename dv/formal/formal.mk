@@ -4,11 +4,12 @@
 # error or a time-out) is a FAIL.
 
 FORMAL_TIMEOUT ?= 1800
-FORMAL_TOOLS := sby yosys yosys-abc
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 FORMAL_CHECKS := \
   xbar.wait \
   xbar.route \
   xbar.fifo \
+  xbar.fifo_bounded \
   xbar.switch \
   window.once \
   window.expected \
