@@ -1,0 +1,14 @@
+# Line and branch coverage of the shipped RTL, merged over every test
+COVERAGE_BUILD = $(BUILD)/coverage
+
+.PHONY: coverage
+
+# The test binaries are removed after the report because the top-level ones are large
+coverage:
+	@rm -rf $(COVERAGE_BUILD)
+	@status=0; \
+	$(MAKE) --no-print-directory test SIM=verilator VERILATOR_EXTRA='--coverage-line --coverage-user' \
+	  BUILD=$(COVERAGE_BUILD) || status=1; \
+	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
+	rm -rf $(COVERAGE_BUILD)/test/verilator/*/obj; \
+	exit $$status

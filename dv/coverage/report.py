@@ -1,0 +1,393 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the shipped RTL, merged over every test's coverage.dat."""
+
+import argparse
+import fnmatch
+import os
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+SHIPPED_LISTS = ["rtl/tx.f", "rtl/rx.f"]
+TARGET = 90.0
+
+# Units, first match wins; the same grouping as the mutation table plus the shared files and tops
+UNITS = [
+    ("ingest", ["rtl/tx/ksc_tx_ingest.sv"]),
+    ("coder", ["rtl/tx/ksc_tx_coder*.sv"]),
+    ("framer", ["rtl/tx/ksc_tx_framer.sv", "rtl/tx/ksc_tx_sched.sv", "rtl/tx/ksc_tx_emit.sv"]),
+    ("tx_lane", ["rtl/tx/ksc_tx_lane.sv", "rtl/tx/ksc_tx_return.sv", "rtl/tx/ksc_tx_regs.sv"]),
+    ("rx_lane", ["rtl/rx/ksc_rx_lane.sv", "rtl/common/ksc_lane_align.sv"]),
+    ("segment", ["rtl/rx/ksc_rx_segment*.sv", "rtl/rx/ksc_rx_segbuf.sv", "rtl/rx/ksc_rx_return_tx.sv"]),
+    ("recon", ["rtl/rx/ksc_rx_recon*.sv"]),
+    ("voq_xbar", ["rtl/rx/ksc_rx_voq.sv", "rtl/rx/ksc_rx_xbar.sv", "rtl/common/ksc_cell_store.sv"]),
+    ("release", ["rtl/rx/ksc_rx_release*.sv"]),
+    ("control", ["rtl/rx/ksc_rx_control*.sv", "rtl/rx/ksc_rx_map.sv", "rtl/rx/ksc_rx_forward.sv",
+                 "rtl/rx/ksc_rx_counters.sv", "rtl/rx/ksc_rx_timebase.sv"]),
+    ("tops", ["rtl/tx/ksc_tx_top.sv", "rtl/rx/ksc_rx_top.sv"]),
+    ("common", ["rtl/common/*"]),
+]
+
+# Arms of a decision: if/else/case items from line coverage, and ?: from branch coverage
+BRANCH_ARMS = {"if", "else", "elsif", "case"}
+
+
+def unit_of(path):
+    for unit, globs in UNITS:
+        if any(fnmatch.fnmatch(path, pattern) for pattern in globs):
+            return unit
+    return "other"
+
+
+def read_file_list(path, seen):
+    """Source files of a file list, following -f; returns paths relative to the root."""
+    files = []
+    for line in (ROOT / path).read_text().splitlines():
+        text = line.split("//", 1)[0].strip()
+        if not text or text.startswith("+"):
+            continue
+        if text.startswith("-f "):
+            nested = text[3:].strip()
+            if nested not in seen:
+                seen.add(nested)
+                files += read_file_list(nested, seen)
+        else:
+            files.append(os.path.normpath(text))
+    return files
+
+
+def parse_lines_field(text):
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        else:
+            lines.add(int(part))
+    return lines
+
+
+def read_coverage(path, points, problems):
+    """Adds the points of one coverage.dat to points: key -> [count, lines, kind]."""
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if not match:
+            problems.append(f"{path}:{number}: unparsed line")
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if "\x02" in item:
+                name, value = item.split("\x02", 1)
+                fields[name] = value
+        count = int(match.group(2))
+        source = fields.get("f", "")
+        page = fields.get("page", "")
+        if os.path.isabs(source):
+            try:
+                source = str(Path(source).resolve().relative_to(ROOT))
+            except ValueError:
+                continue
+        source = os.path.normpath(source)
+        if not source.startswith("rtl/"):
+            continue
+        if page.startswith("v_line/") or page.startswith("v_branch/"):
+            kind = "code"
+        elif page.startswith("v_user/"):
+            kind = "cover"
+        else:
+            continue
+        try:
+            at_line = int(fields.get("l", "0"))
+            lines = parse_lines_field(fields.get("S", "")) if kind == "code" else set()
+        except ValueError:
+            problems.append(f"{path}:{number}: bad line numbers")
+            continue
+        # Instances and parameter sets of one source point are merged
+        key = (source, at_line, fields.get("n", ""), fields.get("t", ""), fields.get("o", ""),
+               page if kind == "cover" else "")
+        entry = points.setdefault(key, [0, set(), kind])
+        entry[0] += count
+        entry[1].update(lines)
+
+
+def guard_lines(text, name):
+    """Lines from each `ifndef NAME to its `else or `endif, both ends included."""
+    lines = set()
+    depth = 0
+    start = None
+    for number, line in enumerate(text.splitlines(), start=1):
+        stripped = line.strip()
+        if start is None:
+            if re.match(r"`ifndef\s+" + re.escape(name) + r"\b", stripped):
+                start = number
+                depth = 1
+            continue
+        if re.match(r"`if(n?def)?\b", stripped):
+            depth += 1
+        elif re.match(r"`(else|elsif)\b", stripped) and depth == 1:
+            lines.update(range(start, number + 1))
+            start = None
+        elif re.match(r"`endif\b", stripped):
+            depth -= 1
+            if depth == 0:
+                lines.update(range(start, number + 1))
+                start = None
+    return lines
+
+
+def macro_lines(text, prefix):
+    """Lines of every call of a macro whose name starts with prefix, up to the closing parenthesis."""
+    lines = set()
+    source = text.splitlines()
+    for number, line in enumerate(source, start=1):
+        if line.lstrip().startswith("`define"):
+            continue
+        if not re.search(r"`" + re.escape(prefix) + r"\w*\s*\(", line):
+            continue
+        depth = 0
+        current = number
+        opened = False
+        while current <= len(source):
+            for character in source[current - 1]:
+                if character == "(":
+                    depth += 1
+                    opened = True
+                elif character == ")":
+                    depth -= 1
+            lines.add(current)
+            if opened and depth <= 0:
+                break
+            current += 1
+    return lines
+
+
+def function_lines(text, name):
+    """Lines of the function NAME, from its header to endfunction."""
+    lines = set()
+    start = None
+    for number, line in enumerate(text.splitlines(), start=1):
+        if start is None and re.search(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(", line):
+            start = number
+        elif start is not None and re.match(r"\s*endfunction\b", line):
+            lines.update(range(start, number + 1))
+            start = None
+    return lines
+
+
+def read_exclusions(path, sources, problems):
+    """Exclusion rules: PATH-GLOB SELECTOR REASON; returns a list of (rule text, {file: lines})."""
+    rules = []
+    if not path.is_file():
+        problems.append(f"exclusion file {path} missing")
+        return rules
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        where = f"{path.name}:{number}"
+        fields = text.split(None, 2)
+        if len(fields) < 3 or len(fields[2].split()) < 3:
+            problems.append(f"{where}: needs a path, a selector and a reason")
+            continue
+        pattern, selector, _ = fields
+        matched = [source for source in sources if fnmatch.fnmatch(source, pattern)]
+        if not matched:
+            problems.append(f"{where}: {pattern} names no shipped file")
+            continue
+        kind, _, argument = selector.partition(":")
+        excluded = {}
+        for source in matched:
+            body = (ROOT / source).read_text(errors="replace")
+            if kind == "guard" and argument:
+                lines = guard_lines(body, argument)
+            elif kind == "macro" and argument:
+                lines = macro_lines(body, argument)
+            elif kind == "function" and argument:
+                lines = function_lines(body, argument)
+            elif kind == "lines" and re.match(r"^\d+(-\d+)?$", argument):
+                lines = parse_lines_field(argument)
+                if max(lines) > len(body.splitlines()):
+                    problems.append(f"{where}: {source} has fewer than {max(lines)} lines")
+            else:
+                problems.append(f"{where}: unknown selector {selector}")
+                break
+            excluded[source] = lines
+        rules.append((where, excluded))
+    return rules
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def ranges(numbers):
+    """Consecutive runs of sorted line numbers as (first, last)."""
+    runs = []
+    for number in sorted(numbers):
+        if runs and number == runs[-1][1] + 1:
+            runs[-1][1] = number
+        else:
+            runs.append([number, number])
+    return runs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True, help="test build folder, one subfolder per test")
+    parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
+    parser.add_argument("--out", required=True, help="folder for the report and the uncovered list")
+    arguments = parser.parse_args()
+
+    problems = []
+    data = Path(arguments.data)
+    out = Path(arguments.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Shipped files
+    shipped = []
+    for file_list in SHIPPED_LISTS:
+        for source in read_file_list(file_list, {file_list}):
+            if source not in shipped:
+                shipped.append(source)
+    sources = sorted(set(shipped) | {str(p.relative_to(ROOT)) for p in (ROOT / "rtl").rglob("*.sv*")})
+
+    # Coverage of every test
+    points = {}
+    tests = sorted(folder for folder in data.iterdir() if folder.is_dir()) if data.is_dir() else []
+    if not tests:
+        problems.append(f"no test folders under {data}")
+    for folder in tests:
+        dat = folder / "coverage.dat"
+        if dat.is_file():
+            read_coverage(dat, points, problems)
+        else:
+            problems.append(f"test {folder.name} wrote no coverage.dat")
+
+    rules = read_exclusions(Path(arguments.exclusions), sources, problems)
+    excluded = {}
+    for where, by_file in rules:
+        for source, lines in by_file.items():
+            excluded.setdefault(source, set()).update(lines)
+
+    # Lines and branch arms per file
+    line_counts = {}
+    arms = {}
+    covers = {}
+    rule_used = {where: False for where, _ in rules}
+    for (source, at_line, column, point_type, arm, page), (count, lines, kind) in points.items():
+        if kind == "cover":
+            covers[(source, at_line, page)] = covers.get((source, at_line, page), 0) + count
+            continue
+        dropped = excluded.get(source, set())
+        for where, by_file in rules:
+            if at_line in by_file.get(source, ()) or lines & by_file.get(source, set()):
+                rule_used[where] = True
+        for line in lines - dropped:
+            counts = line_counts.setdefault(source, {})
+            counts[line] = max(counts.get(line, 0), count)
+        if (point_type == "branch" or arm in BRANCH_ARMS) and at_line not in dropped:
+            key = (at_line, column, arm)
+            file_arms = arms.setdefault(source, {})
+            file_arms[key] = file_arms.get(key, 0) + count
+    for where, used in rule_used.items():
+        if not used:
+            problems.append(f"{where}: excludes no coverage point")
+
+    for source in shipped:
+        body = (ROOT / source).read_text(errors="replace") if (ROOT / source).is_file() else ""
+        if re.search(r"^\s*module\b", body, re.M) and source not in line_counts:
+            problems.append(f"{source}: no coverage point, no test simulates it")
+
+    # Figures
+    per_file = {}
+    for source in sorted(set(line_counts) | set(arms)):
+        counts = line_counts.get(source, {})
+        file_arms = arms.get(source, {})
+        per_file[source] = (sum(1 for c in counts.values() if c), len(counts),
+                            sum(1 for c in file_arms.values() if c), len(file_arms))
+    per_unit = {}
+    for source, figures in per_file.items():
+        total = per_unit.setdefault(unit_of(source), [0, 0, 0, 0])
+        for index in range(4):
+            total[index] += figures[index]
+    overall = [sum(figures[index] for figures in per_file.values()) for index in range(4)]
+
+    report = []
+    report.append(f"{'file':44} {'unit':9} {'lines':>13} {'%':>6} {'branches':>11} {'%':>6} {'excl':>5}")
+    for unit, _ in UNITS + [("other", [])]:
+        for source, (lines_hit, lines_total, arms_hit, arms_total) in per_file.items():
+            if unit_of(source) != unit:
+                continue
+            report.append(f"{source:44} {unit:9} {lines_hit:6}/{lines_total:<6} "
+                          f"{percent(lines_hit, lines_total):6.1f} {arms_hit:5}/{arms_total:<5} "
+                          f"{percent(arms_hit, arms_total):6.1f} {len(excluded.get(source, ())):5}")
+    report.append("")
+    report.append(f"{'unit':9} {'lines':>13} {'%':>6} {'branches':>11} {'%':>6}")
+    for unit, (lines_hit, lines_total, arms_hit, arms_total) in per_unit.items():
+        report.append(f"{unit:9} {lines_hit:6}/{lines_total:<6} {percent(lines_hit, lines_total):6.1f} "
+                      f"{arms_hit:5}/{arms_total:<5} {percent(arms_hit, arms_total):6.1f}")
+    report.append(f"{'overall':9} {overall[0]:6}/{overall[1]:<6} {percent(overall[0], overall[1]):6.1f} "
+                  f"{overall[2]:5}/{overall[3]:<5} {percent(overall[2], overall[3]):6.1f}")
+    covers_hit = sum(1 for count in covers.values() if count)
+    report.append("")
+    report.append(f"RTL cover properties hit: {covers_hit} of {len(covers)}")
+    report.append(f"tests read: {len(tests)}")
+    (out / "report.txt").write_text("\n".join(report) + "\n")
+
+    # Uncovered lines and arms with their source text, largest gaps first per unit
+    gaps = []
+    for source, counts in line_counts.items():
+        text = (ROOT / source).read_text(errors="replace").splitlines()
+        for first, last in ranges(line for line, count in counts.items() if not count):
+            gaps.append((unit_of(source), -(last - first + 1), source, first, last,
+                         text[first - 1].strip() if first <= len(text) else ""))
+    listing = []
+    for unit, _ in UNITS + [("other", [])]:
+        unit_gaps = sorted(gap for gap in gaps if gap[0] == unit)
+        if not unit_gaps:
+            continue
+        listing.append(f"== {unit}: {sum(-gap[1] for gap in unit_gaps)} uncovered lines")
+        for _, size, source, first, last, line in unit_gaps:
+            listing.append(f"{source}:{first}-{last} ({-size} lines) {line}")
+        for source in sorted(s for s in arms if unit_of(s) == unit):
+            text = (ROOT / source).read_text(errors="replace").splitlines()
+            for (at_line, _, arm), count in sorted(arms[source].items()):
+                if not count:
+                    shown = text[at_line - 1].strip() if at_line <= len(text) else ""
+                    listing.append(f"{source}:{at_line} arm {arm} never taken: {shown}")
+    missed_covers = sorted(key for key, count in covers.items() if not count)
+    if missed_covers:
+        listing.append(f"== cover properties: {len(missed_covers)} never hit")
+        for source, at_line, _ in missed_covers:
+            text = (ROOT / source).read_text(errors="replace").splitlines()
+            shown = text[at_line - 1].strip() if at_line <= len(text) else ""
+            listing.append(f"{source}:{at_line} {shown}")
+    (out / "uncovered.txt").write_text("\n".join(listing) + "\n")
+
+    # Verdicts
+    print("\n".join(report))
+    failed = 0
+    for problem in problems:
+        print(f"FAIL coverage:setup ({problem})")
+        failed += 1
+    figures = [(unit, values) for unit, values in per_unit.items()] + [("overall", overall)]
+    for unit, (lines_hit, lines_total, arms_hit, arms_total) in figures:
+        for name, hit, total in (("lines", lines_hit, lines_total), ("branches", arms_hit, arms_total)):
+            value = percent(hit, total)
+            verdict = "PASS" if total and value >= TARGET else "FAIL"
+            failed += verdict == "FAIL"
+            print(f"{verdict} coverage:{name}:{unit} {value:.1f}% ({hit} of {total}; target {TARGET:.0f}%)")
+    verdict = "PASS" if covers and covers_hit == len(covers) else "FAIL"
+    failed += verdict == "FAIL"
+    print(f"{verdict} coverage:cover_properties {covers_hit} of {len(covers)} hit (target all)")
+    print(f"coverage: report in {out / 'report.txt'}, uncovered lines and arms in {out / 'uncovered.txt'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
