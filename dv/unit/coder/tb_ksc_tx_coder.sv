@@ -321,6 +321,57 @@ module tb_ksc_tx_coder;
     if (got_desc.kind == SEG_DATA) coding_seen[want.phase][got_desc.coding]++;
   endtask
 
+  // Packer word timing. A payload word that is not its segment's last must
+  // leave the packer in the first cycle its 64 bits are in and the gate takes
+  // it, and once the final slice is in, the rest leave one per cycle. Run
+  // words are only counted at their slice's handshake, so the bit count may
+  // lag the packer but never leads it.
+  int pack_bits;
+  int pack_words;
+  int pack_length;
+  bit pack_final;
+  int pack_early_chances;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pack_bits   = 0;
+      pack_words  = 0;
+      pack_length = 0;
+      pack_final  = 1'b0;
+    end else begin
+      if (u_dut.word_ready && !u_dut.word_valid) begin
+        if (pack_final) begin
+          fail("packer idle with its final slice in");
+        end else if (64 * (pack_words + 1) <= pack_bits && 8 * (pack_words + 1) < pack_length) begin
+          fail($sformatf(
+               "packer holds word %0d of a %0d-byte segment with %0d bits in",
+               pack_words,
+               pack_length,
+               pack_bits
+               ));
+        end
+      end
+      if (u_dut.word_ready && !pack_final && 64 * (pack_words + 1) <= pack_bits &&
+          8 * (pack_words + 2) >= pack_length) begin
+        pack_early_chances++;
+      end
+
+      if (u_dut.word_valid && u_dut.word_ready) begin
+        pack_words++;
+        if (u_dut.word.last) begin
+          pack_bits  = 0;
+          pack_words = 0;
+          pack_final = 1'b0;
+        end
+      end
+      if (u_dut.pack_valid && u_dut.pack_ready) begin
+        pack_length = int'(u_dut.pack_slice.desc.length);
+        pack_bits += int'(u_dut.pack_slice.length) + 64 * int'(u_dut.pack_slice.run_words);
+        if (u_dut.pack_slice.final_slice) pack_final = 1'b1;
+      end
+    end
+  end
+
   // Credit limits of pass one must be reached by the stalled phases
   always @(posedge clk) begin
     if (rst_n) begin
@@ -599,6 +650,22 @@ module tb_ksc_tx_coder;
     add_round(1, few_defects, COMP_AUTO, ROUND_OK, 1'b1, 0, none);
   endtask
 
+  // Word timing in the packer: RICE2 rounds of 8k + 9 bytes whose last defect
+  // sits alone at the start of beat 1, so the final slice comes cycles after
+  // the next-to-last word is complete. The first defects end at bit 63.
+  task automatic packer_timing();
+    int defects[$];
+    byte unsigned none[$];
+    int counts[2];
+    counts = '{18, 41};
+    foreach (counts[c]) begin
+      defects.delete();
+      for (int index = 64 - counts[c]; index <= 64; index++) defects.push_back(index);
+      add_round(12, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none);
+      add_round(12, defects, COMP_RICE, ROUND_OK, 1'b0, 0, none);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -633,6 +700,13 @@ module tb_ksc_tx_coder;
     worked_examples();
     wait_drained("worked examples");
     report_phase("worked examples");
+
+    start_phase();
+    pack_early_chances = 0;
+    packer_timing();
+    wait_drained("packer timing");
+    report_phase("packer timing");
+    if (pack_early_chances == 0) fail("packer timing: no word was complete before its final slice");
 
     // Full rate, distances by densities
     phase = 1;
