@@ -7,7 +7,7 @@ d5_rice
 
 [options]
 mode bmc
-timeout 1500
+timeout 900
 d3: depth 32
 d5: depth 42
 d5_raw: depth 42

@@ -7,6 +7,7 @@ word: mode prove
 word: timeout 600
 word_bounded: mode bmc
 word_bounded: depth 70
+word_bounded: timeout 1500
 
 [engines]
 word: abc pdr
