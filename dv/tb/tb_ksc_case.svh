@@ -214,9 +214,14 @@ class tb_ksc_case;
   endfunction
 
   // From a random initial state a flop whose reset starts low sees no falling edge, so it holds
-  // its drawn value until the first clock edge; cycle 0 then shows nothing of the design
+  // its drawn value until the first clock edge; cycle 0 then shows nothing of the design. A
+  // two-state simulator starts every run that way.
   function bit settled(longint cycle);
+`ifdef VERILATOR
+    return cycle > 0;
+`else
     return cycle > 0 || random_init == 0;
+`endif
   endfunction
 
   // Strobe schedule
