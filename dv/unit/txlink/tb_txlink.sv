@@ -219,8 +219,17 @@ module tb_txlink;
         seg.bytes <= 4'(count);
         seg.data  <= data;
       end
-      @(posedge clk);
-      while (!seg_ready) @(posedge clk);
+      // The ready is read at the falling edge, because simulators differ in
+      // whether a process woken by the rising edge sees the flops before or
+      // after they update
+      begin
+        bit ready_seen;
+        do begin
+          @(negedge clk);
+          ready_seen = seg_ready;
+          @(posedge clk);
+        end while (!ready_seen);
+      end
     end
     last_word_cycle[build_count] = cycle;
     seg_valid <= 1'b0;
@@ -583,6 +592,11 @@ module tb_txlink;
       @(posedge clk);
       guard++;
       if (guard > 200000) begin
+        $display(
+            "built %0d started %0d decided %0d job %0b ahead %0d ready %0b valid %0b space %0d",
+            u_framer.built_seq_q, u_framer.u_sched.start_seq_q, u_framer.u_sched.decided_seq_q,
+            u_framer.u_sched.job_valid_q, u_framer.u_sched.ahead_i, seg_ready, seg_valid,
+            u_framer.space_q);
         $error("link did not drain: %0d of %0d", next_original, built.size());
         errors++;
         return;
@@ -726,6 +740,8 @@ module tb_txlink;
     expected_ignored++;
     repeat (200) @(posedge clk);
 
+    $display("directed: not sent, sent, replayed done");
+
     // A DROP entry answers no NAK
     build_directed(8, 2000, index);
     wait_on_lanes(index, 1'b1);
@@ -751,6 +767,8 @@ module tb_txlink;
     repeat (200) @(posedge clk);
     expect_replays("deadline after time wrap", index, 1'b0);
 
+    $display("directed: DROP and deadline done");
+
     // Longer deadlines from here, so that only the window retires entries
     write_register(KSC_TX_REG_SEND_DEADLINE, 32'd8000);
 
@@ -764,6 +782,8 @@ module tb_txlink;
     repeat (300) @(posedge clk);
     expect_replays("64 newer", first_index, 1'b0);
     expect_replays("63 newer", first_index + 1, 1'b1);
+
+    $display("directed: window retirement done");
 
     // Model case 3: a late original books a copy, which waits behind new
     // segments until 64 newer numbers exist and must then never go out
@@ -837,7 +857,8 @@ module tb_txlink;
     fork
       build_directed(40, 0, index);
       begin
-        @(posedge clk iff (seg_valid && seg_ready));
+        do @(negedge clk); while (!(seg_valid && seg_ready));
+        @(posedge clk);
         repeat (delay) @(posedge clk);
         inject_nak(0, when);
       end
