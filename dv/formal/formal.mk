@@ -5,23 +5,32 @@
 
 FORMAL_TIMEOUT ?= 1800
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
+# Checks that end inside the CI time budget
 FORMAL_CHECKS := \
   xbar.wait \
   xbar.route \
-  xbar.fifo \
   xbar.fifo_bounded \
   xbar.switch \
   window.once \
+  recon.d3
+
+# Checks that are open: undecided within hours, or a property that states a
+# rule the replay protocol no longer has. README.rst says why for each one.
+# They run with `make formal-open` and are listed as known issues.
+FORMAL_OPEN_CHECKS := \
+  xbar.fifo \
   window.expected \
   release.word \
   release.word_bounded \
-  recon.d3 \
   recon.d5 \
   recon.d5_raw \
   recon.d5_sparse \
   recon.d5_rice
 
-.PHONY: formal
+.PHONY: formal formal-open
+
+formal-open:
+	@$(MAKE) --no-print-directory formal FORMAL_CHECKS="$(FORMAL_OPEN_CHECKS)"
 
 # Yosys's abc hangs when TMPDIR is long, so every run uses /tmp
 formal:
