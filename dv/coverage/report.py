@@ -238,13 +238,13 @@ def ranges(numbers):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", required=True, help="test build folder, one subfolder per test")
+    parser.add_argument("--data", required=True, action="append",
+                        help="test build folder, one subfolder per test; may be given more than once")
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
     parser.add_argument("--out", required=True, help="folder for the report and the uncovered list")
     arguments = parser.parse_args()
 
     problems = []
-    data = Path(arguments.data)
     out = Path(arguments.out)
     out.mkdir(parents=True, exist_ok=True)
 
@@ -258,13 +258,27 @@ def main():
 
     # Coverage of every test
     points = {}
-    tests = sorted(folder for folder in data.iterdir() if folder.is_dir()) if data.is_dir() else []
-    if not tests:
-        problems.append(f"no test folders under {data}")
+    tests = []
+    for data in map(Path, arguments.data):
+        found = sorted(folder for folder in data.iterdir() if folder.is_dir()) if data.is_dir() else []
+        if not found:
+            problems.append(f"no test folders under {data}")
+        tests += found
+    known = set()
+    known_list = ROOT / "dv" / "known_issues.txt"
+    if known_list.is_file():
+        for line in known_list.read_text().splitlines():
+            text = line.split("#", 1)[0].strip()
+            if text:
+                known.add(text.split()[0])
+    notes = []
     for folder in tests:
         dat = folder / "coverage.dat"
         if dat.is_file():
             read_coverage(dat, points, problems)
+        elif folder.name in known:
+            # A failing simulation stops before it writes its counts; a listed failure only lowers the figures
+            notes.append(f"known issue {folder.name} wrote no coverage.dat and is not counted")
         else:
             problems.append(f"test {folder.name} wrote no coverage.dat")
 
@@ -336,7 +350,7 @@ def main():
     covers_hit = sum(1 for count in covers.values() if count)
     report.append("")
     report.append(f"RTL cover properties hit: {covers_hit} of {len(covers)}")
-    report.append(f"tests read: {len(tests)}")
+    report.append(f"tests read: {len(tests) - len(notes)} of {len(tests)}")
     (out / "report.txt").write_text("\n".join(report) + "\n")
 
     # Uncovered lines and arms with their source text, largest gaps first per unit
@@ -372,6 +386,8 @@ def main():
     # Verdicts
     print("\n".join(report))
     failed = 0
+    for note in notes:
+        print(f"NOTE coverage: {note}")
     for problem in problems:
         print(f"FAIL coverage:setup ({problem})")
         failed += 1
