@@ -304,32 +304,34 @@ module ksc_rx_segment_window
   logic nak_load;
   logic nak_found;
   logic [SlotW-1:0] nak_offset;
-  logic [SlotW-1:0] nak_pick;
+  logic [SlotW-1:0] rotate_back;
   logic [Window-1:0] nak_rotated;
+  logic [Window-1:0] nak_first;
+  logic [Window-1:0] nak_pick;
 
-  // Oldest number first: slot E mod 64 holds E - 64
-  assign nak_rotated = (nak_request_q >> expected_q[SlotW-1:0]) |
-      (nak_request_q << (SlotW'(Window - 1) - expected_q[SlotW-1:0] + 1'b1));
+  // Oldest number first: slot E mod 64 holds E - 64. The pick stays one-hot
+  // back to the request bits, because an add and a decode behind the priority
+  // chain made this the longest path of the checker.
+  assign rotate_back = SlotW'(Window - 1) - expected_q[SlotW-1:0] + 1'b1;
+  assign nak_rotated = (nak_request_q >> expected_q[SlotW-1:0]) | (nak_request_q << rotate_back);
+  assign nak_first = nak_rotated & (~nak_rotated + 1'b1);
+  assign nak_pick = (nak_first << expected_q[SlotW-1:0]) | (nak_first >> rotate_back);
+  assign nak_found = (nak_request_q != '0);
 
   always_comb begin
-    nak_found  = 1'b0;
     nak_offset = '0;
-    for (int k = Window - 1; k >= 0; k--) begin
-      if (nak_rotated[k]) begin
-        nak_found  = 1'b1;
-        nak_offset = SlotW'(k);
-      end
+    for (int k = 0; k < Window; k++) begin
+      nak_offset = nak_offset | (nak_first[k] ? SlotW'(k) : '0);
     end
   end
 
-  assign nak_pick = expected_q[SlotW-1:0] + nak_offset;
   assign nak_load = nak_found && (!nak_valid_q || nak_ready_i);
 
   always_comb begin
     entry_d = entry_q;
     nak_request_d = nak_request_q;
     if (nak_load) begin
-      nak_request_d[nak_pick] = 1'b0;
+      nak_request_d = nak_request_q & ~nak_pick;
     end
     if (clear_window) begin
       entry_d = '{default: EntryReceived};
@@ -471,6 +473,7 @@ module ksc_rx_segment_window
 
   `KSC_ASSERT_KNOWN(EndKnown, end_valid_i)
   `KSC_ASSERT(NakHeld, nak_valid_o && !nak_ready_i |=> nak_valid_o && $stable(nak_seq_o))
+  `KSC_ASSERT(NakPickOneHot, nak_found |-> $onehot(nak_pick) && ((nak_pick & nak_request_q) != '0))
   `KSC_ASSERT(ReceivedNeverPending,
               end_valid_i && !end_crc_ok_i && !ahead && (slot_entry == EntryReceived) |-> !set_slot)
   `KSC_ASSERT(WordsOnlyWhenFits, end_valid_i && (end_words_i != '0) |-> end_fits_i)
