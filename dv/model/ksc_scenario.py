@@ -509,6 +509,9 @@ def generate(sc, outdir):
                 rows.append((name, channel["link"], channel[name]))
         for name, index, value in rows:
             f.write(f"{name} {index} {value}\n")
+    # Operations run in file order, so an operation that waits for a later strobe must not
+    # hold up the set-up operations behind it; the sort is stable within one strobe
+    apb.ops.sort(key=lambda operation: operation[0])
     with open(os.path.join(outdir, "apb.txt"), "w") as f:
         for at, op, addr, data, mask, err in apb.ops:
             f.write(f"{at} {op} {addr:03x} {data:08x} {mask:08x} {err:x}\n")
