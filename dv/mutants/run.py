@@ -146,10 +146,19 @@ def main():
     results = []
     for row in selected:
         killed, text = run_mutant(row, clean, work, passing, elaborated, arguments.jobs, arguments.timeout)
-        verdict = "PASS" if killed else "FAIL"
-        failures += not killed
+        # A survivor that the table records as proved equivalent or waived (each with its proof
+        # or reason in proofs.rst or mutants.rst) is reported as such, not as a failure
+        recorded = row.get("result", "")
+        settled = "proved equivalent" in recorded or "waived" in recorded
+        if killed:
+            verdict = "PASS"
+        elif settled and not text.startswith("not run"):
+            verdict = "EQUIVALENT" if "proved equivalent" in recorded else "WAIVED"
+        else:
+            verdict = "FAIL"
+        failures += verdict == "FAIL"
         print(f"{verdict} mutant:{row['id']} ({row['unit']}, {row['file']}:{row['line']}: {text})", flush=True)
-        results.append((row["id"], text))
+        results.append((row["id"], recorded if verdict in ("EQUIVALENT", "WAIVED") else text))
         shutil.rmtree(work / row["id"] / "tree", ignore_errors=True)
 
     (work / "results.tsv").write_text("".join(f"{name}\t{text}\n" for name, text in results))
@@ -159,7 +168,7 @@ def main():
             if row["id"] in found:
                 row["result"] = found[row["id"]]
         common.write_table(header, rows)
-    print(f"mutants: {len(selected) - failures} killed, {failures} survived or not run")
+    print(f"mutants: {len(selected)} run, {failures} survived without a proof or waiver, or not run")
     return 1 if failures else 0
 
 
