@@ -89,7 +89,6 @@ module ksc_rx_recon
   logic [KSC_LEN_W+14:0] head_product;
   logic [KSC_COUNT_W-1:0] head_bound;
   logic [KSC_COUNT_W-1:0] head_defects;
-  logic [CellsW-1:0] head_cells;
 
   assign head = seg_i.desc;
   assign head_new = version_i.new_valid && ksc_round_at_or_after(
@@ -110,18 +109,6 @@ module ksc_rx_recon
   ));
   assign head_bound = KSC_COUNT_W'(head_product >> BoundShift);
   assign head_defects = (head.coding == CODING_RAW) ? head.raw_count : head_bound;
-
-  always_comb begin
-    if (!head_data) begin
-      head_cells = CellsW'(1);
-    end else if (head_bitmap) begin
-      head_cells = CellsW'(ksc_beats(head.distance)) + 1'b1;
-    end else if (head_defects == '0) begin
-      head_cells = CellsW'(1);
-    end else begin
-      head_cells = CellsW'((head_defects + 10'd3) >> 2);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Control
@@ -144,6 +131,8 @@ module ksc_rx_recon
   logic enabled_q;
   logic data_q;
   logic bitmap_q;
+  logic [KSC_COUNT_W-1:0] defects_q;
+  logic [CellsW-1:0] reserve_cells;
   logic [CellsW-1:0] cells_q;
   logic [CellsW-1:0] written_q;
   ksc_release_rec_e final_status_q;
@@ -162,6 +151,20 @@ module ksc_rx_recon
   ksc_cell_t enq_cell;
   logic segment_end;
 
+  // The cell count is taken from the registered bound in RESERVE, because the
+  // bound's multiply fills the cycle of the head word.
+  always_comb begin
+    if (!data_q) begin
+      reserve_cells = CellsW'(1);
+    end else if (bitmap_q) begin
+      reserve_cells = CellsW'(ksc_beats(desc_q.distance)) + 1'b1;
+    end else if (defects_q == '0) begin
+      reserve_cells = CellsW'(1);
+    end else begin
+      reserve_cells = CellsW'((defects_q + 10'd3) >> 2);
+    end
+  end
+
   assign word_last = seg_i.last;
   assign take_word = seg_valid_i && seg_ready_o;
 
@@ -175,7 +178,7 @@ module ksc_rx_recon
 
   assign reserve_valid_o = ((state_q == RECON_RESERVE) && enabled_q) || (state_q == RECON_OVERFLOW);
   assign reserve_port_o = entry_q.port;
-  assign reserve_cells_o = (state_q == RECON_OVERFLOW) ? CellsW'(1) : cells_q;
+  assign reserve_cells_o = (state_q == RECON_OVERFLOW) ? CellsW'(1) : reserve_cells;
   assign decode_start = (state_q == RECON_RESERVE) && enabled_q && reserve_ok_i && data_q &&
       !(raw_q && bitmap_q);
   assign disabled_o = (state_q == RECON_RESERVE) && !enabled_q;
@@ -448,6 +451,7 @@ module ksc_rx_recon
       data_q <= 1'b0;
       bitmap_q <= 1'b0;
       raw_q <= 1'b0;
+      defects_q <= '0;
       cells_q <= '0;
       written_q <= '0;
       final_status_q <= REC_UNUSED;
@@ -479,7 +483,7 @@ module ksc_rx_recon
             data_q <= head_data;
             bitmap_q <= head_data && head_bitmap;
             raw_q <= head.coding == CODING_RAW;
-            cells_q <= head_cells;
+            defects_q <= head_defects;
             written_q <= '0;
             final_status_q <= head.status;
             half_q <= ksc_stabilizers(head.distance) >> 1;
@@ -495,6 +499,7 @@ module ksc_rx_recon
           end
         end
         RECON_RESERVE: begin
+          cells_q <= reserve_cells;
           if (!enabled_q) begin
             state_q <= RECON_DRAIN;
           end else if (reserve_ok_i) begin

@@ -1,8 +1,8 @@
 // Defect decoder of one DATA segment: turns RAW, SPARSE or RICE k payload
 // words into ascending stabilizer indices, up to two per cycle. RAW scans the
-// set bits of each word. SPARSE and RICE read fields from a 128-bit bit
-// buffer that is topped up by one payload word whenever it holds 64 bits or
-// fewer. After a stop rule fires, the rest of the segment is drained.
+// set bits of each word. SPARSE and RICE cut two codes a cycle from a 128-bit
+// bit buffer, topped up by one word at 64 bits or fewer, and turn them into
+// indices a cycle later. After a stop rule fires, the rest is drained.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_decode
@@ -28,13 +28,13 @@ module ksc_rx_recon_decode
   localparam int unsigned ShiftW = $clog2(KSC_WORD_W);
   localparam int unsigned RunW = KSC_STAB_W;
 
-  // Trailing ones of a word, 64 when all are set
-  function automatic logic [ShiftW:0] trailing_ones(input logic [KSC_WORD_W-1:0] value);
-    logic [ShiftW:0] result;
-    result = (ShiftW + 1)'(KSC_WORD_W);
-    for (int b = KSC_WORD_W - 1; b >= 0; b--) begin
-      if (!value[b]) begin
-        result = (ShiftW + 1)'(b);
+  // Bits with only ones under them, found in log depth
+  function automatic logic [KSC_WORD_W-1:0] ones_below(input logic [KSC_WORD_W-2:0] value);
+    logic [KSC_WORD_W-1:0] result;
+    result = {value, 1'b1};
+    for (int s = 1; s < KSC_WORD_W; s = s * 2) begin
+      for (int b = KSC_WORD_W - 1; b >= s; b--) begin
+        result[b] = result[b] & result[b-s];
       end
     end
     return result;
@@ -103,122 +103,123 @@ module ksc_rx_recon_decode
   assign raw_left = raw_loaded_q ? raw_after_two : '0;
 
   // ---------------------------------------------------------------------------
-  // SPARSE and RICE: bit buffer
+  // SPARSE and RICE, first stage: bit buffer
   // ---------------------------------------------------------------------------
+
+  // This stage only splits the stream into codes and never looks at their
+  // values, so its loop through the buffer stays short. The second stage turns
+  // the codes into indices, and a code it rejects stops the segment there.
+
+  function automatic logic [ShiftW-1:0] bit_position(input logic [KSC_WORD_W-1:0] one_hot);
+    logic [ShiftW-1:0] result;
+    result = '0;
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      if (one_hot[b]) begin
+        result = result | ShiftW'(b);
+      end
+    end
+    return result;
+  endfunction
 
   logic [BufW-1:0] buffer_q;
   logic [BitsW-1:0] bits_q;
-  logic [RunW-1:0] run_q;
   logic [KSC_WORD_W-1:0] window;
-  logic [ShiftW:0] avail;
+  logic [KSC_WORD_W-1:0] avail_mask;
+  logic scan;
 
   assign window = buffer_q[KSC_WORD_W-1:0];
-  assign avail = (bits_q >= BitsW'(KSC_WORD_W)) ? (ShiftW + 1)'(KSC_WORD_W) : (ShiftW + 1)'(bits_q);
+  assign scan   = busy_q && !raw_q && !stopped_q;
+
+  always_comb begin
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      avail_mask[b] = (bits_q > BitsW'(b));
+    end
+  end
 
   // SPARSE fields
   logic [KSC_STAB_W-1:0] field_mask;
-  logic [KSC_STAB_W-1:0] field_one;
-  logic [KSC_STAB_W-1:0] field_two;
-  logic sparse_one;
-  logic sparse_two;
-  logic sparse_stop;
+  logic [1:0][KSC_STAB_W-1:0] sparse_field;
+  logic [1:0] sparse_codes;
+  logic sparse_end;
   logic [BitsW-1:0] sparse_used;
 
   assign field_mask = KSC_STAB_W'((11'd1 << width_q) - 11'd1);
-  assign field_one  = KSC_STAB_W'(window) & field_mask;
-  assign field_two  = KSC_STAB_W'(window >> width_q) & field_mask;
+  assign sparse_field[0] = KSC_STAB_W'(window) & field_mask;
+  assign sparse_field[1] = KSC_STAB_W'(window >> width_q) & field_mask;
+  assign sparse_codes[0] = (bits_q >= BitsW'(width_q));
+  assign sparse_codes[1] = (bits_q >= BitsW'({width_q, 1'b0}));
+  assign sparse_end = !sparse_codes[0] && all_in_q;
+  assign sparse_used = sparse_codes[1] ? BitsW'({width_q, 1'b0}) :
+      (sparse_codes[0] ? BitsW'(width_q) : '0);
 
-  always_comb begin
-    sparse_one  = 1'b0;
-    sparse_two  = 1'b0;
-    sparse_stop = 1'b0;
-    if (bits_q >= BitsW'(width_q)) begin
-      if ((first_q || field_one > prev_q) && field_one < stabilizers_q) begin
-        sparse_one = 1'b1;
-        if (bits_q >= BitsW'({width_q, 1'b0})) begin
-          if (field_two > field_one && field_two < stabilizers_q) begin
-            sparse_two = 1'b1;
-          end else begin
-            sparse_stop = 1'b1;
-          end
-        end
-      end else begin
-        sparse_stop = 1'b1;
-      end
-    end else if (all_in_q) begin
-      sparse_stop = 1'b1;
-    end
-  end
-
-  assign sparse_used = sparse_two ? BitsW'({width_q, 1'b0}) : (sparse_one ? BitsW'(width_q) : '0);
-
-  // RICE codes: gap = ones << k | k low bits, after the zero
+  // RICE codes: ones, a zero, then k low bits
+  logic [KSC_WORD_W-1:0] rice_low;
+  logic [KSC_WORD_W-1:0] ones_below_one;
+  logic [KSC_WORD_W-1:0] zero_one;
+  logic [KSC_WORD_W-1:0] code_one_mask;
+  logic [KSC_WORD_W-1:0] window_after;
+  logic [KSC_WORD_W-1:0] ones_below_two;
+  logic [KSC_WORD_W-1:0] zero_two;
   logic [ShiftW:0] ones_one;
-  logic [ShiftW+1:0] length_one;
-  logic [KSC_WORD_W-1:0] window_two;
-  logic [ShiftW+1:0] avail_two;
   logic [ShiftW:0] ones_two;
-  logic [ShiftW+1:0] length_two;
-  logic [RunW-1:0] gap_one;
-  logic [RunW-1:0] gap_two;
-  logic [KSC_STAB_W:0] rice_index_one;
-  logic [KSC_STAB_W:0] rice_index_two;
-  logic [KSC_STAB_W-1:0] rice_mask;
-  logic rice_one;
-  logic rice_two;
-  logic rice_stop;
+  logic [ShiftW:0] zero_two_at;
+  logic [ShiftW+1:0] length_one;
+  logic [ShiftW+1:0] length_both;
+  logic [1:0][KSC_STAB_W-1:0] rice_field;
+  logic run_to_end;
+  logic [1:0] rice_codes;
   logic rice_run;
+  logic rice_end;
   logic [BitsW-1:0] rice_used;
 
-  assign rice_mask = KSC_STAB_W'((11'd1 << rice_k_q) - 11'd1);
-  assign ones_one = trailing_ones(window);
-  assign length_one = (ShiftW + 2)'(ones_one) + (ShiftW + 2)'(rice_k_q) + 1'b1;
-  assign gap_one = (KSC_STAB_W'(run_q + RunW'(ones_one)) << rice_k_q) |
-      (KSC_STAB_W'(window >> (ones_one + 1'b1)) & rice_mask);
-  assign rice_index_one = first_q ? (KSC_STAB_W + 1)'(gap_one) :
-      (KSC_STAB_W + 1)'(prev_q) + (KSC_STAB_W + 1)'(gap_one) + 1'b1;
+  assign rice_low = (KSC_WORD_W'(1) << rice_k_q) - 1'b1;
 
-  assign window_two = window >> length_one;
-  assign avail_two = (ShiftW + 2)'(avail) - length_one;
-  assign ones_two = trailing_ones(window_two);
-  assign length_two = (ShiftW + 2)'(ones_two) + (ShiftW + 2)'(rice_k_q) + 1'b1;
-  assign gap_two = (KSC_STAB_W'(ones_two) << rice_k_q) |
-      (KSC_STAB_W'(window_two >> (ones_two + 1'b1)) & rice_mask);
-  assign rice_index_two = rice_index_one + (KSC_STAB_W + 1)'(gap_two) + 1'b1;
+  // The second code's zero is searched with the first code forced to ones
+  assign ones_below_one = ones_below(window[KSC_WORD_W-2:0]);
+  assign zero_one = ~window & ones_below_one;
+  assign code_one_mask = (ones_below_one << rice_k_q) | rice_low;
+  assign window_after = window | code_one_mask;
+  assign ones_below_two = ones_below(window_after[KSC_WORD_W-2:0]);
+  assign zero_two = ~window_after & ones_below_two;
+
+  assign ones_one = (window == '1) ? (ShiftW + 1)'(KSC_WORD_W) : (ShiftW + 1)'(bit_position(
+      zero_one
+  ));
+  assign zero_two_at = (ShiftW + 1)'(bit_position(zero_two));
+  assign length_one = (ShiftW + 2)'(ones_one) + (ShiftW + 2)'(rice_k_q) + 1'b1;
+  assign length_both = (ShiftW + 2)'(zero_two_at) + (ShiftW + 2)'(rice_k_q) + 1'b1;
+  assign ones_two = (ShiftW + 1)'(zero_two_at - length_one);
+  assign rice_field[0] = KSC_STAB_W'(window >> (ones_one + 1'b1)) & KSC_STAB_W'(rice_low);
+  assign rice_field[1] = KSC_STAB_W'(window >> (zero_two_at + 1'b1)) & KSC_STAB_W'(rice_low);
+
+  // A code fits when its last bit lies under the bit count
+  assign run_to_end = ((zero_one & avail_mask) == '0);
+  assign rice_codes[0] = ((zero_one << rice_k_q) & avail_mask) != '0;
+  assign rice_codes[1] = rice_codes[0] && (((zero_two << rice_k_q) & avail_mask) != '0);
 
   always_comb begin
-    rice_one  = 1'b0;
-    rice_two  = 1'b0;
-    rice_stop = 1'b0;
-    rice_run  = 1'b0;
-    if (ones_one >= avail) begin
+    rice_run = 1'b0;
+    rice_end = 1'b0;
+    if (run_to_end) begin
       // A run that reaches the end of the data ends the stream
       if (all_in_q) begin
-        rice_stop = 1'b1;
-      end else if (avail != '0) begin
+        rice_end = 1'b1;
+      end else if (bits_q != '0) begin
         rice_run = 1'b1;
       end
-    end else if (length_one <= (ShiftW + 2)'(avail)) begin
-      if (rice_index_one < (KSC_STAB_W + 1)'(stabilizers_q)) begin
-        rice_one = 1'b1;
-        if (length_two <= avail_two && ones_two < (ShiftW + 1)'(KSC_WORD_W) &&
-            rice_index_two < (KSC_STAB_W + 1)'(stabilizers_q)) begin
-          rice_two = 1'b1;
-        end
-      end else begin
-        rice_stop = 1'b1;
+    end else if (!rice_codes[0]) begin
+      if (all_in_q) begin
+        rice_end = 1'b1;
+      end else if (ones_one != '0) begin
+        rice_run = 1'b1;
       end
-    end else if (all_in_q) begin
-      rice_stop = 1'b1;
-    end else if (ones_one != '0) begin
-      rice_run = 1'b1;
     end
   end
 
   always_comb begin
-    if (rice_two) begin
-      rice_used = BitsW'(length_one) + BitsW'(length_two);
-    end else if (rice_one) begin
+    if (rice_codes[1]) begin
+      rice_used = BitsW'(length_both);
+    end else if (rice_codes[0]) begin
       rice_used = BitsW'(length_one);
     end else if (rice_run) begin
       rice_used = BitsW'(ones_one);
@@ -227,17 +228,81 @@ module ksc_rx_recon_decode
     end
   end
 
+  logic [BitsW-1:0] used;
+  logic buffer_take;
+  logic [BufW-1:0] buffer_filled;
+
+  assign used = sparse_q ? sparse_used : rice_used;
+
+  // Same as take_word while scanning, but kept off the RAW ready logic
+  assign buffer_take = word_valid_i && !all_in_q && (bits_q <= BitsW'(KSC_WORD_W));
+  assign buffer_filled = buffer_take ? buffer_q | (BufW'(word_masked) << bits_q) : buffer_q;
+
+  // Codes handed to the second stage
+  logic [1:0] token_codes_q;
+  logic token_run_q;
+  logic token_end_q;
+  logic [1:0][ShiftW:0] token_ones_q;
+  logic [1:0][KSC_STAB_W-1:0] token_field_q;
+
+  // ---------------------------------------------------------------------------
+  // SPARSE and RICE, second stage: indices
+  // ---------------------------------------------------------------------------
+
+  logic [RunW-1:0] run_q;
+  logic [RunW-1:0] gap_one;
+  logic [RunW-1:0] gap_two;
+  logic [KSC_STAB_W:0] rice_index_one;
+  logic [KSC_STAB_W:0] rice_index_two;
+  logic [1:0] accept;
+  logic [1:0] index_valid;
+  logic [1:0][KSC_STAB_W-1:0] index;
+  logic stop;
+
+  assign gap_one = (KSC_STAB_W'(run_q + RunW'(token_ones_q[0])) << rice_k_q) | token_field_q[0];
+  assign gap_two = (KSC_STAB_W'(token_ones_q[1]) << rice_k_q) | token_field_q[1];
+  assign rice_index_one = first_q ? (KSC_STAB_W + 1)'(gap_one) :
+      (KSC_STAB_W + 1)'(prev_q) + (KSC_STAB_W + 1)'(gap_one) + 1'b1;
+  assign rice_index_two = rice_index_one + (KSC_STAB_W + 1)'(gap_two) + 1'b1;
+
+  always_comb begin
+    if (sparse_q) begin
+      index[0]  = token_field_q[0];
+      index[1]  = token_field_q[1];
+      accept[0] = (first_q || token_field_q[0] > prev_q) && token_field_q[0] < stabilizers_q;
+      accept[1] = token_field_q[1] > token_field_q[0] && token_field_q[1] < stabilizers_q;
+    end else begin
+      index[0]  = rice_index_one[KSC_STAB_W-1:0];
+      index[1]  = rice_index_two[KSC_STAB_W-1:0];
+      accept[0] = rice_index_one < (KSC_STAB_W + 1)'(stabilizers_q);
+      accept[1] = rice_index_two < (KSC_STAB_W + 1)'(stabilizers_q);
+    end
+  end
+
+  // The first rejected code stops the segment
+  always_comb begin
+    index_valid = '0;
+    stop = 1'b0;
+    if (busy_q && !raw_q && !stopped_q) begin
+      if (token_end_q) begin
+        stop = 1'b1;
+      end else if (token_codes_q[0]) begin
+        if (!accept[0]) begin
+          stop = 1'b1;
+        end else begin
+          index_valid[0] = 1'b1;
+          if (token_codes_q[1]) begin
+            index_valid[1] = accept[1];
+            stop = !accept[1];
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs and state
   // ---------------------------------------------------------------------------
-
-  logic [BitsW-1:0] used;
-  logic stop;
-  logic [BitsW-1:0] bits_left;
-
-  assign used = sparse_q ? sparse_used : rice_used;
-  assign stop = busy_q && !raw_q && !stopped_q && (sparse_q ? sparse_stop : rice_stop);
-  assign bits_left = bits_q - used;
 
   always_comb begin
     index_valid_o = '0;
@@ -246,14 +311,9 @@ module ksc_rx_recon_decode
       index_valid_o = raw_valid;
       index_o[0] = raw_base_q + KSC_STAB_W'(raw_first_bit);
       index_o[1] = raw_base_q + KSC_STAB_W'(raw_second_bit);
-    end else if (busy_q && !stopped_q && sparse_q) begin
-      index_valid_o = {sparse_two, sparse_one};
-      index_o[0] = field_one;
-      index_o[1] = field_two;
-    end else if (busy_q && !stopped_q) begin
-      index_valid_o = {rice_two, rice_one};
-      index_o[0] = rice_index_one[KSC_STAB_W-1:0];
-      index_o[1] = rice_index_two[KSC_STAB_W-1:0];
+    end else begin
+      index_valid_o = index_valid;
+      index_o = index;
     end
   end
 
@@ -298,6 +358,11 @@ module ksc_rx_recon_decode
       raw_base_q <= '0;
       buffer_q <= '0;
       bits_q <= '0;
+      token_codes_q <= '0;
+      token_run_q <= 1'b0;
+      token_end_q <= 1'b0;
+      token_ones_q <= '0;
+      token_field_q <= '0;
       run_q <= '0;
     end else if (start_i) begin
       raw_q <= (coding_i == CODING_RAW);
@@ -315,6 +380,11 @@ module ksc_rx_recon_decode
       raw_base_q <= '0;
       buffer_q <= '0;
       bits_q <= '0;
+      token_codes_q <= '0;
+      token_run_q <= 1'b0;
+      token_end_q <= 1'b0;
+      token_ones_q <= '0;
+      token_field_q <= '0;
       run_q <= '0;
     end else if (busy_q) begin
       if (done_o) begin
@@ -338,24 +408,39 @@ module ksc_rx_recon_decode
         if (stop) begin
           stopped_q <= 1'b1;
         end
-        if (!stopped_q) begin
-          if (take_word) begin
-            buffer_q <= (buffer_q >> used) | (BufW'(word_masked) << bits_left);
-            bits_q   <= bits_left + BitsW'({word_bytes_i, 3'b000});
+
+        // First stage
+        token_codes_q <= '0;
+        token_run_q   <= 1'b0;
+        token_end_q   <= 1'b0;
+        if (scan) begin
+          buffer_q <= buffer_filled >> used;
+          bits_q   <= bits_q - used + (buffer_take ? BitsW'({word_bytes_i, 3'b000}) : '0);
+          if (sparse_q) begin
+            token_codes_q <= sparse_codes;
+            token_end_q   <= sparse_end;
+            token_field_q <= sparse_field;
           end else begin
-            buffer_q <= buffer_q >> used;
-            bits_q   <= bits_left;
+            token_codes_q <= rice_codes;
+            token_run_q   <= rice_run;
+            token_end_q   <= rice_end;
+            token_ones_q  <= {ones_two, ones_one};
+            token_field_q <= rice_field;
           end
-          if (index_valid_o[1]) begin
-            prev_q  <= index_o[1];
+        end
+
+        // Second stage
+        if (!stopped_q) begin
+          if (index_valid[1]) begin
+            prev_q  <= index[1];
             first_q <= 1'b0;
-          end else if (index_valid_o[0]) begin
-            prev_q  <= index_o[0];
+          end else if (index_valid[0]) begin
+            prev_q  <= index[0];
             first_q <= 1'b0;
           end
-          if (rice_run && !sparse_q) begin
-            run_q <= run_q + RunW'(ones_one);
-          end else if (index_valid_o[0]) begin
+          if (token_run_q) begin
+            run_q <= run_q + RunW'(token_ones_q[0]);
+          end else if (index_valid[0]) begin
             run_q <= '0;
           end
         end
@@ -367,6 +452,11 @@ module ksc_rx_recon_decode
   `KSC_ASSERT_KNOWN(ControlKnown, {start_i, word_valid_i})
   `KSC_ASSERT(StartWhenIdle, start_i |-> !busy_q)
   `KSC_ASSERT(BufferFits, busy_q |-> (int'(bits_q) <= BufW))
+  `KSC_ASSERT(WordFitsBuffer, (take_word && scan) |-> (int'(bits_q) <= KSC_WORD_W))
+  `KSC_ASSERT(TakeWhileScanning, scan |-> (buffer_take == take_word))
+  `KSC_ASSERT(UsedWithinBuffer, scan |-> (used <= bits_q))
+  `KSC_ASSERT(OneKindOfToken, $onehot0({token_codes_q[0], token_run_q, token_end_q}))
+  `KSC_ASSERT(SecondCodeNeedsFirst, token_codes_q[1] |-> token_codes_q[0])
   `KSC_ASSERT(IndicesAscend, index_valid_o[1] |-> (index_o[1] > index_o[0]))
   `KSC_ASSERT(SecondNeedsFirst, index_valid_o[1] |-> index_valid_o[0])
   `KSC_ASSERT(WordBytesInRange, take_word |-> (word_bytes_i <= 4'd8))
