@@ -207,6 +207,8 @@ def read_exclusions(path, sources, problems):
                 lines = guard_lines(body, argument)
             elif kind == "macro" and argument:
                 lines = macro_lines(body, argument)
+            elif kind == "file" and not argument:
+                lines = set(range(1, len(body.splitlines()) + 1))
             elif kind == "function" and argument:
                 lines = function_lines(body, argument)
             elif kind == "lines" and re.match(r"^\d+(-\d+)?$", argument):
