@@ -43,10 +43,10 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 The test command, which `.ci/run` runs on a clean clone:
 
 ```sh
-make lint test elab
+make lint test elab formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator), and `make elab` runs the synthesis front end's structural checks. `make model` (protocol models), `make formal` (proofs), `make mutants` (mutation table), `make synth` and `make pnr` run the other steps. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator), and `make elab` runs the synthesis front end's structural checks. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. `make model` (protocol models), `make formal-open` (the open proofs), `make coverage`, `make synth` and `make pnr` run outside CI. The tool commands behind every target are in `tools/`.
 
 ## Measured results
 
