@@ -36,22 +36,22 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A d = 25 RAW segment with 25 defects reserves the worst case of 157 cells, which no useful VOQ cap allows.
      - medium
      - The segment checker counts RAW set bits while it stores the segment, so the reservation is exact.
-     - top-level RAW runs at d = 25 (planned at 4%)
+     - top-level RAW runs at d = 25 (``top_raw_d25``) and forced RAW on two lanes (``top_forced_modes``); the forced-RAW run at 4% is planned
    * - 6
      - A header hit sends the receiver to the next marker, losing about six good segments, and a replay landing at the pointer resets E, so segments are delivered twice.
      - high
      - Byte-wise search for a header whose number lies just ahead of E, the gap rule for skipped numbers, replays never rebase E behind it, relock keeps E.
-     - protocol model; header-corruption top-level test (planned)
+     - protocol model; segment checker unit tests of the search and false candidates (``rxlink_*``); a top-level header-corruption run is planned
    * - 7
      - The single LANE message is corrupted, so the transmitter keeps striping over a dead lane, and an inactive lane sends nothing, so it never comes back.
      - high
      - LANE repeats every return-lane block while the marker mask differs, and inactive lanes carry markers and idle.
-     - lane loss test with a corrupted LANE message (planned)
+     - segment checker unit test of a mask change with the first LANE messages ignored; ``top_lane_loss``
    * - 8
      - With a 300-cycle channel the forwarded round number reaches the transmitter one strobe late, so rounds are labelled one low and wrong data is released.
      - high
      - The readout's tags number the rounds, the transmitter keeps no round counter, the receiver sets its counter locally, and a segment that arrives before its strobe is an error.
-     - round counter wrap test
+     - ``top_wrap``
    * - 9
      - A NAK retry costs three channel trips, so with L = RTT + 384 only about 75% of retries fit at D = 100 and 4%.
      - high
@@ -71,32 +71,32 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A header byte error equal to the CRC-7 polynomial passes the check with an old sequence number. The CRC-32 fails, the old number is set pending, and its replay delivers it twice.
      - high
      - A CRC failure may only touch E, numbers ahead of E or missing entries. A received entry never returns to pending.
-     - protocol model; no-duplicate check of the top-level scoreboard
+     - protocol model; proof ``window-once``; ``rxlink_case2``; no-duplicate check of the top-level checker
    * - 13
      - Decoder 0 holds TREADY low, its VOQs fill, reconstruction stalls, and every other port of that link loses data.
      - high
      - A stall holds one beat, passed patch rounds are dropped and counted, round r is freed by T(r) + P, and reconstruction never stalls.
-     - release unit test, stall case; top-level stall test (planned)
+     - release unit test, stall case; ``top_decoder_stall``
    * - 14
      - One corrupted marker drops a lane for good, and the rest of a 4% run becomes drops.
      - high
      - A lane goes down after K bad markers and up after M good ones, and two-lane mode is asked for again automatically.
-     - long two-lane run with marker hits (planned)
+     - segment checker unit tests of lane loss and relock; the long two-lane run with marker hits is planned
    * - 15
      - Remapping a patch onto a port renumbers the ranks, so untouched patches move.
      - medium
      - Every patch has a programmed slot, unique on its port, and a clash refuses the commit.
-     - remap test (planned)
+     - control unit test (slot clash refused); ``top_config_change``
    * - 16
      - A second commit inside the four open rounds of the first needs a third map version.
      - medium
      - A new commit is held, with a pending bit, until the previous switch round is four rounds old.
-     - back-to-back commit test (planned)
+     - control unit test (second commit held)
    * - R1
      - A readout-flagged round is an erasure, but its untrusted results become the history, so the next round's events are computed from them and released as DATA.
      - high
      - A flagged round leaves the history invalid, so the next round is a HISTORY erasure.
-     - readout-erasure top-level test
+     - ``top_erasures``
    * - R2
      - Sixteen d = 25 patches on one port in an 8% burst need 416 beats after their release word, but only 359 cycles remain before the next one, so the last slots are cut off.
      - medium
@@ -106,7 +106,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - After an outage of 64 or more numbers, good new originals fall behind E and are discarded as duplicates for many rounds.
      - high
      - Originals are sent once, so a good original behind E is delivered, E moves past it and the window is cleared without NAKs.
-     - protocol model; outage test (planned)
+     - protocol model; segment checker window tests; a top-level outage run is planned
    * - R4
      - A proactive copy arrives intact after its original's header was destroyed. The entry is neither pending nor missing, so the copy is discarded and the round erases.
      - high
@@ -116,7 +116,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A header error in a round's last segment is seen only when the next round's first segment arrives, too late for a retry.
      - medium
      - A STATUS segment follows once the queue of new segments has been empty for 16 cycles, and its sequence field lets the gap rule see the loss within the round.
-     - protocol model; recovery-rate test (planned)
+     - protocol model; ``rxlink_hint_budget``; the recovery-rate run is planned
    * - R6
      - With two patches of every link on each port, about 47 cells reach one port at once at 1%, so the latency budget is exceeded.
      - medium
