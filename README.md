@@ -50,23 +50,38 @@ make lint test elab formal mutants
 
 ## Measured results
 
-Each figure names the target that measured it.
+Each figure names the target that measured it. Targets that are not met are in the known issues below.
 
 | item | result | target |
 | --- | --- | --- |
-| end-to-end raw coding, one lane, one port, 2,000 rounds at d = 3, 5 and 25 | every release word at its exact cycle, every delivered defect set equal to the model | `make test TESTS=top_raw_*` |
-| erasures for missing, incomplete and readout-flagged rounds | released in their cycle with the right cause | `make test TESTS=top_erasures` |
-| reset of each build alone in mid-traffic | exact release cycles kept, first-cycle access taken | `make test TESTS=top_tx_reset`, `top_rx_reset` |
+| raw coding, one lane, one port, 2,000 rounds each at d = 3, 5 and 25 | every release word at its exact cycle, every delivered defect set equal to the model, every segment CRC checked with zlib | `make test TESTS='top_raw_*'` |
+| erasures for missing, incomplete and readout-flagged rounds, round counter wrap | released in their cycle with the cause the model allows | `make test TESTS=top_erasures`, `top_wrap` |
+| reset of each build alone in mid-traffic, access in the first cycle after it | release cycles exact, first-cycle transfer taken | `make test TESTS=top_tx_reset`, `top_rx_reset` |
 | decoder stall, lane loss | other ports exact, passed rounds dropped and counted | `make test TESTS=top_decoder_stall`, `top_lane_loss` |
+| forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, 1% on two lanes with 16 patches at d = 25 | exact | `make test TESTS=top_forced_modes`, `top_one_patch_full`, `top_density_2l_010` |
+| distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
-| protocol models | no duplicate delivery, no wrong data, no deadlock at the model's size | `make model` |
+| proofs at 4 links and 4 ports | wait bound and routes of the crossbar, and no double delivery by the window, proved unbounded; VOQ order to depth 9, four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
+| mutation table, 30 one-line faults | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
+| protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
+| synthesis at the slow corner, 2.78 ns | transmit build 49,020 cells, +45.4 ps; receive build at 8 x 8 845,717 cells, -0.5 ps (estimate), measured before the reconstruction decoder was pipelined | `make synth` (transmit), the synthesis script (receive) |
 
 ## Known issues
 
-These are open. Every test listed here still runs in `make test` and is reported as KNOWN (see `dv/known_issues.txt`).
+Every test named here still runs and is reported as KNOWN (see `dv/known_issues.txt`).
 
 | issue | reason |
 | --- | --- |
 | `rxlink_false_candidate_pair` | While two overlapping header-search candidates are both unconfirmed, no third is followed, so a real header inside both is missed and ends as a gap NAK (about one search in 10^5). |
+| `top_auto_2lane` | In the first two rounds after both builds leave reset, 8 patch rounds whose segments arrived clean and in time are released as MISSING. The 1,998 later rounds are exact. |
+| `top_random_init` | The receive top's `QuietInReset` assertion fires at the first clock edge of a run from a random initial state. The testbench's checks and the model check pass. |
+| `formal_window_expected` and proof `window-expected` | The property states the plan's first rule (a replay never moves E), which the replay protocol replaced. It must be restated with the transmitter's retirement rule as an assumption. |
+| open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
+| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, counter write-back, release tables, window NAK request, timebase. |
+| `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
+| latency, use case 3 | Not yet measured from encoder input to crossbar exit. The transmit build alone takes up to 42 cycles (the plan gave it about 33). |
+| density sweep and recovery rate, use cases 2 and 4 | Their scenarios exist (`dv/tests/cases/density_*`, `recovery_errors`), but only the 1% two-lane point runs as a test. The sweep's highest density and the recovery rate are not yet measured. |
+| coverage | `make coverage` exists but has not joined CI. The Verilator build of the top-level testbench takes about 30 minutes per test. |
+| Verilator runs | The transmit link testbench's window-retirement case fails under Verilator (it passes in the simulator), and the full back-to-back testbench was not rerun in Verilator after its last change. |
