@@ -5,6 +5,7 @@ include tools/tools.mk
 include tools/flow.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 # Run every requested target even when an earlier one fails
 MAKEFLAGS += --keep-going

@@ -83,5 +83,5 @@ Every test named here still runs and is reported as KNOWN (see `dv/known_issues.
 | `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
 | latency, use case 3 | Not yet measured from encoder input to crossbar exit. The transmit build alone takes up to 42 cycles (the plan gave it about 33). |
 | density sweep and recovery rate, use cases 2 and 4 | Their scenarios exist (`dv/tests/cases/density_*`, `recovery_errors`), but only the 1% two-lane point runs as a test. The sweep's highest density and the recovery rate are not yet measured. |
-| coverage | `make coverage` exists but has not joined CI. The Verilator build of the top-level testbench takes about 30 minutes per test. |
+| coverage | `make coverage` exists but has not joined CI, because every test builds its own Verilator binary and the top-level testbench takes about 30 minutes to build. Over the 76 unit tests that ran (no top-level test), lines were 93.9% and branches 90.2% overall, with ingest, framer and segment checker under 90% in both, the lane transmitter and reconstruction under 90% in branches, and 51 of the 81 RTL cover properties hit (`dv/coverage/README.rst`). |
 | Verilator runs | The transmit link testbench's window-retirement case fails under Verilator (it passes in the simulator), and the full back-to-back testbench was not rerun in Verilator after its last change. |
