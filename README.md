@@ -64,7 +64,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
 | proofs at 4 links and 4 ports | wait bound and routes of the crossbar, and no double delivery by the window, proved unbounded; VOQ order to depth 9, four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
-| mutation table, 30 one-line faults | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
+| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`) | `make mutants` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
 | synthesis at the slow corner, 2.78 ns | transmit build 49,020 cells, +45.4 ps; receive build at 8 x 8 845,717 cells, -0.5 ps (estimate), measured before the reconstruction decoder was pipelined | `make synth` (transmit), the synthesis script (receive) |
 
