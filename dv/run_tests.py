@@ -163,8 +163,7 @@ def run_test(test, root, build_root, templates):
     reason = run_step(fill(templates["run"], fields), log_path, remaining, root)
     if reason:
         return test, reason, folder
-    lines = [line.strip() for line in log_path.read_text(errors="replace").splitlines()]
-    if CLOSING_LINE not in lines:
+    if not has_line(log_path, CLOSING_LINE):
         return test, f"no '{CLOSING_LINE}' line", folder
     if test.case:
         remaining = int(deadline - time.monotonic())
@@ -175,10 +174,14 @@ def run_test(test, root, build_root, templates):
                           check_log, remaining, root)
         if reason:
             return test, f"model check: {reason}", folder
-        check_lines = [line.strip() for line in check_log.read_text(errors="replace").splitlines()]
-        if MODEL_CLOSING_LINE not in check_lines:
+        if not has_line(check_log, MODEL_CLOSING_LINE):
             return test, f"no '{MODEL_CLOSING_LINE}' line from the model check", folder
     return test, None, folder
+
+
+def has_line(path, text):
+    """True when the log holds the text alone on a line."""
+    return text in (line.strip() for line in path.read_text(errors="replace").splitlines())
 
 
 def read_known_issues(root):
