@@ -377,9 +377,27 @@ module ksc_rx_top
   assign unused_top = ^{out_link, ts};
 
   // Assertions
+`ifndef SYNTHESIS
+  // A run from a random state whose synchronized reset starts low has no falling reset edge,
+  // so the simulator leaves the flops random until the first clock edge, where silicon clears
+  // them at once. The reset check therefore starts at the second edge.
+  logic first_edge;
+
+  initial begin
+    first_edge = 1'b1;
+  end
+
+  always @(posedge clk_i) begin
+    first_edge <= 1'b0;
+  end
+`endif
+
   `KSC_ASSERT_KNOWN(PortValidKnown, m_axis_tvalid_o)
   `KSC_ASSERT_KNOWN(ReadyKnown, pready_o)
-  `KSC_ASSERT_CLK(QuietInReset, !rst_n |-> !pready_o && m_axis_tvalid_o == '0, clk_i, 1'b1)
+  `KSC_ASSERT_CLK(
+      QuietInReset,
+      !rst_n && !first_edge |-> !pready_o && m_axis_tvalid_o == '0 && ret_tx_data_o == '1, clk_i,
+      1'b1)
   for (genvar l = 0; l < NUM_LINKS; l++) begin : gen_link_checks
     `KSC_ASSERT(CellLinkMatches, voq_cell_valid[l] |-> voq_cell[l].tag.link == KSC_LINK_W'(l))
   end
