@@ -568,6 +568,8 @@ Receive registers
 
 The APB4 completer decodes a transfer in its setup phase and answers in the access phase with no wait state. The one exception is a transfer whose setup phase falls while the receive build is still in reset: its access phase gets one wait state, because the setup was not seen. A transfer whose setup phase comes in the first cycle after the synchronized release completes in the next cycle. Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
 
+Software takes the addresses, fields and reset values below, and those of the transmit registers, from the C header ``sw/include/ksc_regs.h``. The tests ``regs_header_*`` compare that header with the RTL's packages and read the reset values back over APB.
+
 .. list-table:: Global registers
    :header-rows: 1
 
@@ -580,7 +582,7 @@ The APB4 completer decodes a transfer in its setup phase and answers in the acce
      - ID
      - RO
      - ``0x4B534331``
-     - 
+     - ``0x4B534331``
    * - ``0x004``
      - CTRL
      - RW
@@ -666,7 +668,7 @@ The APB4 completer decodes a transfer in its setup phase and answers in the acce
    * - 8:6
      - port
 
-A read returns the staged value.
+A read returns the staged value. Every entry is 0 after reset.
 
 Commits
 ~~~~~~~
@@ -700,14 +702,16 @@ Each link has a one-deep forwarding queue at ``0x400`` + 16 x link.
    * - ``0xC``
      - TX_STATUS
      - RO
-     - bytes 0, 2 and 3 of the link's last STATUS payload in [7:0], [31:16]
+     - the link's last STATUS payload: byte 0 in [7:0] (restart [0], return lane locked [1], active-lane mask [3:2], enabled [4]) and DROP notices (bytes 2 and 3) in [31:16]
+
+Every forwarding register reads 0 after reset. The refused bit is set by any WRITE_ACK status other than 0 (done).
 
 A write to FWD_ADDR takes a new tag and sends a WRITE message. The transmitter applies the write before it sends the acknowledgement, so once the acknowledged bit is set the write has taken effect. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set.
 
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate. A write of any value clears a counter. If a clear and an increment meet in one cycle, the clear wins. Link l's counters are at ``0x800`` + 64 x l + 4 x index and port o's at ``0xC00`` + 32 x o + 4 x index.
+Counters are 32 bits, start at 0 after reset and saturate. A write of any value clears a counter. If a clear and an increment meet in one cycle, the clear wins. Link l's counters are at ``0x800`` + 64 x l + 4 x index and port o's at ``0xC00`` + 32 x o + 4 x index.
 
 .. list-table:: Link counters
    :header-rows: 1

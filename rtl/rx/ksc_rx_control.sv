@@ -85,11 +85,15 @@ module ksc_rx_control
   // Reset values
   localparam logic [KSC_PERIOD_W-1:0] PeriodReset = KSC_PERIOD_W'(KSC_PERIOD_DEFAULT);
   localparam logic [KSC_LATENCY_W-1:0] LatencyReset = KSC_LATENCY_W'(KSC_LATENCY_DEFAULT);
-  localparam logic [15:0] RetryBudgetReset = 16'(KSC_RETRY_BUDGET_DEFAULT);
-  localparam logic [3:0] BadMarkersReset = 4'(KSC_LANE_BAD_MARKERS_DEFAULT);
-  localparam logic [3:0] GoodMarkersReset = 4'(KSC_LANE_GOOD_MARKERS_DEFAULT);
-  localparam logic [7:0] InvalidCyclesReset = 8'(KSC_LANE_INVALID_CYCLES_DEFAULT);
-  localparam logic [8:0] VoqCapReset = 9'(KSC_VOQ_DEPTH);
+  localparam logic [KSC_RETRY_BUDGET_W-1:0] RetryBudgetReset =
+      KSC_RETRY_BUDGET_W'(KSC_RETRY_BUDGET_DEFAULT);
+  localparam logic [KSC_LANE_MARKERS_W-1:0] BadMarkersReset =
+      KSC_LANE_MARKERS_W'(KSC_LANE_BAD_MARKERS_DEFAULT);
+  localparam logic [KSC_LANE_MARKERS_W-1:0] GoodMarkersReset =
+      KSC_LANE_MARKERS_W'(KSC_LANE_GOOD_MARKERS_DEFAULT);
+  localparam logic [KSC_LANE_INVALID_W-1:0] InvalidCyclesReset =
+      KSC_LANE_INVALID_W'(KSC_LANE_INVALID_CYCLES_DEFAULT);
+  localparam logic [KSC_VOQ_CAP_W-1:0] VoqCapReset = KSC_VOQ_CAP_W'(KSC_VOQ_DEPTH);
   localparam logic [KSC_FWD_TIMEOUT_W-1:0] FwdTimeoutReset =
       KSC_FWD_TIMEOUT_W'(KSC_FWD_TIMEOUT_DEFAULT);
   localparam logic [KSC_FWD_RETRY_W-1:0] FwdRetryReset = KSC_FWD_RETRY_W'(KSC_FWD_RETRIES_DEFAULT);
@@ -98,12 +102,12 @@ module ksc_rx_control
   logic enable_q;
   logic [KSC_PERIOD_W-1:0] period_q;
   logic [KSC_LATENCY_W-1:0] latency_q;
-  logic [15:0] retry_budget_q;
-  logic [3:0] bad_markers_q;
-  logic [3:0] good_markers_q;
-  logic [7:0] invalid_cycles_q;
+  logic [KSC_RETRY_BUDGET_W-1:0] retry_budget_q;
+  logic [KSC_LANE_MARKERS_W-1:0] bad_markers_q;
+  logic [KSC_LANE_MARKERS_W-1:0] good_markers_q;
+  logic [KSC_LANE_INVALID_W-1:0] invalid_cycles_q;
   logic [LaneBits-1:0] lane_allow_q;
-  logic [8:0] voq_cap_q;
+  logic [KSC_VOQ_CAP_W-1:0] voq_cap_q;
   logic [KSC_IRQ_W-1:0] irq_status_q;
   logic [KSC_IRQ_W-1:0] irq_enable_q;
   logic [KSC_FWD_TIMEOUT_W-1:0] fwd_timeout_q;
@@ -244,20 +248,35 @@ module ksc_rx_control
     rdata = '0;
     unique case (target)
       TARGET_ID: rdata = KSC_RX_ID;
-      TARGET_CTRL: rdata = 32'(enable_q);
+      TARGET_CTRL: rdata[KSC_CTRL_ENABLE_BIT] = enable_q;
       TARGET_PERIOD: rdata = 32'(period_q);
       TARGET_LATENCY: rdata = 32'(latency_q);
-      TARGET_ROUND: rdata = 32'({round_set_pending_i, round_i});
+      TARGET_ROUND: begin
+        rdata[KSC_ROUND_VALUE_LSB+:KSC_ROUND_W] = round_i;
+        rdata[KSC_ROUND_PENDING_BIT] = round_set_pending_i;
+      end
       TARGET_RETRY_BUDGET: rdata = 32'(retry_budget_q);
-      TARGET_LANE_CFG: rdata = 32'({invalid_cycles_q, good_markers_q, bad_markers_q});
+      TARGET_LANE_CFG: begin
+        rdata[KSC_LANE_CFG_BAD_LSB+:KSC_LANE_MARKERS_W] = bad_markers_q;
+        rdata[KSC_LANE_CFG_GOOD_LSB+:KSC_LANE_MARKERS_W] = good_markers_q;
+        rdata[KSC_LANE_CFG_INVALID_LSB+:KSC_LANE_INVALID_W] = invalid_cycles_q;
+      end
       TARGET_LANE_ALLOW: rdata = 32'(lane_allow_q);
       TARGET_VOQ_CAP: rdata = 32'(voq_cap_q);
       TARGET_IRQ_STATUS: rdata = 32'(irq_status_q);
       TARGET_IRQ_ENABLE: rdata = 32'(irq_enable_q);
-      TARGET_COMMIT: rdata = 32'({commit_active, commit_refused, commit_pending, commit_round});
+      TARGET_COMMIT: begin
+        rdata[KSC_COMMIT_ROUND_LSB+:KSC_ROUND_W] = commit_round;
+        rdata[KSC_COMMIT_PENDING_BIT] = commit_pending;
+        rdata[KSC_COMMIT_REFUSED_BIT] = commit_refused;
+        rdata[KSC_COMMIT_ACTIVE_BIT] = commit_active;
+      end
       TARGET_LANE_STATUS: rdata = 32'(lane_up_i);
       TARGET_CYCLE: rdata = 32'(cycle_i);
-      TARGET_FWD_CFG: rdata = 32'({fwd_retry_q, fwd_timeout_q});
+      TARGET_FWD_CFG: begin
+        rdata[KSC_FWD_CFG_TIMEOUT_LSB+:KSC_FWD_TIMEOUT_W] = fwd_timeout_q;
+        rdata[KSC_FWD_CFG_RETRY_LSB+:KSC_FWD_RETRY_W] = fwd_retry_q;
+      end
       TARGET_MAP: rdata = 32'(ksc_map_entry_to_reg(map_read));
       TARGET_FWD_DATA: rdata = fwd_data_view[sel_link];
       TARGET_FWD_ADDR: rdata = 32'(fwd_addr_view[sel_link]);
@@ -337,21 +356,21 @@ module ksc_rx_control
       fwd_retry_q <= FwdRetryReset;
     end else if (write) begin
       unique case (target_q)
-        TARGET_CTRL: enable_q <= pwdata_i[0];
+        TARGET_CTRL: enable_q <= pwdata_i[KSC_CTRL_ENABLE_BIT];
         TARGET_PERIOD: period_q <= pwdata_i[KSC_PERIOD_W-1:0];
         TARGET_LATENCY: latency_q <= pwdata_i[KSC_LATENCY_W-1:0];
-        TARGET_RETRY_BUDGET: retry_budget_q <= pwdata_i[15:0];
+        TARGET_RETRY_BUDGET: retry_budget_q <= pwdata_i[KSC_RETRY_BUDGET_W-1:0];
         TARGET_LANE_CFG: begin
-          bad_markers_q <= pwdata_i[3:0];
-          good_markers_q <= pwdata_i[7:4];
-          invalid_cycles_q <= pwdata_i[15:8];
+          bad_markers_q <= pwdata_i[KSC_LANE_CFG_BAD_LSB+:KSC_LANE_MARKERS_W];
+          good_markers_q <= pwdata_i[KSC_LANE_CFG_GOOD_LSB+:KSC_LANE_MARKERS_W];
+          invalid_cycles_q <= pwdata_i[KSC_LANE_CFG_INVALID_LSB+:KSC_LANE_INVALID_W];
         end
         TARGET_LANE_ALLOW: lane_allow_q <= pwdata_i[LaneBits-1:0];
-        TARGET_VOQ_CAP: voq_cap_q <= pwdata_i[8:0];
+        TARGET_VOQ_CAP: voq_cap_q <= pwdata_i[KSC_VOQ_CAP_W-1:0];
         TARGET_IRQ_ENABLE: irq_enable_q <= pwdata_i[KSC_IRQ_W-1:0];
         TARGET_FWD_CFG: begin
-          fwd_timeout_q <= pwdata_i[KSC_FWD_TIMEOUT_W-1:0];
-          fwd_retry_q   <= pwdata_i[KSC_FWD_TIMEOUT_W+:KSC_FWD_RETRY_W];
+          fwd_timeout_q <= pwdata_i[KSC_FWD_CFG_TIMEOUT_LSB+:KSC_FWD_TIMEOUT_W];
+          fwd_retry_q   <= pwdata_i[KSC_FWD_CFG_RETRY_LSB+:KSC_FWD_RETRY_W];
         end
         default: ;
       endcase
@@ -359,7 +378,7 @@ module ksc_rx_control
   end
 
   assign round_set_valid_o = write && (target_q == TARGET_ROUND);
-  assign round_set_o = pwdata_i[KSC_ROUND_W-1:0];
+  assign round_set_o = pwdata_i[KSC_ROUND_VALUE_LSB+:KSC_ROUND_W];
 
   always_comb begin
     cfg_o = '0;
@@ -459,7 +478,7 @@ module ksc_rx_control
       .read_patch_i   (sel_patch),
       .read_data_o    (map_read),
       .commit_we_i    (write && target_q == TARGET_COMMIT),
-      .commit_round_i (pwdata_i[KSC_ROUND_W-1:0]),
+      .commit_round_i (pwdata_i[KSC_COMMIT_ROUND_LSB+:KSC_ROUND_W]),
       .commit_timing_i({period_q, latency_q}),
       .round_i        (round_i),
       .pending_o      (commit_pending),

@@ -45,20 +45,62 @@ package ksc_rx_control_pkg;
   localparam int unsigned KSC_FWD_TIMEOUT_W = 16;
   localparam int unsigned KSC_FWD_RETRY_W = 4;
 
-  // Patch map register layout: [0] enable, [1] bitmap, [5:2] slot, [8:6] port
-  localparam int unsigned KSC_MAP_REG_W = 9;
+  // Register fields. Each field is placed at its lowest bit, and a field
+  // without a width here takes the named width from ksc_pkg.
+  localparam int unsigned KSC_CTRL_ENABLE_BIT = 0;
+  localparam int unsigned KSC_ROUND_VALUE_LSB = 0;
+  localparam int unsigned KSC_ROUND_PENDING_BIT = 16;
+  localparam int unsigned KSC_RETRY_BUDGET_W = 16;
+  localparam int unsigned KSC_LANE_CFG_BAD_LSB = 0;
+  localparam int unsigned KSC_LANE_CFG_GOOD_LSB = 4;
+  localparam int unsigned KSC_LANE_CFG_INVALID_LSB = 8;
+  localparam int unsigned KSC_LANE_MARKERS_W = 4;
+  localparam int unsigned KSC_LANE_INVALID_W = 8;
+  localparam int unsigned KSC_VOQ_CAP_W = 9;
+  localparam int unsigned KSC_COMMIT_ROUND_LSB = 0;
+  localparam int unsigned KSC_COMMIT_PENDING_BIT = 16;
+  localparam int unsigned KSC_COMMIT_REFUSED_BIT = 17;
+  localparam int unsigned KSC_COMMIT_ACTIVE_BIT = 18;
+  localparam int unsigned KSC_FWD_CFG_TIMEOUT_LSB = 0;
+  localparam int unsigned KSC_FWD_CFG_RETRY_LSB = 16;
+  localparam int unsigned KSC_FWD_STATUS_BUSY_BIT = 0;
+  localparam int unsigned KSC_FWD_STATUS_ACKED_BIT = 1;
+  localparam int unsigned KSC_FWD_STATUS_FAILED_BIT = 2;
+  localparam int unsigned KSC_FWD_STATUS_REFUSED_BIT = 3;
+  localparam int unsigned KSC_FWD_STATUS_TAG_LSB = 8;
+  localparam int unsigned KSC_FWD_STATUS_ATTEMPTS_LSB = 16;
+  localparam int unsigned KSC_FWD_STATUS_ATTEMPTS_W = KSC_FWD_RETRY_W;
+
+  // TX_STATUS holds STATUS payload byte 0 and bytes 2 and 3
+  localparam int unsigned KSC_TX_STATUS_FLAGS_LSB = 0;
+  localparam int unsigned KSC_TX_STATUS_FLAGS_W = 8;
+  localparam int unsigned KSC_TX_STATUS_DROPS_LSB = 16;
+  localparam int unsigned KSC_TX_STATUS_DROPS_W = 16;
+
+  // Patch map entry
+  localparam int unsigned KSC_MAP_ENABLE_BIT = 0;
+  localparam int unsigned KSC_MAP_BITMAP_BIT = 1;
+  localparam int unsigned KSC_MAP_SLOT_LSB = 2;
+  localparam int unsigned KSC_MAP_PORT_LSB = 6;
+  localparam int unsigned KSC_MAP_REG_W = KSC_MAP_PORT_LSB + KSC_PORT_W;
 
   function automatic ksc_map_entry_t ksc_map_entry_from_reg(input logic [KSC_MAP_REG_W-1:0] value);
     ksc_map_entry_t entry;
-    entry.enable = value[0];
-    entry.bitmap = value[1];
-    entry.slot   = value[5:2];
-    entry.port   = value[8:6];
+    entry.enable = value[KSC_MAP_ENABLE_BIT];
+    entry.bitmap = value[KSC_MAP_BITMAP_BIT];
+    entry.slot   = value[KSC_MAP_SLOT_LSB+:KSC_SLOT_W];
+    entry.port   = value[KSC_MAP_PORT_LSB+:KSC_PORT_W];
     return entry;
   endfunction
 
   function automatic logic [KSC_MAP_REG_W-1:0] ksc_map_entry_to_reg(input ksc_map_entry_t entry);
-    return {entry.port, entry.slot, entry.bitmap, entry.enable};
+    logic [KSC_MAP_REG_W-1:0] value;
+    value = '0;
+    value[KSC_MAP_ENABLE_BIT] = entry.enable;
+    value[KSC_MAP_BITMAP_BIT] = entry.bitmap;
+    value[KSC_MAP_SLOT_LSB+:KSC_SLOT_W] = entry.slot;
+    value[KSC_MAP_PORT_LSB+:KSC_PORT_W] = entry.port;
+    return value;
   endfunction
 
 endpackage

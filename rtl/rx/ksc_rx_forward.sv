@@ -144,7 +144,9 @@ module ksc_rx_forward
     if (!rst_ni) begin
       tx_status_q <= '0;
     end else if (txstat_valid_i) begin
-      tx_status_q <= {txstat_i[31:16], 8'd0, txstat_i[7:0]};
+      tx_status_q <= '0;
+      tx_status_q[KSC_TX_STATUS_FLAGS_LSB+:KSC_TX_STATUS_FLAGS_W] <= txstat_i[7:0];
+      tx_status_q[KSC_TX_STATUS_DROPS_LSB+:KSC_TX_STATUS_DROPS_W] <= txstat_i[31:16];
     end
   end
 
@@ -160,7 +162,15 @@ module ksc_rx_forward
   assign busy_o = (state_q != FWD_IDLE);
   assign data_o = data_q;
   assign addr_o = addr_q;
-  assign status_o = {12'd0, attempts_shown, tag_q, 4'd0, refused_q, failed_q, acked_q, busy_o};
+  always_comb begin
+    status_o = '0;
+    status_o[KSC_FWD_STATUS_BUSY_BIT] = busy_o;
+    status_o[KSC_FWD_STATUS_ACKED_BIT] = acked_q;
+    status_o[KSC_FWD_STATUS_FAILED_BIT] = failed_q;
+    status_o[KSC_FWD_STATUS_REFUSED_BIT] = refused_q;
+    status_o[KSC_FWD_STATUS_TAG_LSB+:KSC_TAG_W] = tag_q;
+    status_o[KSC_FWD_STATUS_ATTEMPTS_LSB+:KSC_FWD_STATUS_ATTEMPTS_W] = attempts_shown;
+  end
   assign tx_status_o = tx_status_q;
 
   logic unused_txstat;

@@ -1,0 +1,727 @@
+// The software register header against the RTL: its names and values against
+// the packages, and its reset values and fields against the receive build over
+// APB and a transmit register file through its write port
+`timescale 1ns / 1ps
+
+module tb_regs_header;
+
+  import ksc_pkg::*;
+  import ksc_rx_control_pkg::*;
+
+  parameter int unsigned NUM_LINKS = 8;
+  parameter int unsigned NUM_PORTS = 8;
+
+  import "DPI-C" function int ksc_header_count();
+  import "DPI-C" function string ksc_header_name(int index);
+  import "DPI-C" function longint ksc_header_value(int index);
+  import "DPI-C" function int unsigned ksc_header_address(
+    int kind,
+    int first,
+    int second
+  );
+
+  // Address kinds of ksc_header_address
+  localparam int KindMap = 0;
+  localparam int KindFwdData = 1;
+  localparam int KindFwdAddr = 2;
+  localparam int KindFwdStatus = 3;
+  localparam int KindTxStatus = 4;
+  localparam int KindLinkCnt = 5;
+  localparam int KindPortCnt = 6;
+  localparam int KindLaneShift = 7;
+  localparam int KindTxPatch = 8;
+
+  int errors;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Header values by name
+  // ---------------------------------------------------------------------------
+
+  longint header[string];
+  bit compared[string];
+
+  function automatic longint field_mask(input int unsigned shift, input int unsigned width);
+    return ((64'd1 << width) - 1) << shift;
+  endfunction
+
+  // Looks a name up in the header and compares it with the RTL's value
+  task automatic expect_value(input string name, input longint value);
+    if (!header.exists(name)) begin
+      errors++;
+      $display("ERROR: %s is missing from the header", name);
+      return;
+    end
+    compared[name] = 1'b1;
+    check(header[name] == value, $sformatf(
+          "%s is 0x%0h in the header and 0x%0h in the RTL", name, header[name], value));
+  endtask
+
+  // A field as SHIFT, WIDTH and MASK
+  task automatic expect_field(input string prefix, input int unsigned shift,
+                              input int unsigned width);
+    expect_value({prefix, "_SHIFT"}, shift);
+    expect_value({prefix, "_WIDTH"}, width);
+    expect_value({prefix, "_MASK"}, field_mask(shift, width));
+  endtask
+
+  // Field of a packed transmit patch configuration, found by setting it alone
+  function automatic int unsigned patch_field_shift(input ksc_tx_patch_cfg_t ones);
+    for (int unsigned b = 0; b < $bits(ksc_tx_patch_cfg_t); b++) begin
+      if (ones[b]) return b;
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned patch_field_width(input ksc_tx_patch_cfg_t ones);
+    return $countones(ones);
+  endfunction
+
+  task automatic compare_names();
+    ksc_tx_patch_cfg_t ones;
+    int unsigned lane_cfg_reset;
+    int unsigned fwd_cfg_reset;
+
+    for (int i = 0; i < ksc_header_count(); i++) begin
+      string name;
+      name = ksc_header_name(i);
+      check(!header.exists(name), {"header name listed twice: ", name});
+      header[name] = ksc_header_value(i);
+    end
+
+    // Global registers
+    expect_value("KSC_RX_REG_ID", KSC_REG_ID);
+    expect_value("KSC_RX_REG_CTRL", KSC_REG_CTRL);
+    expect_value("KSC_RX_REG_PERIOD", KSC_REG_PERIOD);
+    expect_value("KSC_RX_REG_LATENCY", KSC_REG_LATENCY);
+    expect_value("KSC_RX_REG_ROUND", KSC_REG_ROUND);
+    expect_value("KSC_RX_REG_RETRY_BUDGET", KSC_REG_RETRY_BUDGET);
+    expect_value("KSC_RX_REG_LANE_CFG", KSC_REG_LANE_CFG);
+    expect_value("KSC_RX_REG_LANE_ALLOW", KSC_REG_LANE_ALLOW);
+    expect_value("KSC_RX_REG_VOQ_CAP", KSC_REG_VOQ_CAP);
+    expect_value("KSC_RX_REG_IRQ_STATUS", KSC_REG_IRQ_STATUS);
+    expect_value("KSC_RX_REG_IRQ_ENABLE", KSC_REG_IRQ_ENABLE);
+    expect_value("KSC_RX_REG_COMMIT", KSC_REG_COMMIT);
+    expect_value("KSC_RX_REG_LANE_STATUS", KSC_REG_LANE_STATUS);
+    expect_value("KSC_RX_REG_CYCLE", KSC_REG_CYCLE);
+    expect_value("KSC_RX_REG_FWD_CFG", KSC_REG_FWD_CFG);
+    expect_value("KSC_RX_ID_VALUE", KSC_RX_ID);
+
+    // Global register fields and reset values
+    expect_field("KSC_RX_CTRL_ENABLE", KSC_CTRL_ENABLE_BIT, 1);
+    expect_value("KSC_RX_CTRL_RESET", 0);
+    expect_field("KSC_RX_PERIOD_VALUE", 0, KSC_PERIOD_W);
+    expect_value("KSC_RX_PERIOD_RESET", KSC_PERIOD_DEFAULT);
+    expect_field("KSC_RX_LATENCY_VALUE", 0, KSC_LATENCY_W);
+    expect_value("KSC_RX_LATENCY_RESET", KSC_LATENCY_DEFAULT);
+    expect_field("KSC_RX_ROUND_VALUE", KSC_ROUND_VALUE_LSB, KSC_ROUND_W);
+    expect_field("KSC_RX_ROUND_PENDING", KSC_ROUND_PENDING_BIT, 1);
+    expect_value("KSC_RX_ROUND_RESET", field_mask(KSC_ROUND_VALUE_LSB, KSC_ROUND_W));
+    expect_field("KSC_RX_RETRY_BUDGET_VALUE", 0, KSC_RETRY_BUDGET_W);
+    expect_value("KSC_RX_RETRY_BUDGET_RESET", KSC_RETRY_BUDGET_DEFAULT);
+    expect_field("KSC_RX_LANE_CFG_BAD", KSC_LANE_CFG_BAD_LSB, KSC_LANE_MARKERS_W);
+    expect_field("KSC_RX_LANE_CFG_GOOD", KSC_LANE_CFG_GOOD_LSB, KSC_LANE_MARKERS_W);
+    expect_field("KSC_RX_LANE_CFG_INVALID", KSC_LANE_CFG_INVALID_LSB, KSC_LANE_INVALID_W);
+    lane_cfg_reset = (KSC_LANE_BAD_MARKERS_DEFAULT << KSC_LANE_CFG_BAD_LSB) |
+        (KSC_LANE_GOOD_MARKERS_DEFAULT << KSC_LANE_CFG_GOOD_LSB) |
+        (KSC_LANE_INVALID_CYCLES_DEFAULT << KSC_LANE_CFG_INVALID_LSB);
+    expect_value("KSC_RX_LANE_CFG_RESET", lane_cfg_reset);
+    expect_value("KSC_RX_LANE_WIDTH", KSC_NUM_LANES);
+    expect_value("KSC_RX_LANE_STATUS_RESET", 0);
+    expect_value("KSC_RX_LANE_ALLOW_RESET(2)", field_mask(0, 2 * KSC_NUM_LANES));
+    expect_value("KSC_RX_LANE_ALLOW_RESET(8)", field_mask(0, 8 * KSC_NUM_LANES));
+    expect_field("KSC_RX_VOQ_CAP_VALUE", 0, KSC_VOQ_CAP_W);
+    expect_value("KSC_RX_VOQ_CAP_RESET", KSC_VOQ_DEPTH);
+    expect_value("KSC_RX_IRQ_RESTART_SHIFT", KSC_IRQ_RESTART);
+    expect_value("KSC_RX_IRQ_LANE_DOWN_SHIFT", KSC_IRQ_LANE_DOWN);
+    expect_value("KSC_RX_IRQ_LANE_UP_SHIFT", KSC_IRQ_LANE_UP);
+    expect_value("KSC_RX_IRQ_DECODER_FAULT_SHIFT", KSC_IRQ_DECODER_FAULT);
+    expect_value("KSC_RX_IRQ_FWD_FAIL_SHIFT", KSC_IRQ_FWD_FAIL);
+    expect_value("KSC_RX_IRQ_CONFIG_ERROR_SHIFT", KSC_IRQ_CONFIG_ERROR);
+    expect_value("KSC_RX_IRQ_NUMBERING_SHIFT", KSC_IRQ_NUMBERING);
+    expect_value("KSC_RX_IRQ_WIDTH", KSC_IRQ_W);
+    expect_value("KSC_RX_IRQ_MASK", field_mask(0, KSC_IRQ_W));
+    expect_value("KSC_RX_IRQ_STATUS_RESET", 0);
+    expect_value("KSC_RX_IRQ_ENABLE_RESET", 0);
+    expect_field("KSC_RX_COMMIT_ROUND", KSC_COMMIT_ROUND_LSB, KSC_ROUND_W);
+    expect_field("KSC_RX_COMMIT_PENDING", KSC_COMMIT_PENDING_BIT, 1);
+    expect_field("KSC_RX_COMMIT_REFUSED", KSC_COMMIT_REFUSED_BIT, 1);
+    expect_field("KSC_RX_COMMIT_ACTIVE", KSC_COMMIT_ACTIVE_BIT, 1);
+    expect_value("KSC_RX_COMMIT_RESET", 0);
+    expect_field("KSC_RX_CYCLE_VALUE", 0, KSC_CYCLE_W);
+    expect_field("KSC_RX_FWD_CFG_TIMEOUT", KSC_FWD_CFG_TIMEOUT_LSB, KSC_FWD_TIMEOUT_W);
+    expect_field("KSC_RX_FWD_CFG_RETRY", KSC_FWD_CFG_RETRY_LSB, KSC_FWD_RETRY_W);
+    fwd_cfg_reset = (KSC_FWD_TIMEOUT_DEFAULT << KSC_FWD_CFG_TIMEOUT_LSB) |
+        (KSC_FWD_RETRIES_DEFAULT << KSC_FWD_CFG_RETRY_LSB);
+    expect_value("KSC_RX_FWD_CFG_RESET", fwd_cfg_reset);
+
+    // Patch map
+    expect_value("KSC_RX_MAP_BASE", KSC_REG_MAP_BASE);
+    expect_field("KSC_RX_MAP_ENABLE", KSC_MAP_ENABLE_BIT, 1);
+    expect_field("KSC_RX_MAP_BITMAP", KSC_MAP_BITMAP_BIT, 1);
+    expect_field("KSC_RX_MAP_SLOT", KSC_MAP_SLOT_LSB, KSC_SLOT_W);
+    expect_field("KSC_RX_MAP_PORT", KSC_MAP_PORT_LSB, KSC_PORT_W);
+    expect_value("KSC_RX_MAP_RESET", 0);
+
+    // Forwarding
+    expect_value("KSC_RX_FWD_BASE", KSC_REG_FWD_BASE);
+    expect_value("KSC_RX_FWD_STRIDE", KSC_FWD_STRIDE);
+    expect_field("KSC_RX_FWD_ADDR_VALUE", 0, KSC_TX_ADDR_W);
+    expect_field("KSC_RX_FWD_STATUS_BUSY", KSC_FWD_STATUS_BUSY_BIT, 1);
+    expect_field("KSC_RX_FWD_STATUS_ACKED", KSC_FWD_STATUS_ACKED_BIT, 1);
+    expect_field("KSC_RX_FWD_STATUS_FAILED", KSC_FWD_STATUS_FAILED_BIT, 1);
+    expect_field("KSC_RX_FWD_STATUS_REFUSED", KSC_FWD_STATUS_REFUSED_BIT, 1);
+    expect_field("KSC_RX_FWD_STATUS_TAG", KSC_FWD_STATUS_TAG_LSB, KSC_TAG_W);
+    expect_field("KSC_RX_FWD_STATUS_ATTEMPTS", KSC_FWD_STATUS_ATTEMPTS_LSB,
+                 KSC_FWD_STATUS_ATTEMPTS_W);
+    expect_field("KSC_RX_TX_STATUS_DROPS", KSC_TX_STATUS_DROPS_LSB, KSC_TX_STATUS_DROPS_W);
+    expect_value("KSC_RX_FWD_RESET", 0);
+
+    // The bits of STATUS payload byte 0 are placed by the transmitter's
+    // scheduler, which has no named constants for them, so only their place
+    // inside the byte that TX_STATUS keeps is checked here
+    foreach (header[name]) begin
+      if (name.len() > 17 && name.substr(
+              0, 16
+          ) == "KSC_RX_TX_STATUS_" && !(name.substr(
+              17, name.len() - 1
+          ) inside {"DROPS_SHIFT", "DROPS_WIDTH", "DROPS_MASK"})) begin
+        compared[name] = 1'b1;
+        if (name.substr(name.len() - 5, name.len() - 1) == "_MASK") begin
+          check((header[name] & ~field_mask(KSC_TX_STATUS_FLAGS_LSB, KSC_TX_STATUS_FLAGS_W)) == 0, {
+                name, " lies outside STATUS payload byte 0"});
+        end
+      end
+    end
+
+    // Counters
+    expect_value("KSC_RX_LINK_CNT_BASE", KSC_REG_LINK_CNT_BASE);
+    expect_value("KSC_RX_LINK_CNT_STRIDE", KSC_LINK_CNT_STRIDE);
+    expect_value("KSC_RX_PORT_CNT_BASE", KSC_REG_PORT_CNT_BASE);
+    expect_value("KSC_RX_PORT_CNT_STRIDE", KSC_PORT_CNT_STRIDE);
+    expect_value("KSC_RX_CNT_RESET", 0);
+    expect_value("KSC_RX_LINK_COUNTERS", KSC_LINK_COUNTERS);
+    expect_value("KSC_RX_PORT_COUNTERS", KSC_PORT_COUNTERS);
+    begin
+      ksc_link_counter_e link_counter;
+      ksc_port_counter_e port_counter;
+      link_counter = link_counter.first();
+      forever begin
+        expect_value({"KSC_RX_", link_counter.name()}, link_counter);
+        if (link_counter == link_counter.last()) break;
+        link_counter = link_counter.next();
+      end
+      port_counter = port_counter.first();
+      forever begin
+        expect_value({"KSC_RX_", port_counter.name()}, port_counter);
+        if (port_counter == port_counter.last()) break;
+        port_counter = port_counter.next();
+      end
+    end
+
+    // Indexed addresses as listed in the header
+    for (int link = 0; link < 8; link++) begin
+      if (!(link inside {0, 1, 7})) continue;
+      expect_value($sformatf("KSC_RX_LANE_SHIFT(%0d)", link), KSC_NUM_LANES * link);
+      expect_value($sformatf("KSC_RX_LANE_MASK(%0d)", link), field_mask(
+                   KSC_NUM_LANES * link, KSC_NUM_LANES));
+      for (int patch = 0; patch < 16; patch++) begin
+        if (patch inside {0, 9, 15}) begin
+          expect_value($sformatf("KSC_RX_MAP(%0d, %0d)", link, patch),
+                       KSC_REG_MAP_BASE + 4 * (KSC_MAX_PATCHES * link + patch));
+        end
+      end
+      expect_value($sformatf("KSC_RX_FWD_DATA(%0d)", link),
+                   KSC_REG_FWD_BASE + KSC_FWD_STRIDE * link + KSC_FWD_DATA_OFFSET);
+      expect_value($sformatf("KSC_RX_FWD_ADDR(%0d)", link),
+                   KSC_REG_FWD_BASE + KSC_FWD_STRIDE * link + KSC_FWD_ADDR_OFFSET);
+      expect_value($sformatf("KSC_RX_FWD_STATUS(%0d)", link),
+                   KSC_REG_FWD_BASE + KSC_FWD_STRIDE * link + KSC_FWD_STATUS_OFFSET);
+      expect_value($sformatf("KSC_RX_TX_STATUS(%0d)", link),
+                   KSC_REG_FWD_BASE + KSC_FWD_STRIDE * link + KSC_TX_STATUS_OFFSET);
+      expect_value($sformatf("KSC_RX_LINK_CNT(%0d, 0)", link),
+                   KSC_REG_LINK_CNT_BASE + KSC_LINK_CNT_STRIDE * link);
+      expect_value($sformatf("KSC_RX_LINK_CNT(%0d, 13)", link),
+                   KSC_REG_LINK_CNT_BASE + KSC_LINK_CNT_STRIDE * link + 4 * 13);
+      expect_value($sformatf("KSC_RX_PORT_CNT(%0d, 0)", link),
+                   KSC_REG_PORT_CNT_BASE + KSC_PORT_CNT_STRIDE * link);
+      expect_value($sformatf("KSC_RX_PORT_CNT(%0d, 5)", link),
+                   KSC_REG_PORT_CNT_BASE + KSC_PORT_CNT_STRIDE * link + 4 * 5);
+    end
+
+    // Transmit registers
+    expect_value("KSC_TX_REG_CTRL", KSC_TX_REG_CTRL);
+    expect_value("KSC_TX_REG_SEND_DEADLINE", KSC_TX_REG_SEND_DEADLINE);
+    expect_value("KSC_TX_REG_RETRY_HORIZON", KSC_TX_REG_RETRY_HORIZON);
+    expect_value("KSC_TX_REG_COMMIT", KSC_TX_REG_COMMIT);
+    expect_value("KSC_TX_REG_PATCH_BASE", KSC_TX_REG_PATCH_BASE);
+    expect_value("KSC_TX_REG_PATCH_CFG(0)", KSC_TX_REG_PATCH_BASE);
+    expect_value("KSC_TX_REG_PATCH_CFG(15)", KSC_TX_REG_PATCH_BASE + 15);
+    expect_field("KSC_TX_CTRL_ENABLE", 0, 1);
+    expect_value("KSC_TX_CTRL_RESET", 0);
+    expect_field("KSC_TX_SEND_DEADLINE_VALUE", 0, KSC_TX_TIME_W);
+    expect_value("KSC_TX_SEND_DEADLINE_RESET", KSC_SEND_DEADLINE_DEFAULT);
+    expect_field("KSC_TX_RETRY_HORIZON_VALUE", 0, KSC_TX_TIME_W);
+    expect_value("KSC_TX_RETRY_HORIZON_RESET", field_mask(0, KSC_TX_TIME_W));
+    expect_field("KSC_TX_COMMIT_ROUND", 0, KSC_ROUND_W);
+    expect_value("KSC_TX_COMMIT_RESET", 0);
+    ones = '0;
+    ones.enable = '1;
+    expect_field("KSC_TX_PATCH_ENABLE", patch_field_shift(ones), patch_field_width(ones));
+    ones = '0;
+    ones.distance = '1;
+    expect_field("KSC_TX_PATCH_DISTANCE", patch_field_shift(ones), patch_field_width(ones));
+    ones = '0;
+    ones.comp_mode = ksc_comp_mode_e'('1);
+    expect_field("KSC_TX_PATCH_MODE", patch_field_shift(ones), patch_field_width(ones));
+    ones = '0;
+    ones.history_reset = '1;
+    expect_field("KSC_TX_PATCH_HISTORY_RESET", patch_field_shift(ones), patch_field_width(ones));
+    expect_value("KSC_TX_PATCH_CFG_RESET", 0);
+    expect_value("KSC_TX_MODE_AUTO", COMP_AUTO);
+    expect_value("KSC_TX_MODE_RAW", COMP_RAW);
+    expect_value("KSC_TX_MODE_SPARSE", COMP_SPARSE);
+    expect_value("KSC_TX_MODE_RICE", COMP_RICE);
+
+    // The acknowledgement codes live only inside the transmit register file,
+    // so they are compared with what it answers (check_tx_view)
+    compared["KSC_TX_ACK_DONE"] = 1'b1;
+    compared["KSC_TX_ACK_UNKNOWN"] = 1'b1;
+    compared["KSC_TX_ACK_REFUSED"] = 1'b1;
+
+    // Every name in the header has been compared
+    foreach (header[name]) begin
+      check(compared.exists(name), {"header name not compared with the RTL: ", name});
+    end
+    $display("tb: %0d header names compared", header.num());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Receive build over APB
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  logic round_strobe;
+  logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0][7:0] phy_rx_data;
+  logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0] phy_rx_valid;
+  logic [NUM_LINKS-1:0][7:0] ret_tx_data;
+  logic [KSC_APB_ADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [NUM_PORTS-1:0] tvalid;
+  logic [NUM_PORTS-1:0][KSC_WORD_W-1:0] tdata;
+  ksc_port_user_t [NUM_PORTS-1:0] tuser;
+  logic [NUM_PORTS-1:0] tlast;
+  logic irq;
+
+  ksc_rx_top #(
+      .NUM_LINKS(NUM_LINKS),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .round_strobe_i (round_strobe),
+      .phy_rx_data_i  (phy_rx_data),
+      .phy_rx_valid_i (phy_rx_valid),
+      .ret_tx_data_o  (ret_tx_data),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (3'b000),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i('1),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tuser_o (tuser),
+      .m_axis_tlast_o (tlast),
+      .irq_o          (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.389 clk = !clk;
+  end
+
+  longint cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  task automatic apb(input bit write, input int unsigned address, input logic [31:0] data,
+                     output logic [31:0] rdata, output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = KSC_APB_ADDR_W'(address);
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.1;
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+      #0.1;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input int unsigned address, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic error;
+    apb(1'b1, address, data, rdata, error);
+    check(error === 1'b0, $sformatf("write of 0x%08h to 0x%03h refused", data, address));
+  endtask
+
+  task automatic apb_read(input int unsigned address, output logic [31:0] rdata);
+    logic error;
+    apb(1'b0, address, '0, rdata, error);
+    check(error === 1'b0, $sformatf("read of 0x%03h refused", address));
+  endtask
+
+  task automatic expect_read(input int unsigned address, input longint value, input string what);
+    logic [31:0] rdata;
+    apb_read(address, rdata);
+    check(rdata === 32'(value), $sformatf(
+          "%s (0x%03h) reads 0x%08h, the header gives 0x%08h", what, address, rdata, 32'(value)));
+  endtask
+
+  function automatic longint h(input string name);
+    if (!header.exists(name)) begin
+      $fatal(1, "tb: %s is missing from the header", name);
+    end
+    return header[name];
+  endfunction
+
+  // Field value placed by the header's shift and mask
+  function automatic longint put(input string field, input longint value);
+    return (value << h({field, "_SHIFT"})) & h({field, "_MASK"});
+  endfunction
+
+  string  lane_allow_reset;
+  longint release_cycle;
+
+  task automatic check_reset_values();
+    logic [31:0] rdata;
+
+    expect_read(h("KSC_RX_REG_ID"), h("KSC_RX_ID_VALUE"), "ID");
+    expect_read(h("KSC_RX_REG_CTRL"), h("KSC_RX_CTRL_RESET"), "CTRL");
+    expect_read(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"), "PERIOD");
+    expect_read(h("KSC_RX_REG_LATENCY"), h("KSC_RX_LATENCY_RESET"), "LATENCY");
+    expect_read(h("KSC_RX_REG_ROUND"), h("KSC_RX_ROUND_RESET"), "ROUND");
+    expect_read(h("KSC_RX_REG_RETRY_BUDGET"), h("KSC_RX_RETRY_BUDGET_RESET"), "RETRY_BUDGET");
+    expect_read(h("KSC_RX_REG_LANE_CFG"), h("KSC_RX_LANE_CFG_RESET"), "LANE_CFG");
+    expect_read(h("KSC_RX_REG_LANE_ALLOW"), h(lane_allow_reset), "LANE_ALLOW");
+    expect_read(h("KSC_RX_REG_VOQ_CAP"), h("KSC_RX_VOQ_CAP_RESET"), "VOQ_CAP");
+    expect_read(h("KSC_RX_REG_IRQ_STATUS"), h("KSC_RX_IRQ_STATUS_RESET"), "IRQ_STATUS");
+    expect_read(h("KSC_RX_REG_IRQ_ENABLE"), h("KSC_RX_IRQ_ENABLE_RESET"), "IRQ_ENABLE");
+    expect_read(h("KSC_RX_REG_COMMIT"), h("KSC_RX_COMMIT_RESET"), "COMMIT");
+    expect_read(h("KSC_RX_REG_LANE_STATUS"), h("KSC_RX_LANE_STATUS_RESET"), "LANE_STATUS");
+    expect_read(h("KSC_RX_REG_FWD_CFG"), h("KSC_RX_FWD_CFG_RESET"), "FWD_CFG");
+
+    // The cycle counter runs from 0 at the synchronized release, which comes
+    // two or three edges after the reset input rises
+    apb_read(h("KSC_RX_REG_CYCLE"), rdata);
+    check(rdata <= 32'(cycle - release_cycle) && rdata + 6 >= 32'(cycle - release_cycle), $sformatf(
+          "CYCLE reads %0d, %0d cycles after the release", rdata, cycle - release_cycle));
+
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
+        expect_read(ksc_header_address(KindMap, link, patch), h("KSC_RX_MAP_RESET"), $sformatf(
+                    "map entry %0d of link %0d", patch, link));
+      end
+      expect_read(ksc_header_address(KindFwdData, link, 0), h("KSC_RX_FWD_RESET"), $sformatf(
+                  "FWD_DATA %0d", link));
+      expect_read(ksc_header_address(KindFwdAddr, link, 0), h("KSC_RX_FWD_RESET"), $sformatf(
+                  "FWD_ADDR %0d", link));
+      expect_read(ksc_header_address(KindFwdStatus, link, 0), h("KSC_RX_FWD_RESET"), $sformatf(
+                  "FWD_STATUS %0d", link));
+      expect_read(ksc_header_address(KindTxStatus, link, 0), h("KSC_RX_FWD_RESET"), $sformatf(
+                  "TX_STATUS %0d", link));
+      for (int index = 0; index < h("KSC_RX_LINK_COUNTERS"); index++) begin
+        expect_read(ksc_header_address(KindLinkCnt, link, index), h("KSC_RX_CNT_RESET"), $sformatf(
+                    "counter %0d of link %0d", index, link));
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int index = 0; index < h("KSC_RX_PORT_COUNTERS"); index++) begin
+        expect_read(ksc_header_address(KindPortCnt, port, index), h("KSC_RX_CNT_RESET"), $sformatf(
+                    "counter %0d of port %0d", index, port));
+      end
+    end
+
+    // The indexed addresses also agree with the RTL at every index
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      check(ksc_header_address(KindMap, link, 5) == KSC_REG_MAP_BASE + 4 * (16 * link + 5),
+            "map address");
+      check(ksc_header_address(KindLinkCnt, link, 3
+            ) == KSC_REG_LINK_CNT_BASE + KSC_LINK_CNT_STRIDE * link + 12, "link counter address");
+      check(ksc_header_address(KindLaneShift, link, 0) == KSC_NUM_LANES * link, "lane shift");
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      check(ksc_header_address(KindPortCnt, port, 2
+            ) == KSC_REG_PORT_CNT_BASE + KSC_PORT_CNT_STRIDE * port + 8, "port counter address");
+    end
+    for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
+      check(ksc_header_address(KindTxPatch, patch, 0) == KSC_TX_REG_PATCH_BASE + patch,
+            "transmit patch address");
+    end
+  endtask
+
+  // A write of all ones reads back as the union of the header's fields
+  task automatic check_read_back(input string register, input longint fields);
+    apb_write(h({"KSC_RX_REG_", register}), '1);
+    expect_read(h({"KSC_RX_REG_", register}), fields, {register, " after a write of all ones"});
+  endtask
+
+  task automatic check_fields();
+    logic [31:0] rdata;
+    longint value;
+    ksc_map_entry_t entry;
+
+    // Writable fields, whole registers
+    check_read_back("PERIOD", h("KSC_RX_PERIOD_VALUE_MASK"));
+    check_read_back("LATENCY", h("KSC_RX_LATENCY_VALUE_MASK"));
+    check_read_back("RETRY_BUDGET", h("KSC_RX_RETRY_BUDGET_VALUE_MASK"));
+    check_read_back("LANE_CFG", h("KSC_RX_LANE_CFG_BAD_MASK") | h("KSC_RX_LANE_CFG_GOOD_MASK") | h(
+                    "KSC_RX_LANE_CFG_INVALID_MASK"));
+    check_read_back("LANE_ALLOW", h(lane_allow_reset));
+    check_read_back("VOQ_CAP", h("KSC_RX_VOQ_CAP_VALUE_MASK"));
+    check_read_back("IRQ_ENABLE", h("KSC_RX_IRQ_MASK"));
+    check_read_back("FWD_CFG", h("KSC_RX_FWD_CFG_TIMEOUT_MASK") | h("KSC_RX_FWD_CFG_RETRY_MASK"));
+    check_read_back("CTRL", h("KSC_RX_CTRL_ENABLE_MASK"));
+    apb_write(ksc_header_address(KindMap, NUM_LINKS - 1, 15), '1);
+    expect_read(ksc_header_address(KindMap, NUM_LINKS - 1, 15), h("KSC_RX_MAP_ENABLE_MASK") | h(
+                "KSC_RX_MAP_BITMAP_MASK") | h("KSC_RX_MAP_SLOT_MASK") | h("KSC_RX_MAP_PORT_MASK"),
+                "map entry after a write of all ones");
+    apb_write(ksc_header_address(KindFwdData, 0, 0), '1);
+    expect_read(ksc_header_address(KindFwdData, 0, 0), 32'hFFFF_FFFF, "FWD_DATA");
+
+    // Fields of one register, each with its own value, as the RTL takes them
+    apb_write(h("KSC_RX_REG_LANE_CFG"), put("KSC_RX_LANE_CFG_BAD", 5) | put(
+              "KSC_RX_LANE_CFG_GOOD", 10) | put("KSC_RX_LANE_CFG_INVALID", 8'h3C));
+    @(negedge clk);
+    check(
+        u_dut.u_control.cfg_o.bad_markers == 5 && u_dut.u_control.cfg_o.good_markers == 10 &&
+              u_dut.u_control.cfg_o.invalid_cycles == 8'h3C,
+        "LANE_CFG fields");
+    apb_write(h("KSC_RX_REG_VOQ_CAP"), put("KSC_RX_VOQ_CAP_VALUE", 9'h15A));
+    @(negedge clk);
+    check(u_dut.u_control.cfg_o.voq_cap == 9'h15A, "VOQ_CAP field");
+    apb_write(ksc_header_address(KindMap, 1, 6), put("KSC_RX_MAP_ENABLE", 1) | put(
+              "KSC_RX_MAP_BITMAP", 0) | put("KSC_RX_MAP_SLOT", 4'hB) | put("KSC_RX_MAP_PORT", 3'h5
+              ));
+    @(negedge clk);
+    entry = u_dut.u_control.u_map.staged_q[1][6];
+    check(entry.enable && !entry.bitmap && entry.slot == 4'hB && entry.port == 3'h5,
+          "map entry fields");
+    apb_write(ksc_header_address(KindMap, 1, 6), put("KSC_RX_MAP_BITMAP", 1));
+    @(negedge clk);
+    entry = u_dut.u_control.u_map.staged_q[1][6];
+    check(!entry.enable && entry.bitmap && entry.slot == 0 && entry.port == 0, "map bitmap field");
+    apb_write(ksc_header_address(KindMap, 1, 6), 0);
+    apb_write(ksc_header_address(KindMap, NUM_LINKS - 1, 15), 0);
+
+    // Back to the reset values, with the enable of the interrupts
+    apb_write(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"));
+    apb_write(h("KSC_RX_REG_LATENCY"), h("KSC_RX_LATENCY_RESET"));
+    apb_write(h("KSC_RX_REG_VOQ_CAP"), h("KSC_RX_VOQ_CAP_RESET"));
+    apb_write(h("KSC_RX_REG_CTRL"), 0);
+
+    // ROUND: a set waits for the next strobe
+    apb_write(h("KSC_RX_REG_ROUND"), put("KSC_RX_ROUND_VALUE", 16'h0042));
+    expect_read(h("KSC_RX_REG_ROUND"), h("KSC_RX_ROUND_RESET") | h("KSC_RX_ROUND_PENDING_MASK"),
+                "ROUND with a set pending");
+    @(negedge clk);
+    round_strobe = 1'b1;
+    @(negedge clk);
+    round_strobe = 1'b0;
+    expect_read(h("KSC_RX_REG_ROUND"), put("KSC_RX_ROUND_VALUE", 16'h0042), "ROUND after a strobe");
+
+    // COMMIT: refused, applied, then held
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), h("KSC_RX_IRQ_MASK"));
+    apb_write(h("KSC_RX_REG_PERIOD"), put("KSC_RX_PERIOD_VALUE", 100));
+    apb_write(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0050));
+    repeat (NUM_LINKS * KSC_MAX_PATCHES + 4) @(negedge clk);
+    expect_read(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0050) | h(
+                "KSC_RX_COMMIT_REFUSED_MASK"), "COMMIT after a refusal");
+    expect_read(h("KSC_RX_REG_IRQ_STATUS"), 64'd1 << h("KSC_RX_IRQ_CONFIG_ERROR_SHIFT"),
+                "IRQ_STATUS after a refused commit");
+    check(irq === 1'b1, "irq_o with the configuration error enabled");
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), 64'd1 << h("KSC_RX_IRQ_CONFIG_ERROR_SHIFT"));
+    apb_write(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"));
+    apb_write(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0051));
+    repeat (NUM_LINKS * KSC_MAX_PATCHES + 4) @(negedge clk);
+    expect_read(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0051) | h(
+                "KSC_RX_COMMIT_ACTIVE_MASK"), "COMMIT once applied");
+    apb_write(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0060));
+    repeat (NUM_LINKS * KSC_MAX_PATCHES + 4) @(negedge clk);
+    expect_read(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0060) | h(
+                "KSC_RX_COMMIT_ACTIVE_MASK") | h("KSC_RX_COMMIT_PENDING_MASK"),
+                "COMMIT held until the switch round has passed");
+
+    // FWD_STATUS: one write that is never acknowledged, sent twice, then failed
+    apb_write(h("KSC_RX_REG_FWD_CFG"), put("KSC_RX_FWD_CFG_TIMEOUT", 40) | put(
+              "KSC_RX_FWD_CFG_RETRY", 1));
+    apb_write(ksc_header_address(KindFwdData, 0, 0), 32'h0000_0001);
+    apb_write(ksc_header_address(KindFwdAddr, 0, 0), put(
+              "KSC_RX_FWD_ADDR_VALUE", h("KSC_TX_REG_CTRL")));
+    apb_read(ksc_header_address(KindFwdStatus, 0, 0), rdata);
+    value = put("KSC_RX_FWD_STATUS_BUSY", 1) | put("KSC_RX_FWD_STATUS_TAG", 1) |
+        put("KSC_RX_FWD_STATUS_ATTEMPTS", 1);
+    check(rdata === 32'(value), $sformatf("FWD_STATUS of a write in flight reads 0x%08h", rdata));
+    repeat (200) @(negedge clk);
+    apb_read(ksc_header_address(KindFwdStatus, 0, 0), rdata);
+    value = put("KSC_RX_FWD_STATUS_FAILED", 1) | put("KSC_RX_FWD_STATUS_TAG", 1) |
+        put("KSC_RX_FWD_STATUS_ATTEMPTS", 2);
+    check(rdata === 32'(value), $sformatf("FWD_STATUS of a failed write reads 0x%08h", rdata));
+    apb_read(h("KSC_RX_REG_IRQ_STATUS"), rdata);
+    check(rdata[h("KSC_RX_IRQ_FWD_FAIL_SHIFT")] === 1'b1, "IRQ_STATUS after a failed write");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transmit register file through its write port
+  // ---------------------------------------------------------------------------
+
+  logic tx_rst_n;
+  logic tx_valid;
+  logic [KSC_TAG_W-1:0] tx_tag;
+  logic [KSC_TX_ADDR_W-1:0] tx_addr;
+  logic [31:0] tx_data;
+  ksc_tx_cfg_t tx_cfg;
+  logic ack_valid;
+  logic [KSC_TAG_W-1:0] ack_tag;
+  logic [KSC_TX_ADDR_W-1:0] ack_addr;
+  logic [7:0] ack_status;
+
+  ksc_tx_regs u_tx_regs (
+      .clk_i       (clk),
+      .rst_ni      (tx_rst_n),
+      .wr_valid_i  (tx_valid),
+      .wr_tag_i    (tx_tag),
+      .wr_addr_i   (tx_addr),
+      .wr_data_i   (tx_data),
+      .cfg_o       (tx_cfg),
+      .ack_valid_o (ack_valid),
+      .ack_ready_i (1'b1),
+      .ack_tag_o   (ack_tag),
+      .ack_addr_o  (ack_addr),
+      .ack_status_o(ack_status)
+  );
+
+  task automatic tx_write(input longint address, input longint data, input string status);
+    @(negedge clk);
+    tx_valid = 1'b1;
+    tx_tag   = tx_tag + 1'b1;
+    tx_addr  = KSC_TX_ADDR_W'(address);
+    tx_data  = 32'(data);
+    @(negedge clk);
+    tx_valid = 1'b0;
+    while (ack_valid !== 1'b1) @(negedge clk);
+    check(ack_tag == tx_tag && ack_status == 8'(h(status)), $sformatf(
+          "write to transmit register 0x%02h answered %0d, the header gives %s",
+          address,
+          ack_status,
+          status
+          ));
+    @(negedge clk);
+  endtask
+
+  task automatic check_tx_view();
+    longint patch_value;
+
+    check(tx_cfg.enable == h("KSC_TX_CTRL_RESET"), "transmit CTRL reset");
+    check(tx_cfg.send_deadline == h("KSC_TX_SEND_DEADLINE_RESET"), "SEND_DEADLINE reset");
+    check(tx_cfg.retry_horizon == h("KSC_TX_RETRY_HORIZON_RESET"), "RETRY_HORIZON reset");
+    check(tx_cfg.switch_round == h("KSC_TX_COMMIT_RESET"), "transmit COMMIT reset");
+    check(tx_cfg.patch_new == '0 && tx_cfg.patch_old == '0, "PATCH_CFG reset");
+
+    tx_write(h("KSC_TX_REG_CTRL"), put("KSC_TX_CTRL_ENABLE", 1), "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_SEND_DEADLINE"), put("KSC_TX_SEND_DEADLINE_VALUE", 16'hA5C3),
+             "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_RETRY_HORIZON"), put("KSC_TX_RETRY_HORIZON_VALUE", 16'h3C5A),
+             "KSC_TX_ACK_DONE");
+    patch_value = put("KSC_TX_PATCH_ENABLE", 1) | put("KSC_TX_PATCH_DISTANCE", 5) |
+        put("KSC_TX_PATCH_MODE", h("KSC_TX_MODE_SPARSE")) | put("KSC_TX_PATCH_HISTORY_RESET", 1);
+    tx_write(ksc_header_address(KindTxPatch, 3, 0), patch_value, "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_COMMIT"), put("KSC_TX_COMMIT_ROUND", 16'h1234), "KSC_TX_ACK_DONE");
+    check(tx_cfg.enable && tx_cfg.send_deadline == 16'hA5C3 && tx_cfg.retry_horizon == 16'h3C5A,
+          "transmit CTRL, SEND_DEADLINE and RETRY_HORIZON fields");
+    check(
+        tx_cfg.patch_new[3].enable && tx_cfg.patch_new[3].distance == 5 &&
+              tx_cfg.patch_new[3].comp_mode == COMP_SPARSE && tx_cfg.patch_new[3].history_reset,
+        "PATCH_CFG fields");
+    check(tx_cfg.switch_round == 16'h1234 && tx_cfg.switch_valid, "transmit COMMIT field");
+
+    tx_write(8'h03, 0, "KSC_TX_ACK_UNKNOWN");
+    tx_write(ksc_header_address(KindTxPatch, 4, 0), put("KSC_TX_PATCH_ENABLE", 1),
+             "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_COMMIT"), 0, "KSC_TX_ACK_REFUSED");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    tx_rst_n = 1'b0;
+    round_strobe = 1'b0;
+    phy_rx_data = '1;
+    phy_rx_valid = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    tx_valid = 1'b0;
+    tx_tag = '0;
+    tx_addr = '0;
+    tx_data = '0;
+    lane_allow_reset = $sformatf("KSC_RX_LANE_ALLOW_RESET(%0d)", NUM_LINKS);
+
+    compare_names();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    tx_rst_n = 1'b1;
+    release_cycle = cycle;
+    check_tx_view();
+    check_reset_values();
+    check_fields();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -24,6 +24,7 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 | `dv/README.rst`, `dv/model/README.rst`, `dv/model/FORMATS.rst` | tests, the reference model and the top-level file formats |
 | `dv/formal/README.rst`, `dv/mutants/mutants.rst` | proofs and the mutation table |
 | `syn/README.rst` | constraints, synthesis and layout |
+| `sw/include/ksc_regs.h` | C register header of both builds as software sees them (receive registers on APB, transmit registers through forwarded writes) |
 | `tools/README.rst` | which tool runs each step, with versions |
 
 ## Features
@@ -59,6 +60,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | reset of each build alone in mid-traffic, access in the first cycle after it | release cycles exact, first-cycle transfer taken | `make test TESTS=top_tx_reset`, `top_rx_reset` |
 | decoder stall, lane loss | other ports exact, passed rounds dropped and counted | `make test TESTS=top_decoder_stall`, `top_lane_loss` |
 | forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, 1% on two lanes with 16 patches at d = 25 | exact | `make test TESTS=top_forced_modes`, `top_one_patch_full`, `top_density_2l_010` |
+| register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
