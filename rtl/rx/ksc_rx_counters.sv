@@ -1,9 +1,11 @@
 // Saturating 32-bit event counters held in a RAM. Each counter gathers its
-// increments in a small accumulator, and a round robin reads one counter per
-// cycle and writes back the RAM value plus its accumulator. A clear zeroes the
+// increments in a small accumulator, and a round robin takes one counter per
+// cycle: its accumulator is moved into a flight register while the RAM is
+// read, and the sum goes back to the RAM in the next cycle. A clear zeroes the
 // accumulator and marks the RAM value stale until the next write back, so the
 // RAM write port has one user. A register read takes the RAM read port in the
-// transfer's setup phase and adds the accumulator, so reads are exact.
+// transfer's setup phase and adds the accumulator and any count in flight, so
+// reads are exact.
 `include "ksc_assert.svh"
 
 module ksc_rx_counters #(
@@ -28,7 +30,7 @@ module ksc_rx_counters #(
   localparam logic [IndexW-1:0] LastIndex = IndexW'(NUM_COUNTERS - 1);
 
   function automatic logic [CountW-1:0] add_saturate(input logic [CountW-1:0] value,
-                                                     input logic [AccW-1:0] increment);
+                                                     input logic [AccW:0] increment);
     logic [CountW:0] sum;
     sum = {1'b0, value} + (CountW + 1)'(increment);
     return sum[CountW] ? '1 : sum[CountW-1:0];
@@ -66,20 +68,20 @@ module ksc_rx_counters #(
 
   // Accumulator selection. The counter count need not be a power of two, so
   // the selection is an AND-OR over the counters that gives zero past the end.
-  logic [AccW-1:0] fetch_acc;
-  logic fetch_stale;
+  logic [AccW-1:0] take_acc;
+  logic take_stale;
   logic [AccW-1:0] read_acc;
   logic read_stale;
 
   always_comb begin
-    fetch_acc = '0;
-    fetch_stale = 1'b0;
-    read_acc = '0;
+    take_acc   = '0;
+    take_stale = 1'b0;
+    read_acc   = '0;
     read_stale = 1'b0;
     for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
-      if (fetch_index_q == IndexW'(k)) begin
-        fetch_acc   = acc_q[k];
-        fetch_stale = stale_q[k];
+      if (robin_q == IndexW'(k)) begin
+        take_acc   = acc_q[k];
+        take_stale = stale_q[k];
       end
       if (read_index_i == IndexW'(k)) begin
         read_acc   = acc_q[k];
@@ -88,10 +90,32 @@ module ksc_rx_counters #(
     end
   end
 
+  // Counts in flight between the take and the write back. A clear of the
+  // counter in the cycle it is taken leaves nothing in flight.
+  logic take;
+  logic take_cleared;
+  logic [AccW-1:0] flight_acc_q;
+  logic flight_stale_q;
+
+  assign take = !read_taken;
+  assign take_cleared = clear_valid_i && (clear_index_i == robin_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_acc_q   <= '0;
+      flight_stale_q <= 1'b1;
+    end else if (take) begin
+      flight_acc_q   <= take_cleared ? '0 : take_acc;
+      flight_stale_q <= take_cleared || take_stale;
+    end
+  end
+
   // Write back
   logic [CountW-1:0] write_data;
 
-  assign write_data = fetch_stale ? CountW'(fetch_acc) : add_saturate(ram_rdata, fetch_acc);
+  assign write_data = flight_stale_q ? CountW'(flight_acc_q) : add_saturate(
+      ram_rdata, (AccW + 1)'(flight_acc_q)
+  );
 
   ksc_ram_1r1w #(
       .DEPTH(NUM_COUNTERS),
@@ -107,13 +131,14 @@ module ksc_rx_counters #(
       .rdata_o(ram_rdata)
   );
 
-  // Accumulators
+  // Accumulators. A taken counter's RAM word is good from the write back on,
+  // and a read in between finds the count in flight.
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : gen_acc
     logic clear;
-    logic written;
+    logic taken;
 
-    assign clear   = clear_valid_i && (clear_index_i == IndexW'(k));
-    assign written = fetch_valid_q && (fetch_index_q == IndexW'(k));
+    assign clear = clear_valid_i && (clear_index_i == IndexW'(k));
+    assign taken = take && (robin_q == IndexW'(k));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -122,7 +147,7 @@ module ksc_rx_counters #(
       end else if (clear) begin
         acc_q[k]   <= '0;
         stale_q[k] <= 1'b1;
-      end else if (written) begin
+      end else if (taken) begin
         acc_q[k]   <= AccW'(inc_i[k]);
         stale_q[k] <= 1'b0;
       end else begin
@@ -130,22 +155,24 @@ module ksc_rx_counters #(
       end
     end
 
-    `KSC_ASSERT(AccumulatorBound, !(acc_q[k] == '1 && inc_i[k] && !clear && !written))
+    `KSC_ASSERT(AccumulatorBound, !(acc_q[k] == '1 && inc_i[k] && !clear && !taken))
   end
 
   // Register read. The RAM returns the word from before a write back in the
-  // same cycle, and the accumulator is taken before that write back clears
-  // it, so the two add up to the count either way.
+  // same cycle, so a counter in flight adds its flight count to the read.
+  logic flight_hit;
   logic stale_read_q;
-  logic [AccW-1:0] acc_read_q;
+  logic [AccW:0] acc_read_q;
+
+  assign flight_hit = fetch_valid_q && (fetch_index_q == read_index_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_read_q <= 1'b0;
       acc_read_q   <= '0;
     end else if (read_taken) begin
-      stale_read_q <= read_stale;
-      acc_read_q   <= read_acc;
+      stale_read_q <= flight_hit ? flight_stale_q : read_stale;
+      acc_read_q   <= (AccW + 1)'(read_acc) + (flight_hit ? (AccW + 1)'(flight_acc_q) : '0);
     end
   end
 
@@ -157,7 +184,8 @@ module ksc_rx_counters #(
   `KSC_ASSERT(ClearIndexRange, clear_valid_i |-> clear_index_i <= LastIndex)
   `KSC_ASSERT(ReadIndexRange, read_valid_i |-> read_index_i <= LastIndex)
   `KSC_ASSERT(ReadsApart, read_valid_i |=> !read_valid_i)
-  `KSC_COVER(ReadDuringWriteBack, read_taken && fetch_valid_q && fetch_index_q == read_index_i)
+  `KSC_COVER(ReadDuringWriteBack, read_taken && flight_hit)
+  `KSC_COVER(ClearWhileTaken, take && take_cleared)
 
   if (NUM_COUNTERS < 2) begin : gen_size_check
     $error("ksc_rx_counters needs at least two counters");

@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_ram_1r1w.sv
+rtl/rx/ksc_rx_counters.sv
+dv/unit/control/tb_rx_counters.sv

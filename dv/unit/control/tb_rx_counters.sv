@@ -1,0 +1,146 @@
+// Counter RAM with its accumulators: increments, clears and reads at random,
+// steered onto the counter being taken and the counter in flight
+`timescale 1ns / 1ps
+
+module tb_rx_counters;
+
+  parameter int unsigned NUM_COUNTERS = 7;
+  parameter int unsigned CYCLES = 40000;
+
+  localparam int unsigned IndexW = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1;
+
+  logic clk;
+  logic rst_n;
+  logic [NUM_COUNTERS-1:0] inc;
+  logic clear_valid;
+  logic [IndexW-1:0] clear_index;
+  logic read_valid;
+  logic [IndexW-1:0] read_index;
+  logic [31:0] read_data;
+
+  ksc_rx_counters #(
+      .NUM_COUNTERS(NUM_COUNTERS)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .inc_i        (inc),
+      .clear_valid_i(clear_valid),
+      .clear_index_i(clear_index),
+      .read_valid_i (read_valid),
+      .read_index_i (read_index),
+      .read_data_o  (read_data)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.389 clk = !clk;
+  end
+
+  int errors;
+  longint unsigned model[NUM_COUNTERS];
+
+  // Cases the test must reach
+  int unsigned reads;
+  int unsigned flight_reads;
+  int unsigned stale_flight_reads;
+  int unsigned take_clears;
+  int unsigned flight_clears;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  function automatic logic [IndexW-1:0] any_counter();
+    return IndexW'($urandom % NUM_COUNTERS);
+  endfunction
+
+  initial begin
+    bit read_open;
+    int unsigned read_counter;
+    longint unsigned read_expect;
+    int unsigned density;
+
+    errors = 0;
+    reads = 0;
+    flight_reads = 0;
+    stale_flight_reads = 0;
+    take_clears = 0;
+    flight_clears = 0;
+    rst_n = 1'b0;
+    inc = '0;
+    clear_valid = 1'b0;
+    clear_index = '0;
+    read_valid = 1'b0;
+    read_index = '0;
+    read_open = 1'b0;
+    read_counter = 0;
+    read_expect = 0;
+    for (int k = 0; k < NUM_COUNTERS; k++) model[k] = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Answer of the read set up in the previous cycle
+      if (read_open) begin
+        check(read_data == 32'(read_expect), $sformatf(
+              "counter %0d reads %0d, expected %0d", read_counter, read_data, read_expect));
+      end
+
+      // Stimulus of this cycle. The density changes every 2,000 cycles, so
+      // some counters go quiet and others count in every cycle.
+      density = (cycle / 2000) % 3 == 0 ? 100 : ((cycle / 2000) % 3 == 1 ? 40 : 5);
+      for (int k = 0; k < NUM_COUNTERS; k++) inc[k] = ($urandom % 100) < density;
+
+      clear_valid = ($urandom % 6) == 0;
+      unique case ($urandom % 3)
+        0: clear_index = u_dut.robin_q;
+        1: clear_index = u_dut.fetch_index_q;
+        default: clear_index = any_counter();
+      endcase
+      // A read follows no read and no clear, as APB transfers do
+      read_open  = !read_valid && !clear_valid && ($urandom % 2) == 0;
+      read_valid = read_open;
+      read_index = ($urandom % 2) == 0 ? u_dut.fetch_index_q : any_counter();
+      if (read_open) begin
+        reads++;
+        read_counter = read_index;
+        read_expect  = model[read_index];
+        if (u_dut.fetch_valid_q && read_index == u_dut.fetch_index_q) begin
+          flight_reads++;
+          if (u_dut.flight_stale_q) stale_flight_reads++;
+        end
+      end
+      if (clear_valid && !read_valid && clear_index == u_dut.robin_q) take_clears++;
+      if (clear_valid && u_dut.fetch_valid_q && clear_index == u_dut.fetch_index_q) begin
+        flight_clears++;
+      end
+
+      // Counts after this cycle's edge: a clear wins over an increment
+      @(posedge clk);
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        if (clear_valid && clear_index == IndexW'(k)) model[k] = 0;
+        else if (inc[k]) model[k]++;
+      end
+    end
+
+    $display(
+        "tb: %0d reads, %0d of a counter in flight (%0d of them stale), %0d clears of a counter being taken, %0d of a counter in flight",
+        reads, flight_reads, stale_flight_reads, take_clears, flight_clears);
+    check(flight_reads > 0 && stale_flight_reads > 0 && take_clears > 0 && flight_clears > 0,
+          "a case of the write back was never reached");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
