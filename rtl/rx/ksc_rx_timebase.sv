@@ -81,21 +81,40 @@ module ksc_rx_timebase
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] due_q;
   logic [Rounds-1:0] slot_valid_q;
 
+  // Due cycle and validity of a slot loaded by this cycle's strobe. They
+  // depend on registers only, so the strobe input just picks them.
+  logic load_use_new;
+  logic [KSC_LATENCY_W-1:0] load_latency;
+  logic [KSC_CYCLE_W-1:0] load_due;
+  logic load_valid;
+
+  assign load_use_new = version_i.new_valid && ksc_round_at_or_after(
+      round_next, version_i.switch_round
+  );
+  assign load_latency = load_use_new ? version_i.timing_new.latency : version_i.timing_old.latency;
+  assign load_due = cycle_q + KSC_CYCLE_W'(load_latency);
+  assign load_valid = load_use_new || version_i.old_valid;
+
   for (genvar s = 0; s < Rounds; s++) begin : gen_slots
     logic load;
-    logic use_new;
-    logic [KSC_LATENCY_W-1:0] latency;
+    logic hold_use_new;
+    logic [KSC_LATENCY_W-1:0] hold_latency;
+    logic [KSC_CYCLE_W-1:0] hold_due;
+    logic hold_valid;
 
     assign load = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
     assign ts_d[s] = load ? cycle_q : ts_q[s];
     assign slot_round_d[s] = load ? round_next : slot_round_q[s];
     assign filled_d[s] = load || filled_q[s];
 
-    // Version of the slot's round
-    assign use_new = version_i.new_valid && ksc_round_at_or_after(
-        slot_round_d[s], version_i.switch_round
+    // Version of the slot's round while it is not loaded
+    assign hold_use_new = version_i.new_valid && ksc_round_at_or_after(
+        slot_round_q[s], version_i.switch_round
     );
-    assign latency = use_new ? version_i.timing_new.latency : version_i.timing_old.latency;
+    assign hold_latency = hold_use_new ? version_i.timing_new.latency :
+        version_i.timing_old.latency;
+    assign hold_due = ts_q[s] + KSC_CYCLE_W'(hold_latency);
+    assign hold_valid = filled_q[s] && (hold_use_new || version_i.old_valid);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -108,8 +127,8 @@ module ksc_rx_timebase
         ts_q[s] <= ts_d[s];
         slot_round_q[s] <= slot_round_d[s];
         filled_q[s] <= filled_d[s];
-        due_q[s] <= ts_d[s] + KSC_CYCLE_W'(latency);
-        slot_valid_q[s] <= filled_d[s] && (use_new || version_i.old_valid);
+        due_q[s] <= load ? load_due : hold_due;
+        slot_valid_q[s] <= load ? load_valid : hold_valid;
       end
     end
   end
