@@ -92,9 +92,13 @@ module tb_rx_top_reset;
     end
   endtask
 
-  // Reads ID with the setup phase in the given cycle after the reset release
-  // (1 and 2 are the synchronizer's cycles) and returns the wait states seen
-  task automatic release_and_read(input int unsigned setup_cycle, output int unsigned waits);
+  // One APB transfer with its setup phase in the given cycle after the reset
+  // release (1 and 2 are the synchronizer's cycles). Returns the wait states
+  // seen, the read data and the error.
+  task automatic release_and_access(input int unsigned setup_cycle, input bit write,
+                                    input logic [11:0] address, input logic [31:0] data,
+                                    output int unsigned waits, output logic [31:0] rdata,
+                                    output logic error);
     rst_n = 1'b1;
     for (int unsigned c = 1; c < setup_cycle; c++) begin
       if (c <= 2) check_quiet($sformatf("in synchronizer cycle %0d", c));
@@ -103,8 +107,10 @@ module tb_rx_top_reset;
     if (setup_cycle <= 2) check_quiet($sformatf("in synchronizer cycle %0d", setup_cycle));
     psel = 1'b1;
     penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = KSC_REG_ID;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = 4'hF;
     @(negedge clk);
     penable = 1'b1;
     #0.1;
@@ -114,10 +120,90 @@ module tb_rx_top_reset;
       @(negedge clk);
       #0.1;
     end
-    check(prdata === KSC_RX_ID && pslverr === 1'b0, $sformatf("ID read 0x%08h", prdata));
+    rdata = prdata;
+    error = pslverr;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic release_and_read(input int unsigned setup_cycle, output int unsigned waits);
+    logic [31:0] rdata;
+    logic error;
+    release_and_access(setup_cycle, 1'b0, KSC_REG_ID, '0, waits, rdata, error);
+    check(rdata === KSC_RX_ID && error === 1'b0, $sformatf("ID read 0x%08h", rdata));
+  endtask
+
+  // A transfer while the build runs
+  task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
+                         output logic [31:0] rdata, output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.1;
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+      #0.1;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic expect_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                               input logic [31:0] expected, input string what);
+    logic [31:0] rdata;
+    logic error;
+    access (write, address, data, rdata, error);
+    check(error === 1'b0 && (write || rdata === expected), $sformatf(
+          "%s: 0x%08h with pslverr %b", what, rdata, error));
+  endtask
+
+  // Traffic of the control block: a commit, strobes, a forwarded write that
+  // waits for its acknowledgement, and a write whose access phase the reset
+  // cuts short
+  task automatic traffic_then_reset();
+    expect_access(1'b1, KSC_REG_CTRL, 32'd1, '0, "CTRL write");
+    expect_access(1'b1, KSC_REG_COMMIT, 32'd3, '0, "COMMIT write");
+    repeat (3) begin
+      @(negedge clk);
+      round_strobe = 1'b1;
+      @(negedge clk);
+      round_strobe = 1'b0;
+    end
+    expect_access(1'b1, 12'h400, 32'h0000_00A5, '0, "FWD_DATA write");
+    expect_access(1'b1, 12'h404, 32'h0000_0001, '0, "FWD_ADDR write");
+    expect_access(1'b0, 12'h408, '0, 32'h0001_0101, "FWD_STATUS of a write in flight");
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = KSC_REG_PERIOD;
+    pwdata = 32'd999;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #0.1;
+    check_quiet("at a reset in an access phase");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
   endtask
 
   initial begin
@@ -144,6 +230,36 @@ module tb_rx_top_reset;
     reset_build();
     release_and_read(2, waits);
     check(waits == 1, $sformatf("%0d wait states for a setup in the synchronizer", waits));
+
+    // Reset in mid-traffic, then a write in the first cycle after the
+    // release: taken at once, and the registers behind it are reset
+    begin
+      logic [31:0] rdata;
+      logic error;
+
+      traffic_then_reset();
+      release_and_access(3, 1'b1, KSC_REG_PERIOD, 32'd400, waits, rdata, error);
+      check(waits == 0 && error === 1'b0, $sformatf(
+            "first-cycle write: %0d wait states, pslverr %b", waits, error));
+      expect_access(1'b0, KSC_REG_PERIOD, '0, 32'd400, "PERIOD after a first-cycle write");
+      expect_access(1'b0, KSC_REG_CTRL, '0, 32'd0, "CTRL after the reset");
+      expect_access(1'b0, KSC_REG_COMMIT, '0, 32'd0, "COMMIT after the reset");
+      expect_access(1'b0, 12'h408, '0, 32'd0, "FWD_STATUS after the reset");
+
+      // A forwarding write in the first cycle finds the queue idle
+      traffic_then_reset();
+      release_and_access(3, 1'b1, 12'h400, 32'h0000_005A, waits, rdata, error);
+      check(waits == 0 && error === 1'b0, $sformatf(
+            "first-cycle FWD_DATA write: %0d wait states, pslverr %b", waits, error));
+      expect_access(1'b0, 12'h400, '0, 32'h0000_005A, "FWD_DATA after a first-cycle write");
+      expect_access(1'b0, KSC_REG_PERIOD, '0, 32'd360, "PERIOD after the reset");
+
+      // A counter read in the first cycle, through the counter RAM
+      traffic_then_reset();
+      release_and_access(3, 1'b0, KSC_REG_LINK_CNT_BASE, '0, waits, rdata, error);
+      check(waits == 0 && error === 1'b0 && rdata === 32'd0, $sformatf(
+            "first-cycle counter read: 0x%08h, %0d wait states, pslverr %b", rdata, waits, error));
+    end
 
     // Strobes and idle lanes leave the decoder ports quiet before a commit
     repeat (3) begin
