@@ -29,11 +29,25 @@ module ksc_rx_counters #(
   localparam int unsigned AccW = $clog2(MaxLag + 1);
   localparam logic [IndexW-1:0] LastIndex = IndexW'(NUM_COUNTERS - 1);
 
+  localparam int unsigned LowW = AccW + 1;
+  localparam int unsigned HighW = CountW - LowW;
+
+  // The RAM word arrives late, so the upper bits are incremented and checked
+  // for saturation beside the low add, which then only picks the result
   function automatic logic [CountW-1:0] add_saturate(input logic [CountW-1:0] value,
                                                      input logic [AccW:0] increment);
-    logic [CountW:0] sum;
-    sum = {1'b0, value} + (CountW + 1)'(increment);
-    return sum[CountW] ? '1 : sum[CountW-1:0];
+    logic [LowW:0] low;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] high_next;
+    logic high_full;
+    low = {1'b0, value[LowW-1:0]} + {1'b0, increment};
+    high = value[CountW-1:LowW];
+    high_next = high + 1'b1;
+    high_full = &high;
+    if (!low[LowW]) begin
+      return {high, low[LowW-1:0]};
+    end
+    return high_full ? '1 : {high_next, low[LowW-1:0]};
   endfunction
 
   logic [NUM_COUNTERS-1:0][AccW-1:0] acc_q;

@@ -129,6 +129,57 @@ module tb_rx_counters;
       end
     end
 
+    // Saturation: once every count is back in the RAM, the RAM words are set
+    // just below the top, and every counter counts in every cycle
+    @(negedge clk);
+    inc = '0;
+    clear_valid = 1'b0;
+    read_valid = 1'b0;
+    read_open = 1'b0;
+    repeat (2 * NUM_COUNTERS + 4) @(negedge clk);
+    begin
+      bit flying;
+      int unsigned flight;
+
+      // The write back in flight still carries the old word, so its counter
+      // is set again after it
+      flying = u_dut.fetch_valid_q;
+      flight = u_dut.fetch_index_q;
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        check(u_dut.stale_q[k] == 1'b0 && u_dut.acc_q[k] == '0, "counter not settled");
+        model[k] = 64'hFFFF_FF00 + longint'($urandom % 200);
+        u_dut.u_ram.gen_array.words_q[k] = 32'(model[k]);
+      end
+      @(negedge clk);
+      if (flying) u_dut.u_ram.gen_array.words_q[flight] = 32'(model[flight]);
+    end
+    inc = '1;
+    for (int unsigned cycle = 0; cycle < 600; cycle++) begin
+      read_open  = !read_valid && ($urandom % 2) == 0;
+      read_valid = read_open;
+      read_index = any_counter();
+      if (read_open) begin
+        read_counter = read_index;
+        read_expect  = model[read_index];
+      end
+      @(posedge clk);
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        if (model[k] < 64'hFFFF_FFFF) model[k]++;
+      end
+      @(negedge clk);
+      if (read_open) begin
+        check(read_data == 32'(read_expect), $sformatf(
+              "counter %0d reads 0x%08h near the top, expected 0x%08h",
+              read_counter,
+              read_data,
+              read_expect
+              ));
+      end
+    end
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      check(model[k] == 64'hFFFF_FFFF, "a counter did not reach the top");
+    end
+
     $display(
         "tb: %0d reads, %0d of a counter in flight (%0d of them stale), %0d clears of a counter being taken, %0d of a counter in flight",
         reads, flight_reads, stale_flight_reads, take_clears, flight_clears);
