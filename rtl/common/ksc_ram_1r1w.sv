@@ -1,9 +1,9 @@
 // RAM wrapper with one write port and one registered read port. Read data
 // appears the cycle after re_i and holds until the next read. A read and a
 // write of the same address in one cycle return the old contents. Arrays up
-// to FlopLimitBits are flops; larger ones are tiled from ASAP7 fakeregfile
-// macros when KSC_ASAP7_MACROS is defined for synthesis, and are a plain
-// array otherwise.
+// to FlopLimitBits are flops; larger ones are tiled from the ASAP7
+// fakeregfile_64x64 macro when KSC_ASAP7_MACROS is defined for synthesis, and
+// are a plain array otherwise.
 `include "ksc_assert.svh"
 
 module ksc_ram_1r1w #(
@@ -22,32 +22,6 @@ module ksc_ram_1r1w #(
 );
 
   localparam int unsigned FlopLimitBits = 4096;
-
-  // Macro choice
-  localparam int unsigned MacroKinds = 3;
-  localparam int unsigned MacroDepth[MacroKinds] = '{128, 64, 32};
-  localparam int unsigned MacroWidth[MacroKinds] = '{64, 64, 46};
-  // Footprint in units of 0.01 um^2, from the macros' LEF sizes
-  localparam int unsigned MacroArea[MacroKinds] = '{28090, 23408, 10214};
-
-  function automatic int unsigned tile_count(int unsigned tile_depth, int unsigned tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
-  endfunction
-
-  function automatic int unsigned smallest_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < MacroKinds; kind++) begin
-      if (tile_count(
-              MacroDepth[kind], MacroWidth[kind]
-          ) * MacroArea[kind] < tile_count(
-              MacroDepth[best], MacroWidth[best]
-          ) * MacroArea[best]) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
 
 `ifdef KSC_ASAP7_MACROS
   localparam bit UseMacros = (DEPTH * WIDTH > FlopLimitBits);
@@ -73,9 +47,11 @@ module ksc_ram_1r1w #(
 
   end else begin : gen_macros
 
-    localparam int unsigned Kind = smallest_kind();
-    localparam int unsigned TileDepth = MacroDepth[Kind];
-    localparam int unsigned TileWidth = MacroWidth[Kind];
+    // Every tile is a 64x64 macro. The 128x64 macro's LEF puts M4 pins level
+    // with its power straps and 0.024 um from their ends, where the router
+    // leaves DRC violations, so it is not used.
+    localparam int unsigned TileDepth = 64;
+    localparam int unsigned TileWidth = 64;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (WIDTH + TileWidth - 1) / TileWidth;
@@ -109,43 +85,17 @@ module ksc_ram_1r1w #(
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         logic [TileWidth-1:0] tile_rdata;
 
-        if (Kind == 0) begin : gen_128x64
-          fakeregfile_128x64 u_macro (
-              .raddr_in (raddr_wide[TileAddrWidth-1:0]),
-              .ren_in   (read_enable),
-              .rclk     (clk_i),
-              .rdata_out(tile_rdata),
-              .waddr_in (waddr_wide[TileAddrWidth-1:0]),
-              .wen_in   (write_enable),
-              .wclk     (clk_i),
-              .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
-          );
-        end else if (Kind == 1) begin : gen_64x64
-          fakeregfile_64x64 u_macro (
-              .raddr_in (raddr_wide[TileAddrWidth-1:0]),
-              .ren_in   (read_enable),
-              .rclk     (clk_i),
-              .rdata_out(tile_rdata),
-              .waddr_in (waddr_wide[TileAddrWidth-1:0]),
-              .wen_in   (write_enable),
-              .wclk     (clk_i),
-              .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
-          );
-        end else begin : gen_32x46
-          fakeregfile_32x46 u_macro (
-              .raddr_in (raddr_wide[TileAddrWidth-1:0]),
-              .ren_in   (read_enable),
-              .rclk     (clk_i),
-              .rdata_out(tile_rdata),
-              .waddr_in (waddr_wide[TileAddrWidth-1:0]),
-              .wen_in   (write_enable),
-              .wclk     (clk_i),
-              .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
-          );
-        end
+        fakeregfile_64x64 u_macro (
+            .raddr_in (raddr_wide[TileAddrWidth-1:0]),
+            .ren_in   (read_enable),
+            .rclk     (clk_i),
+            .rdata_out(tile_rdata),
+            .waddr_in (waddr_wide[TileAddrWidth-1:0]),
+            .wen_in   (write_enable),
+            .wclk     (clk_i),
+            .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}})
+        );
 
         assign rdata_row[row][column*TileWidth+:TileWidth] = tile_rdata;
       end

@@ -5,9 +5,8 @@ module tb_ksc_ram;
   localparam int unsigned Shapes = 5;
   localparam int unsigned Depths[Shapes] = '{32, 160, 48, 64, 256};
   localparam int unsigned Widths[Shapes] = '{16, 64, 92, 100, 79};
-  // Expected macro per shape with KSC_ASAP7_MACROS: 0 is 128x64, 1 is 64x64,
-  // 2 is 32x46 and -1 is flops
-  localparam int ExpectedKind[Shapes] = '{-1, 0, 2, 1, 0};
+  // Expected 64x64 tiles per shape with KSC_ASAP7_MACROS, 0 for flops
+  localparam int ExpectedTiles[Shapes] = '{0, 3, 2, 2, 8};
   localparam int unsigned RandomWords = 4;
 
   logic clk;
@@ -53,18 +52,18 @@ module tb_ksc_ram;
         .rdata_o(rdata)
     );
 
-    // Tile kind, as a continuous assignment so that both builds run the same processes
-    int kind_seen;
+    // Tile count, as a continuous assignment so that both builds run the same processes
+    int tiles_seen;
 `ifdef KSC_ASAP7_MACROS
-    localparam int KindWanted = ExpectedKind[shape];
-    if (KindWanted >= 0) begin : gen_kind
-      assign kind_seen = int'(u_dut.gen_macros.Kind);
+    localparam int TilesWanted = ExpectedTiles[shape];
+    if (TilesWanted > 0) begin : gen_tiles
+      assign tiles_seen = int'(u_dut.gen_macros.Rows * u_dut.gen_macros.Columns);
     end else begin : gen_flops
-      assign kind_seen = -1;
+      assign tiles_seen = 0;
     end
 `else
-    localparam int KindWanted = -1;
-    assign kind_seen = -1;
+    localparam int TilesWanted = 0;
+    assign tiles_seen = 0;
 `endif
 
     initial begin
@@ -79,9 +78,9 @@ module tb_ksc_ram;
       signature = '0;
       foreach (written[i]) written[i] = 1'b0;
       wait (reset_done);
-      if (kind_seen != KindWanted) begin
+      if (tiles_seen != TilesWanted) begin
         errors++;
-        $error("%0dx%0d: tile kind %0d, expected %0d", Depth, Width, kind_seen, KindWanted);
+        $error("%0dx%0d: %0d tiles, expected %0d", Depth, Width, tiles_seen, TilesWanted);
       end
 
       for (int unsigned n = 0; n < Cycles; n++) begin
