@@ -15,20 +15,22 @@ export CORE_UTILIZATION = 45
 else
 # The receive build is laid out at NUM_LINKS = NUM_PORTS = 2
 export DESIGN_NAME = ksc_rx_top
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 40
+# The stage reports of the metrics pass take long at this size
+export SKIP_REPORT_METRICS = 1
 endif
 export PLACE_DENSITY = 0.60
 
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LEFS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/fakeregfile_$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(macro).lib)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Register files
-# The fakeregfile macros have LEF and timing views only, so their cells are
+# The fakeregfile_64x64 macro has LEF and timing views only, so its cells are
 # allowed to stay empty in the GDS.
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
