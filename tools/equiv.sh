@@ -8,8 +8,7 @@ lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 lib_list=""
 for lib in asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeregfile_128x64.lib fakeregfile_64x64.lib \
-  fakeregfile_32x46.lib; do
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeregfile_64x64.lib; do
   lib_list="$lib_list${lib_list:+, }'$lib_dir/$lib'"
 done
 

@@ -3,7 +3,7 @@
 # file and provides BUILD, BUILDS, <build>_FILES, _TOP and _PARAMS and check.
 
 FLOW_HOME ?= /opt/orfs/flow
-FLOW_THREADS ?= $(shell nproc)
+FLOW_THREADS ?= 4
 SYNTH_TIMEOUT ?= 7200
 PNR_TIMEOUT ?= 7200
 SDC := syn/constraints.sdc
@@ -30,7 +30,7 @@ else \
 fi;
 endef
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-gate
 
 synth: CHECK_TIMEOUT = $(SYNTH_TIMEOUT)
 synth:
@@ -55,6 +55,42 @@ LAYOUT_CMD = $(MAKE) --no-print-directory -C $(call LAYOUT_DIR,$(1)) -f $(FLOW_H
   WORK_HOME=$(call LAYOUT_DIR,$(1)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(FLOW_THREADS) \
   SYNTH_NETLIST_FILES=$(call LAYOUT_DIR,$(1))/synth/netlist.v $(2)
 
+# Netlist runs: the kit's cell models, specify blocks off, the macro's simulation model
+CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(CELL_MODEL_DIR)/empty.v
+GATE_SIM = poppy sim --timescale 1ns/1ps -nospecify --seed 1
+GATE_ROUNDS ?= 30
+GATE_CASE ?= dv/tests/cases/gate_2x2_raw.json
+tx_GATE_DEFINES :=
+rx_GATE_DEFINES := +define+KSC_GATE_RX
+
+# The testbench sets NUM_LINKS and NUM_PORTS on the receive build, so the copy
+# of each netlist gets them as unused parameters, at the layout size.
+# $(call GATE_NETLIST,NAME)
+GATE_NETLIST = $(call LAYOUT_DIR,$(1))/gate/netlist.v
+GATE_NETLIST_CMD = sh -c 'mkdir -p $(call LAYOUT_DIR,$(1))/gate && \
+  sed "s/^module $(2)(/module $(2) \#(parameter int unsigned NUM_LINKS = 2, parameter int unsigned NUM_PORTS = 2) (/" \
+  $(call LAYOUT_DIR,$(1))/synth/netlist.v > $(call GATE_NETLIST,$(1)) && \
+  grep -q "^module $(2) \#" $(call GATE_NETLIST,$(1))'
+
+# $(call GATE_CASE_CMD,NAME): one back-to-back case, the other build from RTL
+GATE_CASE_CMD = python3 dv/tb/run_case.py --rounds $(GATE_ROUNDS) $(GATE_CASE) $(call LAYOUT_DIR,$(1))/gate/case -- \
+  $(GATE_SIM) -f dv/gate/tb_$(1)_netlist.f $(call GATE_NETLIST,$(1)) $(CELL_MODELS) \
+  --top tb_ksc_top -GNUM_LINKS=2 -GNUM_PORTS=2
+
+# $(call GATE_RESET_CMD,NAME): reset from X, control outputs known afterwards
+GATE_RESET_OUT = $(call LAYOUT_DIR,$(1))/gate/reset.out
+GATE_RESET_CMD = sh -c '$(GATE_SIM) $($(1)_GATE_DEFINES) -f dv/gate/tb_reset.f $(call GATE_NETLIST,$(1)) \
+  $(CELL_MODELS) --top tb_ksc_gate_reset > $(GATE_RESET_OUT) 2>&1; status=$$?; cat $(GATE_RESET_OUT); \
+  [ $$status -eq 0 ] && grep -qx "TEST PASSED" $(GATE_RESET_OUT)'
+
+# $(call GATE_CHECKS,NAME) on the synthesized netlist of a layout
+define GATE_CHECKS
+$(call check,pnr:$(1):gate:netlist,$(call LAYOUT_DIR,$(1))/gate/netlist.log,$(call GATE_NETLIST_CMD,$(1),$($(1)_TOP))) \
+$(call check,pnr:$(1):gate:case,$(call LAYOUT_DIR,$(1))/gate/case.log,$(call GATE_CASE_CMD,$(1))) \
+$(call check,pnr:$(1):gate:reset,$(call LAYOUT_DIR,$(1))/gate/reset.log,$(call GATE_RESET_CMD,$(1)))
+endef
+
 # $(call EQUIV_CMD,NAME,TOP)
 EQUIV_CMD = env EQUIV_DIR=$(call LAYOUT_DIR,$(1))/equiv SYNTH_DIR=$(call LAYOUT_DIR,$(1))/synth \
   NETLIST=$(call LAYOUT_RESULTS,$(1))/6_final.v FLOW_HOME=$(FLOW_HOME) THREADS=$(FLOW_THREADS) \
@@ -69,9 +105,17 @@ pnr:
 	  $(call check,pnr:$(b):synth,$(call LAYOUT_DIR,$(b))/synth/synth.log, \
 	    $(call SYNTH_CMD,$(b),$($(b)_FILES),$($(b)_TOP),$(call LAYOUT_DIR,$(b))/synth,$($(b)_LAYOUT_PARAMS))) \
 	  $(call SETUP_CHECK,pnr:$(b):synth:setup,$(call LAYOUT_DIR,$(b))/synth/summary.txt) \
+	  $(call GATE_CHECKS,$(b)) \
 	  $(call check,pnr:$(b):flow,$(call LAYOUT_DIR,$(b))/flow.log,$(call LAYOUT_CMD,$(b),finish)) \
 	  $(call check,pnr:$(b):signoff,$(call LAYOUT_DIR,$(b))/signoff.log, \
 	    $(call LAYOUT_CMD,$(b),run RUN_SCRIPT=$(abspath syn/signoff.tcl))) \
 	  grep -E '^(PASS|FAIL) ' $(call LAYOUT_DIR,$(b))/signoff.log | sed 's/^\([A-Z]*\) /\1 pnr:$(b):/'; \
 	  $(call check,pnr:$(b):equiv,$(call LAYOUT_DIR,$(b))/equiv.log,$(call EQUIV_CMD,$(b),$($(b)_TOP))) ) \
+	exit $$failed
+
+# Netlist runs alone, on the netlists that make pnr synthesized last
+pnr-gate: CHECK_TIMEOUT = $(PNR_TIMEOUT)
+pnr-gate:
+	@failed=0; \
+	$(foreach b,$(LAYOUT_BUILDS),$(call GATE_CHECKS,$(b))) \
 	exit $$failed
