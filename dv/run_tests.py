@@ -4,10 +4,14 @@
 A test with case=SCENARIO.json is a top-level test: the reference model writes its stimulus into the
 test's folder first, the simulation gets +case=FOLDER, and the model's checker must pass afterwards.
 Tests named in dv/known_issues.txt still run; a failure there is reported as KNOWN and not counted.
+Tests with the same file list, top and compile arguments share one build, made once in its own
+folder next to the test folders.
 """
 
 import argparse
 import fnmatch
+import hashlib
+import json
 import os
 import re
 import shlex
@@ -16,7 +20,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 CLOSING_LINE = "TEST PASSED"
@@ -25,6 +29,7 @@ MODEL = "dv/model/ksc_model.py"
 LOG_LIMIT_BYTES = 256 << 20
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+SIZE_PARAMETERS = {"-GNUM_LINKS=": "num_links", "-GNUM_PORTS=": "num_ports"}
 
 
 class Test:
@@ -122,18 +127,13 @@ def run_step(command, log_path, timeout, root):
     return None
 
 
-def run_test(test, root, build_root, templates):
-    folder = build_root / test.name
-    shutil.rmtree(folder, ignore_errors=True)
-    folder.mkdir(parents=True)
-    if not (root / test.filelist).is_file():
-        return test, f"file list {test.filelist} missing", folder
-
+def test_fields(test, folder, build_folder, templates):
     fields = {
         "filelist": test.filelist,
         "top": test.top,
         "seed": str(test.seed),
         "dir": str(folder),
+        "build_dir": str(build_folder),
         "compile_args": " ".join(shlex.quote(arg) for arg in test.compile_args),
         "run_args": " ".join(shlex.quote(arg) for arg in test.run_args),
         "module": test.random_init or "",
@@ -141,21 +141,76 @@ def run_test(test, root, build_root, templates):
     for stage in ("compile", "run"):
         fragment = templates[f"random_init_{stage}"] if test.random_init else ""
         fields[f"random_init_{stage}"] = fill_text(fragment, fields)
+    return fields
 
+
+def build_key(test, templates):
+    """The build command with the folders left open; tests with equal keys share one build."""
+    fields = test_fields(test, "{dir}", "{build_dir}", templates)
+    text = fill_text(templates["build"], fields)
+    if "{dir}" in text:
+        text += " " + test.name
+    return text
+
+
+class Build:
+    def __init__(self, key, folder, tests):
+        self.key = key
+        self.folder = folder
+        self.tests = tests
+        self.timeout = max(test.timeout for test in tests)
+
+
+def run_build(build, root, templates):
+    """Builds once for every test of the group; returns the build and None, or the reason it failed."""
+    shutil.rmtree(build.folder, ignore_errors=True)
+    build.folder.mkdir(parents=True)
+    (build.folder / "tests.txt").write_text("\n".join(test.name for test in build.tests) + "\n")
+    test = build.tests[0]
+    if not (root / test.filelist).is_file():
+        return build, f"file list {test.filelist} missing"
+    fields = test_fields(test, build.folder, build.folder, templates)
+    reason = run_step(fill(templates["build"], fields), build.folder / "build.log", build.timeout, root)
+    return build, reason and f"build: {reason} (log in {build.folder / 'build.log'})"
+
+
+def sized_scenario(test, root, folder):
+    """The scenario, with the receive build's size taken from the test's -G arguments when it has them."""
+    path = root / test.case
+    sizes = {}
+    for arg in test.compile_args:
+        for prefix, key in SIZE_PARAMETERS.items():
+            if arg.startswith(prefix):
+                sizes[key] = int(arg[len(prefix):])
+    if not sizes:
+        return path
+    scenario = json.loads(path.read_text())
+    scenario.update(sizes)
+    derived = folder / "scenario.json"
+    derived.write_text(json.dumps(scenario, indent=1) + "\n")
+    return derived
+
+
+def run_test(test, root, build_root, build_folder, templates):
+    folder = build_root / test.name
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    if not (root / test.filelist).is_file():
+        return test, f"file list {test.filelist} missing", folder
+
+    fields = test_fields(test, folder, build_folder, templates)
     deadline = time.monotonic() + test.timeout
     case_folder = folder / "case"
+    scenario = None
     if test.case:
         if not (root / test.case).is_file():
             return test, f"scenario {test.case} missing", folder
-        reason = run_step([sys.executable, MODEL, "gen", test.case, str(case_folder)],
+        scenario = sized_scenario(test, root, folder)
+        reason = run_step([sys.executable, MODEL, "gen", str(scenario), str(case_folder)],
                           folder / "gen.log", test.timeout, root)
         if reason:
             return test, f"stimulus: {reason}", folder
         fields["run_args"] = " ".join([fields["run_args"], shlex.quote(f"+case={case_folder}")]).strip()
-    if templates["build"].strip():
-        reason = run_step(fill(templates["build"], fields), folder / "build.log", test.timeout, root)
-        if reason:
-            return test, f"build: {reason}", folder
     remaining = int(deadline - time.monotonic())
     if remaining <= 0:
         return test, f"timed out after {test.timeout} s", folder
@@ -170,7 +225,7 @@ def run_test(test, root, build_root, templates):
         if remaining <= 0:
             return test, f"timed out after {test.timeout} s", folder
         check_log = folder / "check.log"
-        reason = run_step([sys.executable, MODEL, "check", test.case, str(case_folder)],
+        reason = run_step([sys.executable, MODEL, "check", str(scenario), str(case_folder)],
                           check_log, remaining, root)
         if reason:
             return test, f"model check: {reason}", folder
@@ -202,6 +257,8 @@ def main():
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
     parser.add_argument("--only", default="", help="run only tests whose names match this glob")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--case-args", default="",
+                        help="compile arguments added to every top-level test, such as its size")
     arguments = parser.parse_args()
 
     root = Path(__file__).resolve().parent.parent
@@ -232,25 +289,67 @@ def main():
     build_root = Path(arguments.build)
     if not build_root.is_absolute():
         build_root = root / build_root
+    shared_root = build_root.parent / f"{build_root.name}-builds"
+    case_args = shlex.split(arguments.case_args)
+    for test in tests:
+        if test.case:
+            test.compile_args += case_args
+
+    # One build per key, the longest (most tests, longest time limit) started first
+    builds = {}
+    for test in tests:
+        if templates["build"].strip():
+            key = build_key(test, templates)
+            builds.setdefault(key, []).append(test)
+    groups = []
+    for key, members in builds.items():
+        digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+        groups.append(Build(key, shared_root / f"{members[0].top}-{digest}", members))
+    groups.sort(key=lambda build: (-build.timeout, -len(build.tests)))
+
     known = read_known_issues(root)
     passed = 0
     known_failed = 0
+
+    def report(test, reason, folder):
+        nonlocal passed, failed, known_failed
+        if reason is None:
+            print(f"PASS test:{test.name}", flush=True)
+            passed += 1
+        elif test.name in known:
+            log = os.path.relpath(folder, root)
+            print(f"KNOWN test:{test.name} ({reason}; logs in {log}; known issue: {known[test.name]})",
+                  flush=True)
+            known_failed += 1
+        else:
+            log = os.path.relpath(folder, root)
+            print(f"FAIL test:{test.name} ({reason}; logs in {log})", flush=True)
+            failed += 1
+
     with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-        jobs = [pool.submit(run_test, test, root, build_root, templates) for test in tests]
-        for job in as_completed(jobs):
-            test, reason, folder = job.result()
-            if reason is None:
-                print(f"PASS test:{test.name}", flush=True)
-                passed += 1
-            elif test.name in known:
-                log = os.path.relpath(folder, root)
-                print(f"KNOWN test:{test.name} ({reason}; logs in {log}; known issue: {known[test.name]})",
-                      flush=True)
-                known_failed += 1
-            else:
-                log = os.path.relpath(folder, root)
-                print(f"FAIL test:{test.name} ({reason}; logs in {log})", flush=True)
-                failed += 1
+        running = set()
+        if groups:
+            running = {pool.submit(run_build, build, root, templates) for build in groups}
+        else:
+            running = {pool.submit(run_test, test, root, build_root, build_root / test.name, templates)
+                       for test in tests}
+        while running:
+            done, running = wait(running, return_when=FIRST_COMPLETED)
+            for job in done:
+                result = job.result()
+                if isinstance(result[0], Build):
+                    build, reason = result
+                    for test in build.tests:
+                        if reason:
+                            folder = build_root / test.name
+                            shutil.rmtree(folder, ignore_errors=True)
+                            folder.mkdir(parents=True)
+                            report(test, reason, folder)
+                        else:
+                            running.add(pool.submit(run_test, test, root, build_root, build.folder,
+                                                    templates))
+                else:
+                    report(*result)
 
     print(f"test: {passed} passed, {failed} failed, {known_failed} known issues failed as listed")
     return 1 if failed else 0

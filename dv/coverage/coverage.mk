@@ -10,5 +10,5 @@ coverage:
 	$(MAKE) --no-print-directory test SIM=verilator VERILATOR_EXTRA='--coverage-line --coverage-user' \
 	  BUILD=$(COVERAGE_BUILD) || status=1; \
 	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
-	rm -rf $(COVERAGE_BUILD)/test/verilator/*/obj; \
+	rm -rf $(COVERAGE_BUILD)/test/verilator-builds; \
 	exit $$status
