@@ -14,8 +14,9 @@ MODEL_CC_CMD = gcc -std=gnu11 -O2 -mcx16 -o $(2) $(1) -lpthread
 MODEL_TIMEOUT = 300
 
 # Test runs. The runner fills the fields in braces: {filelist} {top} {seed}
-# {dir} (the test's own build folder), {compile_args} (+define+, +incdir+,
-# -G), {run_args} (plusargs) and the random start state fragments.
+# {dir} (the test's own folder), {build_dir} (the build folder shared by every
+# test with the same build command), {compile_args} (+define+, +incdir+, -G),
+# {run_args} (plusargs) and the random start state fragments.
 SIM ?= main
 
 # Main simulator: compiles and runs in one step, four-state
@@ -28,9 +29,9 @@ TEST_main_RANDOM_INIT_RUN =
 # Verilator: the same testbenches as a binary, also used for line and branch coverage
 VERILATOR_EXTRA ?=
 TEST_verilator_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --timescale 1ns/1ps -j 2 -Mdir {dir}/obj -o sim -f {filelist} --top-module {top} \
+  --timescale 1ns/1ps -j 2 -Mdir {build_dir} -o sim -f {filelist} --top-module {top} \
   {random_init_compile} {compile_args} $(VERILATOR_EXTRA)
-TEST_verilator_RUN_CMD = {dir}/obj/sim +verilator+seed+{seed} \
+TEST_verilator_RUN_CMD = {build_dir}/sim +verilator+seed+{seed} \
   +verilator+coverage+file+{dir}/coverage.dat {random_init_run} {run_args}
 TEST_verilator_RANDOM_INIT_COMPILE = --x-initial unique --x-assign unique
 TEST_verilator_RANDOM_INIT_RUN = +verilator+rand+reset+2
