@@ -1,6 +1,7 @@
 // Unit test of the CRC functions and of ksc_crc32 at 1, 2 and 4 bytes per cycle
 module tb_ksc_crc;
   import ksc_crc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Messages = 400;
   localparam int unsigned MaxLength = 120;
@@ -15,54 +16,6 @@ module tb_ksc_crc;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  // Reference CRC-32 in the non-reflected form: each byte is bit-reversed on
-  // the way in and the remainder is reversed on the way out.
-  function automatic logic [31:0] reverse32(input logic [31:0] value);
-    logic [31:0] result;
-    for (int i = 0; i < 32; i++) result[i] = value[31-i];
-    return result;
-  endfunction
-
-  function automatic logic [31:0] reference_crc32(input byte unsigned message[$]);
-    logic [31:0] remainder;
-    remainder = 32'hFFFF_FFFF;
-    foreach (message[n]) begin
-      for (int i = 0; i < 8; i++) begin
-        logic top;
-        top = remainder[31] ^ message[n][i];
-        remainder = {remainder[30:0], 1'b0};
-        if (top) remainder = remainder ^ 32'h04C1_1DB7;
-      end
-    end
-    return ~reverse32(remainder);
-  endfunction
-
-  // Reference remainders by long division of M(x) * x^k
-  function automatic logic [6:0] reference_crc7(input logic [32:0] fields);
-    logic [39:0] dividend;
-    dividend = {fields, 7'b0};
-    for (int i = 39; i >= 7; i--) begin
-      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
-    end
-    return dividend[6:0];
-  endfunction
-
-  function automatic logic [7:0] reference_crc8(input byte unsigned message[$]);
-    logic [8:0] window;
-    window = '0;
-    foreach (message[n]) begin
-      for (int i = 7; i >= 0; i--) begin
-        window = {window[7:0], message[n][i]};
-        if (window[8]) window = window ^ 9'h107;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      window = {window[7:0], 1'b0};
-      if (window[8]) window = window ^ 9'h107;
-    end
-    return window[7:0];
-  endfunction
 
   function automatic logic [31:0] package_crc32(input byte unsigned message[$]);
     logic [31:0] crc;
@@ -105,7 +58,7 @@ module tb_ksc_crc;
     expect_equal("crc32 zero byte", package_crc32(zero), 32'hD202_EF8D);
     expect_equal("crc32 counting", package_crc32(counting), 32'h2905_8C73);
     expect_equal("crc32 name", package_crc32(name), 32'h804B_E0A9);
-    expect_equal("reference crc32 digits", reference_crc32(digits), 32'hCBF4_3926);
+    expect_equal("reference crc32 digits", ref_crc32(digits), 32'hCBF4_3926);
 
     crc7_state = Crc7Init;
     foreach (digits[n]) begin
@@ -113,7 +66,7 @@ module tb_ksc_crc;
     end
     expect_equal("crc7 digits", 32'(crc7_state), 32'h75);
     expect_equal("crc8 digits", 32'(package_crc8(digits)), 32'hF4);
-    expect_equal("reference crc8 digits", 32'(reference_crc8(digits)), 32'hF4);
+    expect_equal("reference crc8 digits", 32'(ref_crc8(digits)), 32'hF4);
   endtask
 
   task automatic check_random_functions();
@@ -123,13 +76,13 @@ module tb_ksc_crc;
       int unsigned length;
 
       fields = 33'({$urandom(), $urandom()});
-      expect_equal($sformatf("crc7 %09h", fields), 32'(crc7(fields)), 32'(reference_crc7(fields)));
+      expect_equal($sformatf("crc7 %09h", fields), 32'(crc7(fields)), 32'(ref_crc7(fields)));
 
       message.delete();
       length = $urandom_range(12, 0);
       for (int i = 0; i < length; i++) message.push_back(byte'($urandom()));
-      expect_equal("crc8 random", 32'(package_crc8(message)), 32'(reference_crc8(message)));
-      expect_equal("crc32 random", package_crc32(message), reference_crc32(message));
+      expect_equal("crc8 random", 32'(package_crc8(message)), 32'(ref_crc8(message)));
+      expect_equal("crc32 random", package_crc32(message), ref_crc32(message));
     end
   endtask
 
@@ -181,7 +134,7 @@ module tb_ksc_crc;
         start = 1'b0;
         valid = '0;
         expect_equal($sformatf("ksc_crc32 x%0d message %0d (%0d bytes)", Bytes, m, message.size()),
-                     crc, reference_crc32(message));
+                     crc, ref_crc32(message));
         expect_equal("running state", state, ~crc);
       end
 

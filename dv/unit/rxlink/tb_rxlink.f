@@ -9,4 +9,5 @@ rtl/rx/ksc_rx_segment_window.sv
 rtl/rx/ksc_rx_segbuf.sv
 rtl/rx/ksc_rx_segment.sv
 rtl/rx/ksc_rx_return_tx.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/unit/rxlink/tb_rxlink.sv

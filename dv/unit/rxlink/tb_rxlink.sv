@@ -1,6 +1,7 @@
 // Lane receiver and segment checker against a behavioural transmitter and a window model
 module tb_rxlink;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -51,43 +52,8 @@ module tb_rxlink;
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------------------
-  // Reference codes, written independently of the design's package
+  // Reference sizes, written independently of the design's package
   // ---------------------------------------------------------------------------
-
-  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
-    logic [39:0] dividend;
-    dividend = {fields, 7'b0};
-    for (int i = 39; i >= 7; i--) begin
-      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
-    end
-    return dividend[6:0];
-  endfunction
-
-  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
-    logic [15:0] dividend;
-    logic [ 7:0] remainder;
-    remainder = '0;
-    foreach (message[n]) begin
-      dividend = {remainder ^ message[n], 8'h00};
-      for (int i = 15; i >= 8; i--) begin
-        if (dividend[i]) dividend[i-:9] = dividend[i-:9] ^ 9'h107;
-      end
-      remainder = dividend[7:0];
-    end
-    return remainder;
-  endfunction
-
-  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
-    logic [31:0] value;
-    value = 32'hFFFF_FFFF;
-    foreach (message[n]) begin
-      for (int i = 0; i < 8; i++) begin
-        if (value[0] ^ message[n][i]) value = (value >> 1) ^ 32'hEDB8_8320;
-        else value = value >> 1;
-      end
-    end
-    return ~value;
-  endfunction
 
   function automatic int unsigned raw_bytes_of(input int unsigned code);
     int unsigned d;

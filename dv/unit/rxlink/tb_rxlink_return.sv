@@ -1,6 +1,7 @@
 // Return-lane transmitter against a byte-level deframer, and the lane aligner on the same stream
 module tb_rxlink_return;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Blocks = 40;
   localparam int unsigned BitOffset = 5;
@@ -11,20 +12,6 @@ module tb_rxlink_return;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
-    logic [15:0] dividend;
-    logic [ 7:0] remainder;
-    remainder = '0;
-    foreach (message[n]) begin
-      dividend = {remainder ^ message[n], 8'h00};
-      for (int i = 15; i >= 8; i--) begin
-        if (dividend[i]) dividend[i-:9] = dividend[i-:9] ^ 9'h107;
-      end
-      remainder = dividend[7:0];
-    end
-    return remainder;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Design

@@ -11,4 +11,5 @@ rtl/tx/ksc_tx_sched.sv
 rtl/tx/ksc_tx_emit.sv
 rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/unit/txlink/tb_txlink.sv

@@ -4,6 +4,7 @@
 
 module tb_txlink;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Segments = 300;
   localparam int unsigned ModelCase1Delays[5] = '{0, 2, 3, 5, 30};
@@ -16,56 +17,6 @@ module tb_txlink;
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Independent checks: CRCs by long division, header rules
-  // ---------------------------------------------------------------------------
-
-  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
-    logic [39:0] dividend;
-    dividend = {fields, 7'b0};
-    for (int i = 39; i >= 7; i--) begin
-      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
-    end
-    return dividend[6:0];
-  endfunction
-
-  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
-    logic [8:0] window;
-    window = '0;
-    foreach (message[n]) begin
-      for (int i = 7; i >= 0; i--) begin
-        window = {window[7:0], message[n][i]};
-        if (window[8]) window = window ^ 9'h107;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      window = {window[7:0], 1'b0};
-      if (window[8]) window = window ^ 9'h107;
-    end
-    return window[7:0];
-  endfunction
-
-  // Table-free zlib CRC-32, written from the IEEE 802.3 definition
-  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
-    logic [31:0] remainder;
-    remainder = 32'hFFFF_FFFF;
-    foreach (message[n]) begin
-      for (int i = 0; i < 8; i++) begin
-        logic top;
-        top = remainder[31] ^ message[n][i];
-        remainder = {remainder[30:0], 1'b0};
-        if (top) remainder = remainder ^ 32'h04C1_1DB7;
-      end
-    end
-    for (int i = 0; i < 16; i++) begin
-      logic bit_low;
-      bit_low = remainder[i];
-      remainder[i] = remainder[31-i];
-      remainder[31-i] = bit_low;
-    end
-    return ~remainder;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Design

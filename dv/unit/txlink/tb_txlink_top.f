@@ -21,4 +21,5 @@ rtl/tx/ksc_tx_emit.sv
 rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
 rtl/tx/ksc_tx_top.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/unit/txlink/tb_txlink_top.sv

@@ -3,6 +3,7 @@
 
 module tb_txlink_top;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam realtime ClockPeriod = 2.78ns;
   localparam int unsigned Patches = 16;
@@ -20,55 +21,6 @@ module tb_txlink_top;
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
-
-  // ---------------------------------------------------------------------------
-  // Independent CRCs
-  // ---------------------------------------------------------------------------
-
-  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
-    logic [39:0] dividend;
-    dividend = {fields, 7'b0};
-    for (int i = 39; i >= 7; i--) begin
-      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
-    end
-    return dividend[6:0];
-  endfunction
-
-  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
-    logic [8:0] window;
-    window = '0;
-    foreach (message[n]) begin
-      for (int i = 7; i >= 0; i--) begin
-        window = {window[7:0], message[n][i]};
-        if (window[8]) window = window ^ 9'h107;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      window = {window[7:0], 1'b0};
-      if (window[8]) window = window ^ 9'h107;
-    end
-    return window[7:0];
-  endfunction
-
-  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
-    logic [31:0] remainder;
-    remainder = 32'hFFFF_FFFF;
-    foreach (message[n]) begin
-      for (int i = 0; i < 8; i++) begin
-        logic top;
-        top = remainder[31] ^ message[n][i];
-        remainder = {remainder[30:0], 1'b0};
-        if (top) remainder = remainder ^ 32'h04C1_1DB7;
-      end
-    end
-    for (int i = 0; i < 16; i++) begin
-      logic bit_low;
-      bit_low = remainder[i];
-      remainder[i] = remainder[31-i];
-      remainder[31-i] = bit_low;
-    end
-    return ~remainder;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Design

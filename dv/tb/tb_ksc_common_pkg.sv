@@ -1,0 +1,94 @@
+// Shared testbench references: the link codes by long division and the APB requester's phases
+package tb_ksc_common_pkg;
+
+  // Header CRC-7, x^7 + x^3 + 1, over the 33 header bits
+  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
+    logic [39:0] dividend;
+    dividend = {fields, 7'b0};
+    for (int i = 39; i >= 7; i--) begin
+      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
+    end
+    return dividend[6:0];
+  endfunction
+
+  // Marker and return-lane CRC-8, x^8 + x^2 + x + 1, most significant bit first, zero start
+  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
+    logic [8:0] window;
+    window = '0;
+    foreach (message[n]) begin
+      for (int i = 7; i >= 0; i--) begin
+        window = {window[7:0], message[n][i]};
+        if (window[8]) window = window ^ 9'h107;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      window = {window[7:0], 1'b0};
+      if (window[8]) window = window ^ 9'h107;
+    end
+    return window[7:0];
+  endfunction
+
+  // Segment CRC-32 as zlib computes it, written from the IEEE 802.3 definition. Each byte goes
+  // in least significant bit first and the remainder is reversed on the way out.
+  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
+    logic [31:0] remainder;
+    logic [31:0] reversed;
+    remainder = 32'hFFFF_FFFF;
+    foreach (message[n]) begin
+      for (int i = 0; i < 8; i++) begin
+        logic top;
+        top = remainder[31] ^ message[n][i];
+        remainder = {remainder[30:0], 1'b0};
+        if (top) remainder = remainder ^ 32'h04C1_1DB7;
+      end
+    end
+    for (int i = 0; i < 32; i++) reversed[i] = remainder[31-i];
+    return ~reversed;
+  endfunction
+
+  // APB4 requester signals and responder answers
+  typedef struct packed {
+    logic [11:0] addr;
+    logic        sel;
+    logic        enable;
+    logic        write;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+    logic [2:0]  prot;
+  } tb_apb_request_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        ready;
+    logic        slverr;
+  } tb_apb_response_t;
+
+  function automatic tb_apb_request_t apb_idle();
+    tb_apb_request_t request;
+    request = '0;
+    request.strb = '1;
+    return request;
+  endfunction
+
+  // First cycle of a transfer: select without enable
+  function automatic tb_apb_request_t apb_setup(input bit write, input logic [11:0] addr,
+                                                input logic [31:0] data, input logic [3:0] strb);
+    tb_apb_request_t request;
+    request = '0;
+    request.sel = 1'b1;
+    request.write = write;
+    request.addr = addr;
+    request.wdata = data;
+    request.strb = strb;
+    return request;
+  endfunction
+
+  // Access phase: the same transfer with enable, held until ready
+  function automatic tb_apb_request_t apb_access(input tb_apb_request_t setup);
+    tb_apb_request_t request;
+    request = setup;
+    request.enable = 1'b1;
+    return request;
+  endfunction
+
+endpackage
