@@ -64,10 +64,7 @@ package tb_ksc_common_pkg;
   } tb_apb_response_t;
 
   function automatic tb_apb_request_t apb_idle();
-    tb_apb_request_t request;
-    request = '0;
-    request.strb = '1;
-    return request;
+    return '0;
   endfunction
 
   // First cycle of a transfer: select without enable

@@ -7,4 +7,5 @@ rtl/rx/ksc_rx_forward.sv
 rtl/rx/ksc_rx_map.sv
 rtl/rx/ksc_rx_counters.sv
 rtl/rx/ksc_rx_control.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/unit/control/tb_rx_control.sv

@@ -4,6 +4,7 @@
 module tb_rx_control;
 
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   parameter int unsigned NUM_LINKS = 8;
   parameter int unsigned NUM_PORTS = 8;
@@ -18,15 +19,8 @@ module tb_rx_control;
   int errors;
 
   // APB
-  logic [11:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
+  tb_apb_request_t apb_request;
+  tb_apb_response_t apb_response;
   logic irq;
 
   // Timebase
@@ -90,16 +84,16 @@ module tb_rx_control;
   ) u_control (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .paddr_i            (paddr),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .pwdata_i           (pwdata),
-      .pstrb_i            (pstrb),
-      .pprot_i            (3'b000),
-      .prdata_o           (prdata),
-      .pready_o           (pready),
-      .pslverr_o          (pslverr),
+      .paddr_i            (apb_request.addr),
+      .psel_i             (apb_request.sel),
+      .penable_i          (apb_request.enable),
+      .pwrite_i           (apb_request.write),
+      .pwdata_i           (apb_request.wdata),
+      .pstrb_i            (apb_request.strb),
+      .pprot_i            (apb_request.prot),
+      .prdata_o           (apb_response.rdata),
+      .pready_o           (apb_response.ready),
+      .pslverr_o          (apb_response.slverr),
       .irq_o              (irq),
       .cycle_i            (cycle),
       .round_i            (round),
@@ -150,24 +144,17 @@ module tb_rx_control;
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = data;
-    pstrb = strb;
+    apb_request = apb_setup(write, addr, data, strb);
     snapshot_counters();
     @(negedge clk);
-    penable = 1'b1;
+    apb_request = apb_access(apb_request);
     #0.1;
-    check(pready === 1'b1, "pready low in the access phase");
-    rdata = prdata;
-    err   = pslverr;
+    check(apb_response.ready === 1'b1, "pready low in the access phase");
+    rdata = apb_response.rdata;
+    err   = apb_response.slverr;
     @(posedge clk);
     #0.1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    apb_request = apb_idle();
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, input bit expect_err);
@@ -252,7 +239,8 @@ module tb_rx_control;
     logic [NumCounters-1:0] inc;
     inc   = {port_count, link_count};
     clear = -1;
-    if (psel && penable && pwrite && pstrb == 4'hF) clear = counter_of_address(paddr);
+    if (apb_request.sel && apb_request.enable && apb_request.write && apb_request.strb == 4'hF)
+      clear = counter_of_address(apb_request.addr);
     for (int k = 0; k < NumCounters; k++) begin
       if (k == clear) begin
         model_count[k] = 0;
@@ -479,18 +467,12 @@ module tb_rx_control;
     expect_reg(KSC_REG_ROUND, 32'h0000_0101, '1);
     // A set and a strobe in one cycle: the strobe counts on, the set waits
     @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = KSC_REG_ROUND;
-    pwdata = 32'h0000_0200;
-    pstrb  = 4'hF;
+    apb_request = apb_setup(1'b1, KSC_REG_ROUND, 32'h0000_0200, 4'hF);
     @(negedge clk);
-    penable = 1'b1;
+    apb_request = apb_access(apb_request);
     round_strobe = 1'b1;
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    apb_request = apb_idle();
     round_strobe = 1'b0;
     expect_reg(KSC_REG_ROUND, 32'h0001_0102, '1);
     strobe_round();
@@ -739,18 +721,12 @@ module tb_rx_control;
     check(irq == 1'b0, "irq follows the cleared bit");
     // A clear and a new event on one bit in one cycle: the bit stays set
     @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = KSC_REG_IRQ_STATUS;
-    pwdata = 32'h7F;
-    pstrb  = 4'hF;
+    apb_request = apb_setup(1'b1, KSC_REG_IRQ_STATUS, 32'h7F, 4'hF);
     @(negedge clk);
-    penable = 1'b1;
+    apb_request = apb_access(apb_request);
     decoder_fault[0] = 1'b1;
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    apb_request = apb_idle();
     decoder_fault = '0;
     expect_reg(KSC_REG_IRQ_STATUS, 32'h08, '1);
     check(irq == 1'b1, "irq after set-wins");
@@ -783,12 +759,7 @@ module tb_rx_control;
 
   initial begin
     errors = 0;
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    apb_request = apb_idle();
     round_strobe = 0;
     ack_valid = '0;
     ack_tag = '0;
@@ -808,7 +779,7 @@ module tb_rx_control;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    check(pready === 1'b0, "pready high in reset");
+    check(apb_response.ready === 1'b0, "pready high in reset");
     @(negedge clk);
     rst_n = 1'b1;
 

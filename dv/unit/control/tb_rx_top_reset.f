@@ -21,4 +21,5 @@ rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
 rtl/rx/ksc_rx_top.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/unit/control/tb_rx_top_reset.sv

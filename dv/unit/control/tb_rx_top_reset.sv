@@ -4,6 +4,7 @@
 module tb_rx_top_reset;
 
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   parameter int unsigned NUM_LINKS = 8;
   parameter int unsigned NUM_PORTS = 8;
@@ -16,15 +17,8 @@ module tb_rx_top_reset;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0][7:0] phy_rx_data;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0] phy_rx_valid;
   logic [NUM_LINKS-1:0][7:0] ret_tx_data;
-  logic [11:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
+  tb_apb_request_t apb_request;
+  tb_apb_response_t apb_response;
   logic [NUM_PORTS-1:0] tvalid;
   logic [NUM_PORTS-1:0][KSC_WORD_W-1:0] tdata;
   ksc_port_user_t [NUM_PORTS-1:0] tuser;
@@ -41,16 +35,16 @@ module tb_rx_top_reset;
       .phy_rx_data_i  (phy_rx_data),
       .phy_rx_valid_i (phy_rx_valid),
       .ret_tx_data_o  (ret_tx_data),
-      .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (3'b000),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
+      .paddr_i        (apb_request.addr),
+      .psel_i         (apb_request.sel),
+      .penable_i      (apb_request.enable),
+      .pwrite_i       (apb_request.write),
+      .pwdata_i       (apb_request.wdata),
+      .pstrb_i        (apb_request.strb),
+      .pprot_i        (apb_request.prot),
+      .prdata_o       (apb_response.rdata),
+      .pready_o       (apb_response.ready),
+      .pslverr_o      (apb_response.slverr),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i('1),
       .m_axis_tdata_o (tdata),
@@ -73,7 +67,7 @@ module tb_rx_top_reset;
 
   // Ports that must be quiet while the build is in reset
   task automatic check_quiet(input string when);
-    check(pready === 1'b0, {"pready high ", when});
+    check(apb_response.ready === 1'b0, {"pready high ", when});
     check(tvalid === '0, {"tvalid high ", when});
     for (int l = 0; l < NUM_LINKS; l++) begin
       check(ret_tx_data[l] === KSC_IDLE_BYTE, $sformatf(
@@ -101,23 +95,20 @@ module tb_rx_top_reset;
       @(negedge clk);
     end
     if (setup_cycle <= 2) check_quiet($sformatf("in synchronizer cycle %0d", setup_cycle));
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = KSC_REG_ID;
+    apb_request = apb_setup(1'b0, KSC_REG_ID, '0, '0);
     @(negedge clk);
-    penable = 1'b1;
+    apb_request = apb_access(apb_request);
     #0.1;
     waits = 0;
-    while (pready !== 1'b1 && waits < 10) begin
+    while (apb_response.ready !== 1'b1 && waits < 10) begin
       waits++;
       @(negedge clk);
       #0.1;
     end
-    check(prdata === KSC_RX_ID && pslverr === 1'b0, $sformatf("ID read 0x%08h", prdata));
+    check(apb_response.rdata === KSC_RX_ID && apb_response.slverr === 1'b0, $sformatf(
+          "ID read 0x%08h", apb_response.rdata));
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_request = apb_idle();
   endtask
 
   initial begin
@@ -127,12 +118,7 @@ module tb_rx_top_reset;
     round_strobe = 1'b0;
     phy_rx_data = '1;
     phy_rx_valid = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    apb_request = apb_idle();
 
     // A transfer offered in the first cycle after the synchronized release
     // is taken at once
