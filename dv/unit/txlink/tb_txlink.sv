@@ -152,8 +152,13 @@ module tb_txlink;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  int unsigned send_count;
+
   task automatic send_segment(input segment_t s);
     int unsigned words;
+    int unsigned this_send;
+    send_count++;
+    this_send = send_count;
     words = (s.payload.size() + 7) / 8;
     if (words == 0) words = 1;
     for (int w = 0; w < words; w++) begin
@@ -183,7 +188,15 @@ module tb_txlink;
       end
     end
     last_word_cycle[build_count] = cycle;
-    seg_valid <= 1'b0;
+
+    // Valid drops at the falling edge unless another segment has started by then. Clearing it
+    // here, in the same time step as the next segment sets it, loses the set in Verilator.
+    fork
+      begin
+        @(negedge clk);
+        if (send_count == this_send) seg_valid <= 1'b0;
+      end
+    join_none
   endtask
 
   function automatic segment_t random_segment();
@@ -213,6 +226,7 @@ module tb_txlink;
     seg_valid = 1'b0;
     seg = '0;
     build_count = 0;
+    send_count = 0;
     wait (rst_n === 1'b1);
     forever begin
       @(posedge clk);
