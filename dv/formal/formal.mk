@@ -12,6 +12,7 @@ FORMAL_CHECKS := \
   xbar.fifo_bounded \
   xbar.switch \
   window.once \
+  window.expected \
   recon.d3
 
 # Checks that are open: undecided within hours, or a property that states a
@@ -19,7 +20,6 @@ FORMAL_CHECKS := \
 # They run with `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
   xbar.fifo \
-  window.expected \
   release.word \
   release.word_bounded \
   recon.d5 \

@@ -4,14 +4,17 @@ expected
 
 [options]
 mode prove
+expected: depth 4
 
 [engines]
-abc pdr
+once: abc pdr
+expected: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_rx_segment_window.sv ksc_formal_window.sv
+once: read_slang -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_rx_segment_window.sv ksc_formal_window.sv
+expected: read_slang -D SYNTHESIS -D FORMAL -G TX_RULES=1 ksc_pkg.sv ksc_rx_segment_window.sv ksc_formal_window.sv
 prep -top ksc_formal_window
-once: chformal -remove ksc_formal_window/ReplayKeepsExpected
+once: chformal -remove ksc_formal_window/ReplayMovesForward
 expected: chformal -remove ksc_formal_window/ReplayDeliversOnce
 
 [files]

@@ -20,6 +20,8 @@ module tb_formal_window;
   logic end_valid;
   ksc_seg_header_t end_header;
   logic end_crc_ok;
+  logic assign_number;
+  logic send_number;
   logic end_search;
   logic end_fits;
   logic [3:0] end_words;
@@ -34,7 +36,8 @@ module tb_formal_window;
   logic nak_ready;
 
   ksc_formal_window #(
-      .CHECK_EXPECTED(CHECK_EXPECTED)
+      .CHECK_EXPECTED(CHECK_EXPECTED),
+      .TX_RULES      (CHECK_EXPECTED)
   ) u_harness (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -45,6 +48,8 @@ module tb_formal_window;
       .end_valid_i    (end_valid),
       .end_header_i   (end_header),
       .end_crc_ok_i   (end_crc_ok),
+      .assign_i       (assign_number),
+      .send_i         (send_number),
       .end_search_i   (end_search),
       .end_fits_i     (end_fits),
       .end_words_i    (end_words),
@@ -69,10 +74,15 @@ module tb_formal_window;
   endfunction
 
   // Numbers mostly just ahead of E, sometimes a little behind it, and now
-  // and then anywhere; the tracked number is picked often.
+  // and then anywhere; the tracked number is picked often. With the
+  // transmitter's rules the numbers gather below its newest one instead, and
+  // the harness fails the CRC-32 of any good segment it could not have sent.
   function automatic logic [KSC_SEQ_W-1:0] pick_seq(logic [KSC_SEQ_W-1:0] expected);
     int unsigned roll;
     roll = $urandom_range(99);
+    if (CHECK_EXPECTED && (roll >= 15) && (roll < 80)) begin
+      return u_harness.newest_q - KSC_SEQ_W'($urandom_range(roll < 60 ? 3 : 70));
+    end
     if (roll < 15) begin
       return track_seq;
     end else if (roll < 55) begin
@@ -93,6 +103,9 @@ module tb_formal_window;
     header.replay = chance(40);
     header.round = round[KSC_ROUND_TAG_W-1:0] - 4'($urandom_range(chance(95) ? 2 : 15));
     header.seq = pick_seq(u_harness.expected);
+    if (CHECK_EXPECTED && (header.kind == SEG_CONTROL) && chance(50)) begin
+      header.seq = u_harness.newest_q + 1'b1;
+    end
     header.length = KSC_LEN_W'($urandom_range(KSC_MAX_PAYLOAD));
     end_valid  <= 1'b1;
     end_header <= header;
@@ -106,13 +119,20 @@ module tb_formal_window;
   endtask
 
   int unsigned replays_delivered;
+  int unsigned replays_moved;
   int unsigned gap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replays_delivered <= 0;
-    end else if (u_harness.track_delivered && end_header.replay) begin
-      replays_delivered <= replays_delivered + 1;
+      replays_moved <= 0;
+    end else begin
+      if (u_harness.track_delivered && end_header.replay) begin
+        replays_delivered <= replays_delivered + 1;
+      end
+      if (u_harness.replay_seen_q && u_harness.moved) begin
+        replays_moved <= replays_moved + 1;
+      end
     end
   end
 
@@ -127,6 +147,8 @@ module tb_formal_window;
     end_valid = 1'b0;
     end_header = '0;
     end_crc_ok = 1'b0;
+    assign_number = 1'b0;
+    send_number = 1'b0;
     end_search = 1'b0;
     end_fits = 1'b1;
     end_words = '0;
@@ -146,6 +168,8 @@ module tb_formal_window;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       cycle <= cycle + 1'b1;
       nak_ready <= chance(70);
+      assign_number <= chance(20);
+      send_number <= chance(25);
       restart <= chance(1) && chance(10);
       enable <= !(chance(1) && chance(20)) && (enable || chance(5));
       if (chance(1)) begin
@@ -167,6 +191,13 @@ module tb_formal_window;
     if (replays_delivered < MinReplays) begin
       $error("too few replays of the tracked number to cover the property");
       errors++;
+    end
+    if (CHECK_EXPECTED) begin
+      $display("good replays that moved E: %0d", replays_moved);
+      if (replays_moved < MinReplays) begin
+        $error("too few replays moved E to cover the property");
+        errors++;
+      end
     end
     if (errors == 0) begin
       $display("TEST PASSED");
