@@ -37,6 +37,58 @@ if {![file exists $drc_report]} {
   verdict drc [expr {$violations == 0}] "$violations router violations"
 }
 
+# Port budgets
+# Every port but the clock needs a minimum and a maximum delay of its own. The
+# constraints are read back as written out, one line per port and bound.
+write_sdc $::env(RESULTS_DIR)/signoff.sdc
+set handle [open $::env(RESULTS_DIR)/signoff.sdc r]
+set sdc_text [read $handle]
+close $handle
+set budgets [dict create]
+foreach {-> kind value bound port} [regexp -all -inline -line \
+  {^set_(input|output)_delay (-?[0-9.]+) .*-(min|max) .*\[get_ports \{([^\}]+)\}\]$} $sdc_text] {
+  dict set budgets $kind,$port,$bound $value
+}
+set clock_ports {}
+foreach clock [get_clocks *] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set missing {}
+foreach kind {input output} {
+  foreach port [get_ports -quiet *] {
+    set name [get_full_name $port]
+    if {[get_property $port direction] ne $kind || $name in $clock_ports} {
+      continue
+    }
+    if {![dict exists $budgets $kind,$name,min] || ![dict exists $budgets $kind,$name,max]
+        || [dict get $budgets $kind,$name,min] == [dict get $budgets $kind,$name,max]} {
+      lappend missing $name
+    }
+  }
+}
+verdict ports [expr {[llength $missing] == 0 && [dict size $budgets] > 0}] \
+  "[expr {[dict size $budgets] / 2}] ports with a minimum and a maximum delay, [llength $missing] without: [lrange $missing 0 4]"
+
+# Size
+set block [ord::get_db_block]
+set cells 0
+set cell_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL} || [string match DECAP* [$master getName]]} {
+    continue
+  }
+  incr cells
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts [format "Layout: %d cells and macros, %.1f um2 of cells in a core of %.1f um2, utilization %.1f%%" \
+  $cells $cell_area $core_area [expr {100.0 * $cell_area / $core_area}]]
+
 # Timing on extracted parasitics
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
