@@ -91,6 +91,17 @@ $(call check,pnr:$(1):gate:case,$(call LAYOUT_DIR,$(1))/gate/case.log,$(call GAT
 $(call check,pnr:$(1):gate:reset,$(call LAYOUT_DIR,$(1))/gate/reset.log,$(call GATE_RESET_CMD,$(1)))
 endef
 
+# $(call SIGNOFF_LINES,NAME): the sign-off script's verdicts and size, a missing verdict fails
+SIGNOFF_CHECKS = routed drc ports setup:WC hold:WC setup:BC hold:BC
+define SIGNOFF_LINES
+grep '^Layout: ' $(call LAYOUT_DIR,$(1))/signoff.log; \
+for name in $(SIGNOFF_CHECKS); do \
+  line=$$(grep -E "^(PASS|FAIL) $$name " $(call LAYOUT_DIR,$(1))/signoff.log 2>/dev/null | head -n 1); \
+  if [ -z "$$line" ]; then echo "FAIL pnr:$(1):$$name (no verdict in $(call LAYOUT_DIR,$(1))/signoff.log)"; failed=1; \
+  else echo "$$line" | sed 's/^\([A-Z]*\) /\1 pnr:$(1):/'; case "$$line" in FAIL*) failed=1;; esac; fi; \
+done;
+endef
+
 # $(call EQUIV_CMD,NAME,TOP)
 EQUIV_CMD = env EQUIV_DIR=$(call LAYOUT_DIR,$(1))/equiv SYNTH_DIR=$(call LAYOUT_DIR,$(1))/synth \
   NETLIST=$(call LAYOUT_RESULTS,$(1))/6_final.v FLOW_HOME=$(FLOW_HOME) THREADS=$(FLOW_THREADS) \
@@ -109,7 +120,7 @@ pnr:
 	  $(call check,pnr:$(b):flow,$(call LAYOUT_DIR,$(b))/flow.log,$(call LAYOUT_CMD,$(b),finish)) \
 	  $(call check,pnr:$(b):signoff,$(call LAYOUT_DIR,$(b))/signoff.log, \
 	    $(call LAYOUT_CMD,$(b),run RUN_SCRIPT=$(abspath syn/signoff.tcl))) \
-	  grep -E '^(PASS|FAIL) ' $(call LAYOUT_DIR,$(b))/signoff.log | sed 's/^\([A-Z]*\) /\1 pnr:$(b):/'; \
+	  $(call SIGNOFF_LINES,$(b)) \
 	  $(call check,pnr:$(b):equiv,$(call LAYOUT_DIR,$(b))/equiv.log,$(call EQUIV_CMD,$(b),$($(b)_TOP))) ) \
 	exit $$failed
 
