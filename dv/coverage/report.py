@@ -32,6 +32,9 @@ UNITS = [
 # Arms of a decision: if/else/case items from line coverage, and ?: from branch coverage
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
 
+# Cover properties of the RTL: the test plan's cover points
+COVER_CALL = re.compile(r"`KSC_COVER(?:_CLK)?\s*\(\s*(\w+)")
+
 
 def unit_of(path):
     for unit, globs in UNITS:
@@ -109,7 +112,7 @@ def read_coverage(path, points, problems):
             continue
         # Instances and parameter sets of one source point are merged
         key = (source, at_line, fields.get("n", ""), fields.get("t", ""), fields.get("o", ""),
-               page if kind == "cover" else "")
+               "")
         entry = points.setdefault(key, [0, set(), kind])
         entry[0] += count
         entry[1].update(lines)
@@ -297,7 +300,7 @@ def main():
     rule_used = {where: False for where, _ in rules}
     for (source, at_line, column, point_type, arm, page), (count, lines, kind) in points.items():
         if kind == "cover":
-            covers[(source, at_line, page)] = covers.get((source, at_line, page), 0) + count
+            covers[(source, at_line)] = covers.get((source, at_line), 0) + count
             continue
         dropped = excluded.get(source, set())
         for where, by_file in rules:
@@ -318,6 +321,23 @@ def main():
         body = (ROOT / source).read_text(errors="replace") if (ROOT / source).is_file() else ""
         if re.search(r"^\s*module\b", body, re.M) and source not in line_counts:
             problems.append(f"{source}: no coverage point, no test simulates it")
+
+    # Every cover property written in the shipped RTL, with its count; one never built counts 0
+    cover_names = {}
+    for source in shipped:
+        path = ROOT / source
+        if not path.is_file():
+            continue
+        for number, text in enumerate(path.read_text(errors="replace").splitlines(), start=1):
+            if text.lstrip().startswith("`define"):
+                continue
+            match = COVER_CALL.search(text)
+            if match:
+                cover_names[(source, number)] = match.group(1)
+                covers.setdefault((source, number), 0)
+    for key in covers:
+        if key not in cover_names:
+            problems.append(f"{key[0]}:{key[1]}: cover point in the counts but no KSC_COVER call on its line")
 
     # Figures
     per_file = {}
@@ -351,6 +371,12 @@ def main():
                   f"{overall[2]:5}/{overall[3]:<5} {percent(overall[2], overall[3]):6.1f}")
     covers_hit = sum(1 for count in covers.values() if count)
     report.append("")
+    report.append(f"{'cover point':44} {'unit':9} {'count':>10}")
+    for (source, at_line), count in sorted(covers.items(), key=lambda item: (unit_of(item[0][0]), item[0])):
+        name = f"{Path(source).stem}.{cover_names.get((source, at_line), '?')}"
+        shown = f"{count:10}" if count else f"{'MISSED':>10}"
+        report.append(f"{name:44} {unit_of(source):9} {shown}")
+    report.append("")
     report.append(f"RTL cover properties hit: {covers_hit} of {len(covers)}")
     report.append(f"tests read: {len(tests) - len(notes)} of {len(tests)}")
     (out / "report.txt").write_text("\n".join(report) + "\n")
@@ -379,7 +405,7 @@ def main():
     missed_covers = sorted(key for key, count in covers.items() if not count)
     if missed_covers:
         listing.append(f"== cover properties: {len(missed_covers)} never hit")
-        for source, at_line, _ in missed_covers:
+        for source, at_line in missed_covers:
             text = (ROOT / source).read_text(errors="replace").splitlines()
             shown = text[at_line - 1].strip() if at_line <= len(text) else ""
             listing.append(f"{source}:{at_line} {shown}")
