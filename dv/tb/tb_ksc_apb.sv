@@ -1,6 +1,7 @@
 // APB4 requester: runs the register operations of the case in order and dumps each one
 module tb_ksc_apb
   import tb_ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 #(
   // Run only the forwarding and LANE_ALLOW operations, for a transmit-only run
   parameter bit FORWARD_ONLY = 0
@@ -47,6 +48,7 @@ module tb_ksc_apb
   } phase_e;
 
   tb_ksc_case scenario;
+  tb_apb_request_t request;
   operation_t plan[$];
   int         apb_fd;
   int         executed;
@@ -67,14 +69,16 @@ module tb_ksc_apb
   longint     allowed_low;
   bit         reset_inside;
 
+  assign paddr_o = request.addr;
+  assign psel_o = request.sel;
+  assign penable_o = request.enable;
+  assign pwrite_o = request.write;
+  assign pwdata_o = request.wdata;
+  assign pstrb_o = request.strb;
+  assign pprot_o = request.prot;
+
   initial begin
-    psel_o = 1'b0;
-    penable_o = 1'b0;
-    pwrite_o = 1'b0;
-    paddr_o = '0;
-    pwdata_o = '0;
-    pstrb_o = '1;
-    pprot_o = '0;
+    request = apb_idle();
     write_valid_o = 1'b0;
     write_addr_o = '0;
     write_data_o = '0;
@@ -165,11 +169,7 @@ module tb_ksc_apb
 
     // A setup phase that the completer could not see, in reset, costs one wait state
     allowed_low = scenario.rx_down(setup_cycle) ? 1 : 0;
-    psel_o <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o <= current.op == "W";
-    paddr_o <= current.addr;
-    pwdata_o <= current.data;
+    request <= apb_setup(current.op == "W", current.addr, current.data, 4'hF);
     phase = SETUP;
   endfunction
 
@@ -204,8 +204,7 @@ module tb_ksc_apb
   function automatic void complete(longint cycle, logic [31:0] rdata, logic err);
     bit write;
     write = current.op == "W";
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
+    request <= apb_idle();
     phase = IDLE;
 
     if (reset_inside) begin
@@ -270,7 +269,7 @@ module tb_ksc_apb
 
     case (phase)
       SETUP: begin
-        penable_o <= 1'b1;
+        request <= apb_access(request);
         phase = ACCESS;
       end
       ACCESS: begin
@@ -294,8 +293,7 @@ module tb_ksc_apb
           waited++;
           if (waited > PREADY_LIMIT) begin
             fail($sformatf("cycle %0d: pready_o never came for %03h", cycle, current.addr));
-            psel_o <= 1'b0;
-            penable_o <= 1'b0;
+            request <= apb_idle();
             phase = IDLE;
           end
         end

@@ -2,6 +2,7 @@
 -f rtl/tx.f
 -f rtl/rx.f
 +incdir+dv/tb
+dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_pkg.sv
 dv/tb/tb_ksc_channel.sv
 dv/tb/tb_ksc_ingest.sv

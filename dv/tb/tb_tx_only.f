@@ -1,6 +1,7 @@
 // Transmit builds against the stand-in receiver; compile with +define+KSC_TB_TX_ONLY
 -f rtl/tx.f
 +incdir+dv/tb
+dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_pkg.sv
 dv/tb/tb_ksc_channel.sv
 dv/tb/tb_ksc_ingest.sv
