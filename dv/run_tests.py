@@ -175,7 +175,13 @@ def run_build(build, root, templates):
 
 
 def sized_scenario(test, root, folder):
-    """The scenario, with the receive build's size taken from the test's -G arguments when it has them."""
+    """The scenario, with the receive build's size taken from the test's -G arguments when it has them.
+
+    Ports beyond the built ones are folded onto them (port p goes to p modulo the port count, and
+    its patches take the next free slots there). Links can't be folded, so a scenario that uses
+    more links than were built fails the test. Returns the scenario's path and the reason it
+    can't run, if any.
+    """
     path = root / test.case
     sizes = {}
     for arg in test.compile_args:
@@ -183,12 +189,33 @@ def sized_scenario(test, root, folder):
             if arg.startswith(prefix):
                 sizes[key] = int(arg[len(prefix):])
     if not sizes:
-        return path
+        return path, None
     scenario = json.loads(path.read_text())
     scenario.update(sizes)
+    links = scenario.get("links", 1)
+    if "num_links" in sizes and links > sizes["num_links"]:
+        return path, f"scenario uses {links} links, the build has {sizes['num_links']}"
+    ports = scenario.get("ports", 1)
+    if "num_ports" in sizes and ports > sizes["num_ports"]:
+        count = sizes["num_ports"]
+        for event in scenario.get("events", []):
+            if any("port" in patch or "slot" in patch for patch in event.get("patches", [])):
+                return path, f"scenario uses {ports} ports and remaps them, the build has {count}"
+        used = {}
+        for patch in sorted(scenario.get("patches", []),
+                            key=lambda entry: (entry.get("port", 0), entry.get("slot", entry["patch"]))):
+            port = patch.get("port", 0) % count
+            patch["port"] = port
+            patch["slot"] = used.get(port, 0)
+            used[port] = patch["slot"] + 1
+        if any(slots > 16 for slots in used.values()):
+            return path, f"the patches of {ports} ports do not fit the slots of {count} ports"
+        scenario["ports"] = count
+        scenario["description"] = (scenario.get("description", "") +
+                                   f" (ports folded from {ports} to {count})").strip()
     derived = folder / "scenario.json"
     derived.write_text(json.dumps(scenario, indent=1) + "\n")
-    return derived
+    return derived, None
 
 
 def run_test(test, root, build_root, build_folder, templates):
@@ -205,7 +232,9 @@ def run_test(test, root, build_root, build_folder, templates):
     if test.case:
         if not (root / test.case).is_file():
             return test, f"scenario {test.case} missing", folder
-        scenario = sized_scenario(test, root, folder)
+        scenario, reason = sized_scenario(test, root, folder)
+        if reason:
+            return test, f"size: {reason}", folder
         reason = run_step([sys.executable, MODEL, "gen", str(scenario), str(case_folder)],
                           folder / "gen.log", test.timeout, root)
         if reason:
