@@ -4,6 +4,7 @@
 
 module tb_txlink;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Segments = 300;
   localparam int unsigned ModelCase1Delays[5] = '{0, 2, 3, 5, 30};
@@ -16,56 +17,6 @@ module tb_txlink;
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Independent checks: CRCs by long division, header rules
-  // ---------------------------------------------------------------------------
-
-  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
-    logic [39:0] dividend;
-    dividend = {fields, 7'b0};
-    for (int i = 39; i >= 7; i--) begin
-      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
-    end
-    return dividend[6:0];
-  endfunction
-
-  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
-    logic [8:0] window;
-    window = '0;
-    foreach (message[n]) begin
-      for (int i = 7; i >= 0; i--) begin
-        window = {window[7:0], message[n][i]};
-        if (window[8]) window = window ^ 9'h107;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      window = {window[7:0], 1'b0};
-      if (window[8]) window = window ^ 9'h107;
-    end
-    return window[7:0];
-  endfunction
-
-  // Table-free zlib CRC-32, written from the IEEE 802.3 definition
-  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
-    logic [31:0] remainder;
-    remainder = 32'hFFFF_FFFF;
-    foreach (message[n]) begin
-      for (int i = 0; i < 8; i++) begin
-        logic top;
-        top = remainder[31] ^ message[n][i];
-        remainder = {remainder[30:0], 1'b0};
-        if (top) remainder = remainder ^ 32'h04C1_1DB7;
-      end
-    end
-    for (int i = 0; i < 16; i++) begin
-      logic bit_low;
-      bit_low = remainder[i];
-      remainder[i] = remainder[31-i];
-      remainder[31-i] = bit_low;
-    end
-    return ~remainder;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Design
@@ -201,8 +152,13 @@ module tb_txlink;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  int unsigned send_count;
+
   task automatic send_segment(input segment_t s);
     int unsigned words;
+    int unsigned this_send;
+    send_count++;
+    this_send = send_count;
     words = (s.payload.size() + 7) / 8;
     if (words == 0) words = 1;
     for (int w = 0; w < words; w++) begin
@@ -232,7 +188,15 @@ module tb_txlink;
       end
     end
     last_word_cycle[build_count] = cycle;
-    seg_valid <= 1'b0;
+
+    // Valid drops at the falling edge unless another segment has started by then. Clearing it
+    // here, in the same time step as the next segment sets it, loses the set in Verilator.
+    fork
+      begin
+        @(negedge clk);
+        if (send_count == this_send) seg_valid <= 1'b0;
+      end
+    join_none
   endtask
 
   function automatic segment_t random_segment();
@@ -262,6 +226,7 @@ module tb_txlink;
     seg_valid = 1'b0;
     seg = '0;
     build_count = 0;
+    send_count = 0;
     wait (rst_n === 1'b1);
     forever begin
       @(posedge clk);
