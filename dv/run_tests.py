@@ -355,14 +355,22 @@ def main():
             print(f"FAIL test:{test.name} ({reason}; logs in {log})", flush=True)
             failed += 1
 
-    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+    # A test whose build is done goes ahead of the builds still waiting, so that results come in
+    # while the long builds run
+    jobs = max(1, arguments.jobs)
+    waiting_builds = list(groups)
+    ready_tests = [] if groups else [(test, build_root / test.name) for test in tests]
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
         running = set()
-        if groups:
-            running = {pool.submit(run_build, build, root, templates) for build in groups}
-        else:
-            running = {pool.submit(run_test, test, root, build_root, build_root / test.name, templates)
-                       for test in tests}
-        while running:
+        while True:
+            while len(running) < jobs and (ready_tests or waiting_builds):
+                if ready_tests:
+                    test, build_folder = ready_tests.pop(0)
+                    running.add(pool.submit(run_test, test, root, build_root, build_folder, templates))
+                else:
+                    running.add(pool.submit(run_build, waiting_builds.pop(0), root, templates))
+            if not running:
+                break
             done, running = wait(running, return_when=FIRST_COMPLETED)
             for job in done:
                 result = job.result()
@@ -375,8 +383,7 @@ def main():
                             folder.mkdir(parents=True)
                             report(test, reason, folder)
                         else:
-                            running.add(pool.submit(run_test, test, root, build_root, build.folder,
-                                                    templates))
+                            ready_tests.append((test, build.folder))
                 else:
                     report(*result)
 
