@@ -14,6 +14,7 @@ BUILD ?= build
 CHECK_TIMEOUT ?= 600
 TESTS ?=
 CASE_ARGS ?=
+TIMEOUT_SCALE ?= 1
 TEST_JOBS ?= $(shell nproc)
 
 # Shipped builds: file list, top and parameters
@@ -65,7 +66,8 @@ test:
 	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) \
-	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)')
+	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
+	  --timeout-scale $(TIMEOUT_SCALE)
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:

@@ -286,6 +286,8 @@ def main():
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
     parser.add_argument("--only", default="", help="run only tests whose names match this glob")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="factor on every test's timeout, for slower builds such as coverage")
     parser.add_argument("--case-args", default="",
                         help="compile arguments added to every top-level test, such as its size")
     arguments = parser.parse_args()
@@ -323,6 +325,7 @@ def main():
     for test in tests:
         if test.case:
             test.compile_args += case_args
+        test.timeout = max(1, int(test.timeout * arguments.timeout_scale))
 
     # One build per key, the longest (most tests, longest time limit) started first
     builds = {}
