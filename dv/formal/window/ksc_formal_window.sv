@@ -245,6 +245,11 @@ module ksc_formal_window
   logic replay_once;
   logic replay_forward;
 
+  // The lag of the last cycle, read off its E and newest number
+  logic [KSC_SEQ_W-1:0] lag_seen;
+
+  assign lag_seen = newest_q - KSC_SEQ_W'(assigned_q) + 1'b1 - expected_before_q;
+
   assign replay_once = !(track_delivered && end_header_i.replay && delivered_q && !track_ahead);
   assign replay_forward = !replay_seen_q || !moved || (lag <= lag_kept);
 
@@ -272,10 +277,6 @@ module ksc_formal_window
 
   // Invariants of the transmitter model that make the proof inductive
   if (TX_RULES) begin : gen_tx_invariants
-    logic [KSC_SEQ_W-1:0] lag_seen;
-
-    assign lag_seen = newest_q - KSC_SEQ_W'(assigned_q) + 1'b1 - expected_before_q;
-
     LagInRange :
     assert property (@(posedge clk_i) !rst_ni || (lag_q <= LagCap));
     LagExact :
@@ -290,6 +291,12 @@ module ksc_formal_window
               (track_delivered && end_header_i.replay && !track_ahead) |-> !delivered_q)
   if (CHECK_EXPECTED) begin : gen_expected_check
     `KSC_ASSERT(ReplayMovesForward, replay_seen_q && moved |-> (lag <= lag_kept))
+  end
+  if (TX_RULES) begin : gen_tx_invariants
+    `KSC_ASSERT(LagInRange, lag_q <= LagCap)
+    `KSC_ASSERT(LagExact, (lag_q != LagCap) |-> (lag_q == lag_seen))
+    `KSC_ASSERT(SentInRange, sent_age < Window)
+    `KSC_ASSERT(OriginalInRange, original_age <= Window)
   end
   `KSC_COVER(ReplayDelivered, track_delivered && end_header_i.replay && !track_ahead)
   `KSC_COVER(
