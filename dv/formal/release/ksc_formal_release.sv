@@ -13,7 +13,12 @@
 module ksc_formal_release
   import ksc_pkg::*;
   import ksc_rx_release_pkg::*;
-(
+#(
+    // A fixed period and latency in cycles, or 0 to choose each freely
+    // within the specification's limits
+    parameter int unsigned PERIOD  = 0,
+    parameter int unsigned LATENCY = 0
+) (
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             init_i,
@@ -51,8 +56,17 @@ module ksc_formal_release
     end
   end
 
-  assign period  = init_i ? period_i : period_q;
-  assign latency = init_i ? latency_i : latency_q;
+  if (PERIOD != 0) begin : gen_fixed_period
+    assign period = KSC_PERIOD_W'(PERIOD);
+  end else begin : gen_free_period
+    assign period = init_i ? period_i : period_q;
+  end
+
+  if (LATENCY != 0) begin : gen_fixed_latency
+    assign latency = KSC_LATENCY_W'(LATENCY);
+  end else begin : gen_free_latency
+    assign latency = init_i ? latency_i : latency_q;
+  end
   assign slots   = init_i ? slots_i : slots_q;
   assign enable  = init_i ? enable_i : enable_q;
 
@@ -113,6 +127,7 @@ module ksc_formal_release
   logic [3:0] cell_status;
   logic [2:0] cell_records;
   logic [KSC_COUNT_W-1:0] cell_count;
+  logic cell_opens;
 
   // A patch round is a run of full defect cells closed by a last defect cell
   // or a final cell, whose count matches the records sent. Cells go only to
@@ -145,8 +160,12 @@ module ksc_formal_release
   end
 
   assign cell_list = {port_cell.tag.round_slot, cell_i.tag.slot};
+  // A round's first cell comes at least one cycle after the strobe that opens
+  // it, as reconstruction and the crossbar take cycles of their own. In the
+  // strobe cycle the slot still shows the cut-off of its previous round.
+  assign cell_opens = strobe && (port_cell.tag.round_slot == round[KSC_ROUND_SLOT_W-1:0]);
   assign cell_valid = cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
-      !closed_q[cell_list];
+      !closed_q[cell_list] && !cell_opens;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,8 +233,14 @@ module ksc_formal_release
   logic set_pending_q;
   logic [KSC_ROUND_W-1:0] set_round_q;
   logic [KSC_PERIOD_W:0] since_strobe_q;
+  logic strobed_q;
+  logic set_allowed;
 
   assign round_next = set_pending_q ? set_round_q : round_q + 1'b1;
+
+  // A set in the cycle of the first strobe is kept for the second round, so
+  // it counts as a set after the first round opened
+  assign set_allowed = !strobed_q && !round_strobe_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,11 +249,13 @@ module ksc_formal_release
       set_pending_q <= 1'b0;
       set_round_q <= '0;
       since_strobe_q <= '1;
+      strobed_q <= 1'b0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
       if (round_strobe_i) begin
         round_q <= round_next;
         since_strobe_q <= (KSC_PERIOD_W + 1)'(1);
+        strobed_q <= 1'b1;
       end else if (since_strobe_q != '1) begin
         since_strobe_q <= since_strobe_q + 1'b1;
       end
@@ -316,11 +343,15 @@ module ksc_formal_release
     end else begin
       assume (rst_ni);
     end
-    assume (!round_set_valid_i || (opened_q == '0));
-    assume (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN));
-    assume (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX));
-    assume (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN));
-    assume ({1'b0, latency} <= 3 * {2'b0, period});
+    assume (!round_set_valid_i || set_allowed);
+    if (PERIOD == 0) begin
+      assume (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN));
+      assume (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX));
+    end
+    if (LATENCY == 0) begin
+      assume (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN));
+      assume ({1'b0, latency} <= 3 * {2'b0, period});
+    end
     if (round_strobe_i) begin
       assume (since_strobe_q >= (KSC_PERIOD_W + 1)'(period));
     end
@@ -336,13 +367,17 @@ module ksc_formal_release
   `KSC_ASSERT(WordWhenDue, word_when_due)
   `KSC_ASSERT(WordOnlyWhenDue, word_beat |-> word_expected)
   `KSC_ASSERT(WordRecords, word_beat |-> records_match)
-  `KSC_ASSUME(
-      PeriodInRange,
-      (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) && (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
-  `KSC_ASSUME(
-      LatencyInRange,
-      (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) && ({1'b0, latency} <= 3 * {2'b0, period}))
-  `KSC_ASSUME(SetBeforeFirstRound, round_set_valid_i |-> (opened_q == '0))
+  if (PERIOD == 0) begin : gen_period_check
+    `KSC_ASSUME(
+        PeriodInRange,
+        (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) && (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
+  end
+  if (LATENCY == 0) begin : gen_latency_check
+    `KSC_ASSUME(
+        LatencyInRange,
+        (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) && ({1'b0, latency} <= 3 * {2'b0, period}))
+  end
+  `KSC_ASSUME(SetBeforeFirstRound, round_set_valid_i |-> set_allowed)
   `KSC_ASSUME(StrobesApart, round_strobe_i |-> (since_strobe_q >= (KSC_PERIOD_W + 1)'(period)))
   `KSC_COVER(WordSent, word_beat)
 `endif

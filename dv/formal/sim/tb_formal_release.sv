@@ -6,6 +6,9 @@ module tb_formal_release;
   import ksc_pkg::*;
 
   parameter int unsigned CYCLES = 60000;
+  // Period and latency of the bounded proof, or 0 for random ones
+  parameter int unsigned PERIOD = 0;
+  parameter int unsigned LATENCY = 0;
 
   localparam int unsigned MinWords = 50;
 
@@ -23,7 +26,10 @@ module tb_formal_release;
   ksc_cell_t cell_in;
   logic [KSC_ROUND_SLOT_W-1:0] cell_age;
 
-  ksc_formal_release u_harness (
+  ksc_formal_release #(
+      .PERIOD (PERIOD),
+      .LATENCY(LATENCY)
+  ) u_harness (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .init_i           (init),
@@ -78,6 +84,12 @@ module tb_formal_release;
     init = 1'b1;
     period = KSC_PERIOD_W'($urandom_range(KSC_PERIOD_MIN, 520));
     latency = KSC_LATENCY_W'($urandom_range(KSC_LATENCY_MIN, 3 * period));
+    if (PERIOD != 0) begin
+      period = KSC_PERIOD_W'(PERIOD);
+    end
+    if (LATENCY != 0) begin
+      latency = KSC_LATENCY_W'(LATENCY);
+    end
     slots = KSC_SLOTS'($urandom) | KSC_SLOTS'(1);
     enable = 1'b1;
     round_strobe = 1'b0;
@@ -95,7 +107,7 @@ module tb_formal_release;
       strobe_now = (gap >= period) && chance(50);
       round_strobe <= strobe_now;
       gap = strobe_now ? 1 : gap + 1;
-      round_set_valid <= (u_harness.opened_q == '0) && chance(5);
+      round_set_valid <= !u_harness.strobed_q && !strobe_now && chance(5);
       round_set <= KSC_ROUND_W'($urandom);
       drive_cell();
       @(posedge clk);
