@@ -62,6 +62,7 @@ module tb_rx_counters;
     int unsigned read_counter;
     longint unsigned read_expect;
     int unsigned density;
+    int unsigned target;
 
     errors = 0;
     reads = 0;
@@ -98,7 +99,8 @@ module tb_rx_counters;
       for (int k = 0; k < NUM_COUNTERS; k++) inc[k] = ($urandom % 100) < density;
 
       clear_valid = ($urandom % 6) == 0;
-      unique case ($urandom % 3)
+      target = $urandom % 3;
+      unique case (target)
         0: clear_index = u_dut.robin_q;
         1: clear_index = u_dut.fetch_index_q;
         default: clear_index = any_counter();
