@@ -80,7 +80,7 @@ Every test named here still runs and is reported as KNOWN (see `dv/known_issues.
 | `top_auto_2lane` | In the first two rounds after both builds leave reset, 8 patch rounds whose segments arrived clean and in time are released as MISSING. The 1,998 later rounds are exact. |
 | `formal_window_expected` and proof `window-expected` | The property states the plan's first rule (a replay never moves E), which the replay protocol replaced. It must be restated with the transmitter's retirement rule as an assumption. |
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
-| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, counter write-back, release tables, window NAK request, timebase. |
+| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, release tables, window NAK request. The counter write-back and the timebase were restructured after that run; the synthesis script on `ksc_rx_control` alone at 8 x 8 gives the write-back +1,318 ps (was +136 ps) and the counter read to `prdata_o` +660 ps (was +318 ps), and on `ksc_rx_timebase` alone the due cycle +151 ps (was -67 ps), all with ideal clock. |
 | `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
 | latency, use case 3 | Not yet measured from encoder input to crossbar exit. The transmit build alone takes up to 42 cycles (the plan gave it about 33). |
 | density sweep and recovery rate, use cases 2 and 4 | Their scenarios exist (`dv/tests/cases/density_*`, `recovery_errors`), but only the 1% two-lane point runs as a test. The sweep's highest density and the recovery rate are not yet measured. |
