@@ -1,5 +1,5 @@
-// Store-and-forward segment buffer of one link: 256 payload bytes in flops as
-// 32 words, and a queue of descriptors in segment order. A segment reserves
+// Store-and-forward segment buffer of one link: 512 payload bytes in flops as
+// 64 words, and a queue of 32 descriptors in segment order. A segment reserves
 // its words when its header is taken and writes its payload as it arrives; a
 // second search candidate writes its payload beyond the reserved words at the
 // same time and reserves them only if it is kept.
@@ -11,32 +11,32 @@
 module ksc_rx_segbuf
   import ksc_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Reservation and payload writes
-    input  logic                             reserve_valid_i,
-    input  logic             [3:0]           reserve_words_i,
-    output logic             [4:0]           reserve_base_o,
-    output logic             [5:0]           free_words_o,
-    output logic                             descriptor_room_o,
-    input  logic             [1:0][1:0]      write_valid_i,
-    input  logic             [1:0][1:0][7:0] write_addr_i,
-    input  logic             [1:0][7:0]      write_data_i,
+    input logic reserve_valid_i,
+    input logic [3:0] reserve_words_i,
+    output logic [KSC_SEGBUF_INDEX_W-1:0] reserve_base_o,
+    output logic [KSC_SEGBUF_INDEX_W:0] free_words_o,
+    output logic descriptor_room_o,
+    input logic [1:0][1:0] write_valid_i,
+    input logic [1:0][1:0][KSC_SEGBUF_INDEX_W+2:0] write_addr_i,
+    input logic [1:0][7:0] write_data_i,
     // Descriptors
-    input  logic                             push_valid_i,
-    input  logic                             push_deliver_i,
-    input  ksc_rx_seg_desc_t                 push_desc_i,
-    input  logic             [3:0]           push_words_i,
+    input logic push_valid_i,
+    input logic push_deliver_i,
+    input ksc_rx_seg_desc_t push_desc_i,
+    input logic [3:0] push_words_i,
     // Reconstruction
-    output logic                             seg_valid_o,
-    input  logic                             seg_ready_i,
-    output ksc_rx_payload_t                  seg_o
+    output logic seg_valid_o,
+    input logic seg_ready_i,
+    output ksc_rx_payload_t seg_o
 );
 
   localparam int unsigned Words = KSC_SEGBUF_BYTES / KSC_BYTES_PER_WORD;
   localparam int unsigned IndexW = $clog2(Words);
   localparam int unsigned PtrW = IndexW + 1;
-  localparam int unsigned Descriptors = 8;
+  localparam int unsigned Descriptors = 32;
   // Segments between their header and their descriptor: one in the body, one deciding
   localparam int unsigned InFlight = 2;
 
@@ -57,7 +57,7 @@ module ksc_rx_segbuf
     for (int k = 0; k < 2; k++) begin
       for (int j = 0; j < 2; j++) begin
         if (write_valid_i[k][j]) begin
-          store_q[write_addr_i[k][j][7:3]][8*write_addr_i[k][j][2:0]+:8] <= write_data_i[j];
+          store_q[write_addr_i[k][j][KSC_SEGBUF_INDEX_W+2:3]][8*write_addr_i[k][j][2:0]+:8] <= write_data_i[j];
         end
       end
     end
@@ -69,7 +69,7 @@ module ksc_rx_segbuf
   logic [PtrW-1:0] used_words;
 
   assign used_words = reserve_ptr_q - read_ptr_q;
-  assign free_words_o = 6'(PtrW'(Words) - used_words);
+  assign free_words_o = PtrW'(Words) - used_words;
   assign reserve_base_o = reserve_ptr_q[IndexW-1:0];
 
   // Descriptor queue
@@ -145,13 +145,13 @@ module ksc_rx_segbuf
   end
 
   `KSC_ASSERT_KNOWN(ControlKnown, {reserve_valid_i, push_valid_i, write_valid_i, seg_ready_i})
-  `KSC_ASSERT(ReserveFits, reserve_valid_i |-> 6'(reserve_words_i) <= free_words_o)
+  `KSC_ASSERT(ReserveFits, reserve_valid_i |-> PtrW'(reserve_words_i) <= free_words_o)
   `KSC_ASSERT(PushTaken, push_valid_i |-> push_ready)
   `KSC_ASSERT(WordsCovered,
               head_valid && head.deliver && (head.desc.length != '0) |-> out_words == head.words)
   `KSC_ASSERT(UsedInRange, used_words <= PtrW'(Words))
   `KSC_ASSERT(SegHeld, seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(seg_o))
-  `KSC_COVER(FullCover, free_words_o < 6'd10)
+  `KSC_COVER(FullCover, free_words_o < PtrW'(10))
   `KSC_COVER(StallCover, seg_valid_o && !seg_ready_i)
 
 endmodule

@@ -39,13 +39,13 @@ module ksc_rx_segment
 );
 
   logic [KSC_SEQ_W-1:0] expected;
-  logic [5:0] free_words;
+  logic [KSC_SEGBUF_INDEX_W:0] free_words;
   logic descriptor_room;
-  logic [4:0] reserve_base;
+  logic [KSC_SEGBUF_INDEX_W-1:0] reserve_base;
   logic reserve_valid;
   logic [3:0] reserve_words;
   logic [1:0][1:0] write_valid;
-  logic [1:0][1:0][7:0] write_addr;
+  logic [1:0][1:0][KSC_SEGBUF_INDEX_W+2:0] write_addr;
   logic [1:0][7:0] write_data;
   logic end_valid;
   ksc_seg_header_t end_header;

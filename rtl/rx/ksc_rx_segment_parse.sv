@@ -14,31 +14,31 @@ module ksc_rx_segment_parse
   import ksc_pkg::*;
   import ksc_crc_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  ksc_rx_bytes_t                               bytes_i,
-    input  logic            [  KSC_SEQ_W-1:0]           expected_i,
+    input  logic                                                                  clk_i,
+    input  logic                                                                  rst_ni,
+    input  ksc_rx_bytes_t                                                         bytes_i,
+    input  logic            [         KSC_SEQ_W-1:0]                              expected_i,
     // Segment buffer reservation and writes
-    input  logic            [            5:0]           free_words_i,
-    input  logic                                        descriptor_room_i,
-    input  logic            [            4:0]           reserve_base_i,
-    output logic                                        reserve_valid_o,
-    output logic            [            3:0]           reserve_words_o,
-    output logic            [            1:0][1:0]      write_valid_o,
-    output logic            [            1:0][1:0][7:0] write_addr_o,
-    output logic            [            1:0][7:0]      write_data_o,
+    input  logic            [  KSC_SEGBUF_INDEX_W:0]                              free_words_i,
+    input  logic                                                                  descriptor_room_i,
+    input  logic            [KSC_SEGBUF_INDEX_W-1:0]                              reserve_base_i,
+    output logic                                                                  reserve_valid_o,
+    output logic            [                   3:0]                              reserve_words_o,
+    output logic            [                   1:0][1:0]                         write_valid_o,
+    output logic            [                   1:0][1:0][KSC_SEGBUF_INDEX_W+2:0] write_addr_o,
+    output logic            [                   1:0][7:0]                         write_data_o,
     // Segment ends
-    output logic                                        end_valid_o,
-    output ksc_seg_header_t                             end_header_o,
-    output logic                                        end_crc_ok_o,
-    output logic                                        end_search_o,
-    output logic                                        end_fits_o,
-    output logic            [            3:0]           end_words_o,
-    output logic            [KSC_COUNT_W-1:0]           end_raw_count_o,
-    output logic            [ KSC_WORD_W-1:0]           end_payload_o,
+    output logic                                                                  end_valid_o,
+    output ksc_seg_header_t                                                       end_header_o,
+    output logic                                                                  end_crc_ok_o,
+    output logic                                                                  end_search_o,
+    output logic                                                                  end_fits_o,
+    output logic            [                   3:0]                              end_words_o,
+    output logic            [       KSC_COUNT_W-1:0]                              end_raw_count_o,
+    output logic            [        KSC_WORD_W-1:0]                              end_payload_o,
     // Events
-    output logic                                        header_bad_o,
-    output logic                                        restart_o
+    output logic                                                                  header_bad_o,
+    output logic                                                                  restart_o
 );
 
   localparam int unsigned Slots = 2;
@@ -180,17 +180,17 @@ module ksc_rx_segment_parse
   // search candidate; it writes past the lead's words without reserving them
   // and reserves its own when it takes the lead.
   typedef struct packed {
-    logic                   active;
-    logic                   search;
-    logic                   fits;
-    logic [3:0]             words;
-    logic [4:0]             base;
-    logic [BodyW-1:0]       left;
-    logic [KSC_LEN_W-1:0]   index;
-    logic [KSC_COUNT_W-1:0] raw_count;
-    logic [KSC_WORD_W-1:0]  payload;
-    logic [Crc32Width-1:0]  crc;
-    ksc_seg_header_t        header;
+    logic                          active;
+    logic                          search;
+    logic                          fits;
+    logic [3:0]                    words;
+    logic [KSC_SEGBUF_INDEX_W-1:0] base;
+    logic [BodyW-1:0]              left;
+    logic [KSC_LEN_W-1:0]          index;
+    logic [KSC_COUNT_W-1:0]        raw_count;
+    logic [KSC_WORD_W-1:0]         payload;
+    logic [Crc32Width-1:0]         crc;
+    ksc_seg_header_t               header;
   } tracker_t;
 
   typedef struct packed {
@@ -279,8 +279,8 @@ module ksc_rx_segment_parse
   logic skip_take;
   logic lead;
   logic other;
-  logic [5:0] free_left;
-  logic [4:0] base_next;
+  logic [KSC_SEGBUF_INDEX_W:0] free_left;
+  logic [KSC_SEGBUF_INDEX_W-1:0] base_next;
 
   always_comb begin
     state_d = state_q;
@@ -320,8 +320,8 @@ module ksc_rx_segment_parse
     for (int j = 0; j < Slots; j++) begin
       if (bytes_q.valid[j]) begin
         // Room after what was reserved earlier in this cycle
-        free_left = free_words_i - (reserve_fire ? 6'(reserve_words) : 6'd0);
-        base_next = reserve_base_i + (reserve_fire ? 5'(reserve_words) : 5'd0);
+        free_left = free_words_i - (reserve_fire ? (KSC_SEGBUF_INDEX_W + 1)'(reserve_words) : '0);
+        base_next = reserve_base_i + (reserve_fire ? KSC_SEGBUF_INDEX_W'(reserve_words) : '0);
         lead = lead_d;
         other = !lead_d;
         skip_take = 1'b0;
@@ -335,7 +335,7 @@ module ksc_rx_segment_parse
             if (track_d[k].fits && (track_d[k].words != '0) &&
                 (track_d[k].index < track_d[k].header.length)) begin
               write_valid_o[k][j] = 1'b1;
-              write_addr_o[k][j]  = {track_d[k].base, 3'b000} + 8'(track_d[k].index);
+              write_addr_o[k][j]  = {track_d[k].base, 3'b000} + (KSC_SEGBUF_INDEX_W+3)'(track_d[k].index);
             end
             track_d[k] = consume(track_d[k], bytes_q.data[j]);
             done[k] = (track_d[k].left == '0);
@@ -398,7 +398,7 @@ module ksc_rx_segment_parse
                 if (cand_good_q[j]) begin
                   track_d[0] = fresh[j];
                   track_d[0].search = 1'b0;
-                  track_d[0].fits = (6'(need_words[j]) <= free_left) && descriptor_room_i;
+                  track_d[0].fits = ((KSC_SEGBUF_INDEX_W+1)'(need_words[j]) <= free_left) && descriptor_room_i;
                   track_d[0].base = base_next;
                   lead_d = 1'b0;
                   reserve_twice = reserve_fire;
@@ -433,7 +433,7 @@ module ksc_rx_segment_parse
         if (search_hit[j] && ((state_d == ParseSearch) || skip_take)) begin
           track_d[0] = fresh[j];
           track_d[0].search = 1'b1;
-          track_d[0].fits = (6'(need_words[j]) <= free_left) && descriptor_room_i;
+          track_d[0].fits = ((KSC_SEGBUF_INDEX_W+1)'(need_words[j]) <= free_left) && descriptor_room_i;
           track_d[0].base = base_next;
           lead_d = 1'b0;
           reserve_twice = reserve_fire;
@@ -445,7 +445,7 @@ module ksc_rx_segment_parse
           // Second candidate while the lead is unconfirmed
           track_d[!lead_d] = fresh[j];
           track_d[!lead_d].search = 1'b1;
-          track_d[!lead_d].fits = (6'(need_words[j]) <= free_left) && descriptor_room_i;
+          track_d[!lead_d].fits = ((KSC_SEGBUF_INDEX_W+1)'(need_words[j]) <= free_left) && descriptor_room_i;
           track_d[!lead_d].base = base_next;
         end
       end
