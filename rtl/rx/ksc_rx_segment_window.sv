@@ -87,12 +87,18 @@ module ksc_rx_segment_window
   assign slot = header.seq[SlotW-1:0];
   assign slot_entry = entry_q[slot];
 
-  // Numbers E up to the segment's number, exclusive, as window slots
-  for (genvar i = 0; i < Window; i++) begin : gen_gap
-    logic [SlotW-1:0] offset;
-    assign offset = SlotW'(i) - expected_q[SlotW-1:0];
-    assign gap_mask[i] = ahead && (offset < distance[SlotW-1:0]);
-  end
+  // Numbers E up to the segment's number, exclusive, as window slots. Both
+  // bounds are decoded to thermometers, so no slot needs a subtraction.
+  logic [Window-1:0] from_expected;
+  logic [Window-1:0] below_seq;
+  logic gap_wraps;
+
+  assign from_expected = {Window{1'b1}} << expected_q[SlotW-1:0];
+  assign below_seq = ~({Window{1'b1}} << slot);
+
+  assign gap_wraps = (slot < expected_q[SlotW-1:0]);
+  assign gap_mask = !ahead ? '0 :
+      gap_wraps ? (from_expected | below_seq) : (from_expected & below_seq);
 
   // Round extension
   logic [KSC_ROUND_TAG_W-1:0] round_age;
@@ -299,29 +305,41 @@ module ksc_rx_segment_window
   // NAK requests and output register
   // ---------------------------------------------------------------------------
 
+  // Lowest set bit, with a prefix OR in log depth
+  function automatic logic [Window-1:0] first_one(input logic [Window-1:0] value);
+    logic [Window-1:0] seen;
+    seen = value;
+    for (int s = 1; s < Window; s = s * 2) begin
+      for (int b = Window - 1; b >= s; b--) begin
+        seen[b] = seen[b] | seen[b-s];
+      end
+    end
+    return value & ~(seen << 1);
+  endfunction
+
   logic nak_valid_q;
   logic [KSC_SEQ_W-1:0] nak_seq_q;
   logic nak_load;
   logic nak_found;
-  logic [SlotW-1:0] nak_offset;
-  logic [SlotW-1:0] rotate_back;
-  logic [Window-1:0] nak_rotated;
-  logic [Window-1:0] nak_first;
+  logic nak_upper;
+  logic [Window-1:0] nak_upper_first;
+  logic [Window-1:0] nak_lower_first;
   logic [Window-1:0] nak_pick;
+  logic [SlotW-1:0] nak_slot;
 
-  // Oldest number first: slot E mod 64 holds E - 64. The pick stays one-hot
-  // back to the request bits, because an add and a decode behind the priority
-  // chain made this the longest path of the checker.
-  assign rotate_back = SlotW'(Window - 1) - expected_q[SlotW-1:0] + 1'b1;
-  assign nak_rotated = (nak_request_q >> expected_q[SlotW-1:0]) | (nak_request_q << rotate_back);
-  assign nak_first = nak_rotated & (~nak_rotated + 1'b1);
-  assign nak_pick = (nak_first << expected_q[SlotW-1:0]) | (nak_first >> rotate_back);
+  // Oldest number first: slot E mod 64 holds E - 64, so the slots from E mod
+  // 64 upwards come before the ones below it. A slot at or above E mod 64
+  // holds a number whose top bit differs from E's.
+  assign nak_upper_first = first_one(nak_request_q & from_expected);
+  assign nak_lower_first = first_one(nak_request_q);
+  assign nak_upper = ((nak_request_q & from_expected) != '0);
+  assign nak_pick = nak_upper ? nak_upper_first : nak_lower_first;
   assign nak_found = (nak_request_q != '0);
 
   always_comb begin
-    nak_offset = '0;
+    nak_slot = '0;
     for (int k = 0; k < Window; k++) begin
-      nak_offset = nak_offset | (nak_first[k] ? SlotW'(k) : '0);
+      nak_slot = nak_slot | (nak_pick[k] ? SlotW'(k) : '0);
     end
   end
 
@@ -376,7 +394,7 @@ module ksc_rx_segment_window
       restart_pending_q <= restart_pending_d;
       if (nak_load) begin
         nak_valid_q <= 1'b1;
-        nak_seq_q   <= expected_q + KSC_SEQ_W'(Window) + KSC_SEQ_W'(nak_offset);
+        nak_seq_q   <= {expected_q[KSC_SEQ_W-1] ^ nak_upper, nak_slot};
       end else if (nak_ready_i) begin
         nak_valid_q <= 1'b0;
       end
@@ -473,6 +491,9 @@ module ksc_rx_segment_window
 
   `KSC_ASSERT_KNOWN(EndKnown, end_valid_i)
   `KSC_ASSERT(NakHeld, nak_valid_o && !nak_ready_i |=> nak_valid_o && $stable(nak_seq_o))
+  `KSC_ASSERT(
+      NakBehindExpected,
+      nak_load |-> (KSC_SEQ_W'(expected_q - {expected_q[KSC_SEQ_W-1] ^ nak_upper, nak_slot} - 1'b1) < KSC_SEQ_W'(Window)))
   `KSC_ASSERT(NakPickOneHot, nak_found |-> $onehot(nak_pick) && ((nak_pick & nak_request_q) != '0))
   `KSC_ASSERT(ReceivedNeverPending,
               end_valid_i && !end_crc_ok_i && !ahead && (slot_entry == EntryReceived) |-> !set_slot)
