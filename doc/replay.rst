@@ -77,6 +77,22 @@ Each number is NAKed once. A NAK that finds the return-lane queue full is droppe
 
 For example, take E = 10 with segment 10 ending late, so its copy is booked. Segment 10 arrives and is delivered, so E = 11. Segment 11 is lost and 12 arrives intact, so 11 becomes missing and is NAKed, 12 is delivered and E = 13. The copy of 10 arrives next and is discarded because entry 10 is received. The retransmission of 11 then arrives and is delivered.
 
+Header search
+-------------
+
+The checker expects a header right after each segment, or after idle bytes. When the header found there fails its CRC-7 or the field rules, the checker counts a header-check failure and searches the following bytes for the next header. A *candidate* is any five bytes that pass the CRC-7 and the field rules and carry a number 0 to 15 ahead of E (``KSC_SEARCH_AHEAD``). Candidates are tested at every byte position, two positions per cycle. A candidate is taken only when the CRC-32 at the end of the length it shows passes, and a failed candidate changes nothing in the window.
+
+A false candidate's length can cover the real header behind it, so the checker follows two candidates at once:
+
+* The first candidate found is followed from its header on. A candidate found while one is open is followed beside it.
+* A candidate found while two are open replaces the older of the two.
+* A candidate whose CRC-32 passes is taken, and any other open candidate is dropped. One whose CRC-32 fails is dropped, and a younger one goes on alone.
+* With no candidate open, a marker with a pointer ends the search (see the block format in *Kagu-SCL interface specification*).
+
+So a real header is found however many false candidates ahead of it cover it, because each newer candidate pushes out the oldest. The bound is on the other side. A real header is lost only if two further candidates start inside its own segment before it ends, that is, if its payload and CRC bytes hold two false headers that pass all three checks. A search that loses its header ends at the next marker pointer, and the numbers it skipped are NAKed by the next segment taken, as for any loss.
+
+For example, take E = 20 with the header of segment 20 hit. A candidate F1 with number 22 starts 10 bytes into segment 20 and shows 60 bytes. A second candidate F2 starts 20 bytes in and shows 70 bytes. The real header of segment 21 follows segment 20 at byte 35, while both are open, and replaces F1. The CRC-32 of segment 21 passes at its end, so it is taken, F2 is dropped, and 20 is NAKed as missing.
+
 What the models found
 ---------------------
 

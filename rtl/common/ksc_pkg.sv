@@ -270,6 +270,8 @@ package ksc_pkg;
   localparam int unsigned KSC_SEGBUF_BYTES = 512;
   localparam int unsigned KSC_SEGBUF_WORDS = KSC_SEGBUF_BYTES / KSC_BYTES_PER_WORD;
   localparam int unsigned KSC_SEGBUF_INDEX_W = $clog2(KSC_SEGBUF_WORDS);
+  localparam int unsigned KSC_SEGBUF_REGION_WORDS =
+      (KSC_MAX_PAYLOAD + KSC_BYTES_PER_WORD - 1) / KSC_BYTES_PER_WORD;
   localparam int unsigned KSC_TXBUF_WORDS = 256;
   localparam int unsigned KSC_REPLAY_ENTRIES = 128;
 

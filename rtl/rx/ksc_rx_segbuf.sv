@@ -1,8 +1,8 @@
 // Store-and-forward segment buffer of one link: 512 payload bytes in flops as
-// 64 words, and a queue of 32 descriptors in segment order. A segment reserves
-// its words when its header is taken and writes its payload as it arrives; a
-// second search candidate writes its payload beyond the reserved words at the
-// same time and reserves them only if it is kept.
+// 64 words, and a queue of 32 descriptors in segment order. A segment writes
+// its payload past the reservation pointer as it arrives and reserves the words
+// when it ends. A second search candidate writes one region further on; if it
+// is kept, its descriptor skips the region in front of it.
 // Its descriptor comes after the CRC-32 and the window, and either sends the
 // words to reconstruction or only frees them, so a segment that fails leaves
 // no hole behind.
@@ -15,7 +15,7 @@ module ksc_rx_segbuf
     input logic rst_ni,
     // Reservation and payload writes
     input logic reserve_valid_i,
-    input logic [3:0] reserve_words_i,
+    input logic [KSC_SEGBUF_INDEX_W-1:0] reserve_words_i,
     output logic [KSC_SEGBUF_INDEX_W-1:0] reserve_base_o,
     output logic [KSC_SEGBUF_INDEX_W:0] free_words_o,
     output logic descriptor_room_o,
@@ -27,6 +27,7 @@ module ksc_rx_segbuf
     input logic push_deliver_i,
     input ksc_rx_seg_desc_t push_desc_i,
     input logic [3:0] push_words_i,
+    input logic push_skip_i,
     // Reconstruction
     output logic seg_valid_o,
     input logic seg_ready_i,
@@ -42,6 +43,7 @@ module ksc_rx_segbuf
 
   typedef struct packed {
     logic             deliver;
+    logic             skip;
     logic [3:0]       words;
     ksc_rx_seg_desc_t desc;
   } descriptor_t;
@@ -80,7 +82,12 @@ module ksc_rx_segbuf
   logic push_ready;
   logic [CountW-1:0] queued;
 
-  assign push_entry = '{deliver: push_deliver_i, words: push_words_i, desc: push_desc_i};
+  assign push_entry = '{
+          deliver: push_deliver_i,
+          skip: push_skip_i,
+          words: push_words_i,
+          desc: push_desc_i
+      };
 
   ksc_fifo #(
       .WIDTH(DescriptorW),
@@ -106,11 +113,15 @@ module ksc_rx_segbuf
   logic [3:0] last_bytes;
   logic out_last;
   logic [IndexW-1:0] out_word;
+  logic [IndexW-1:0] skip_words;
+
+  // A second search candidate's payload lies one region in
+  assign skip_words = head.skip ? IndexW'(KSC_SEGBUF_REGION_WORDS) : '0;
 
   assign out_words  = (head.desc.length == '0) ? 4'd1 : 4'((head.desc.length + 7'd7) >> 3);
   assign last_bytes = 4'(head.desc.length - {out_words - 4'd1, 3'b000});
   assign out_last   = (out_index_q == out_words - 4'd1);
-  assign out_word   = read_ptr_q[IndexW-1:0] + IndexW'(out_index_q);
+  assign out_word   = read_ptr_q[IndexW-1:0] + skip_words + IndexW'(out_index_q);
 
   always_comb begin
     seg_o = '0;
@@ -136,7 +147,7 @@ module ksc_rx_segbuf
         reserve_ptr_q <= reserve_ptr_q + PtrW'(reserve_words_i);
       end
       if (head_pop) begin
-        read_ptr_q  <= read_ptr_q + PtrW'(head.words);
+        read_ptr_q  <= read_ptr_q + PtrW'(skip_words) + PtrW'(head.words);
         out_index_q <= '0;
       end else if (seg_valid_o && seg_ready_i) begin
         out_index_q <= out_index_q + 1'b1;
@@ -149,6 +160,7 @@ module ksc_rx_segbuf
   `KSC_ASSERT(PushTaken, push_valid_i |-> push_ready)
   `KSC_ASSERT(WordsCovered,
               head_valid && head.deliver && (head.desc.length != '0) |-> out_words == head.words)
+  `KSC_ASSERT(SkipHasWords, head_valid && head.skip |-> head.words != '0)
   `KSC_ASSERT(UsedInRange, used_words <= PtrW'(Words))
   `KSC_ASSERT(SegHeld, seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(seg_o))
   `KSC_COVER(FullCover, free_words_o < PtrW'(10))

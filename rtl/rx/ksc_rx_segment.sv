@@ -43,7 +43,7 @@ module ksc_rx_segment
   logic descriptor_room;
   logic [KSC_SEGBUF_INDEX_W-1:0] reserve_base;
   logic reserve_valid;
-  logic [3:0] reserve_words;
+  logic [KSC_SEGBUF_INDEX_W-1:0] reserve_words;
   logic [1:0][1:0] write_valid;
   logic [1:0][1:0][KSC_SEGBUF_INDEX_W+2:0] write_addr;
   logic [1:0][7:0] write_data;
@@ -53,6 +53,7 @@ module ksc_rx_segment
   logic end_search;
   logic end_fits;
   logic [3:0] end_words;
+  logic end_skip;
   logic [KSC_COUNT_W-1:0] end_raw_count;
   logic [KSC_WORD_W-1:0] end_payload;
   logic header_bad;
@@ -82,6 +83,7 @@ module ksc_rx_segment
       .end_search_o     (end_search),
       .end_fits_o       (end_fits),
       .end_words_o      (end_words),
+      .end_skip_o       (end_skip),
       .end_raw_count_o  (end_raw_count),
       .end_payload_o    (end_payload),
       .header_bad_o     (header_bad),
@@ -139,6 +141,7 @@ module ksc_rx_segment
       .push_deliver_i   (push_deliver),
       .push_desc_i      (push_desc),
       .push_words_i     (push_words),
+      .push_skip_i      (end_skip),
       .seg_valid_o      (seg_valid_o),
       .seg_ready_i      (seg_ready_i),
       .seg_o            (seg_o)

@@ -4,10 +4,9 @@
 // header wherever one ends: at the expected place, or anywhere while searching
 // after a header-check failure, if it lies 0 to KSC_SEARCH_AHEAD - 1 numbers
 // ahead of E. A search candidate is only confirmed by its CRC-32, so while one
-// is open a second tracker keeps searching from the candidate's second byte and
-// follows the next candidate in parallel. When one of them passes, the other is
-// dropped; when the older one fails, the younger one takes over. A marker with
-// a pointer ends a search that has no candidate open.
+// is open a second tracker follows the next candidate in parallel, and a third
+// candidate replaces the older of the two. When one passes, the other is
+// dropped. A marker with a pointer ends a search that has no candidate open.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_parse
@@ -23,7 +22,7 @@ module ksc_rx_segment_parse
     input  logic                                                                  descriptor_room_i,
     input  logic            [KSC_SEGBUF_INDEX_W-1:0]                              reserve_base_i,
     output logic                                                                  reserve_valid_o,
-    output logic            [                   3:0]                              reserve_words_o,
+    output logic            [KSC_SEGBUF_INDEX_W-1:0]                              reserve_words_o,
     output logic            [                   1:0][1:0]                         write_valid_o,
     output logic            [                   1:0][1:0][KSC_SEGBUF_INDEX_W+2:0] write_addr_o,
     output logic            [                   1:0][7:0]                         write_data_o,
@@ -34,6 +33,7 @@ module ksc_rx_segment_parse
     output logic                                                                  end_search_o,
     output logic                                                                  end_fits_o,
     output logic            [                   3:0]                              end_words_o,
+    output logic                                                                  end_skip_o,
     output logic            [       KSC_COUNT_W-1:0]                              end_raw_count_o,
     output logic            [        KSC_WORD_W-1:0]                              end_payload_o,
     // Events
@@ -49,6 +49,8 @@ module ksc_rx_segment_parse
   localparam logic [Crc32Width-1:0] Crc32Residue = 32'hDEBB_20E3;
   localparam logic [8:0] MarkerTimeout = 9'(KSC_BLOCK_WORDS + 64);
   localparam logic [KSC_SEQ_W-1:0] SearchAhead = KSC_SEQ_W'(KSC_SEARCH_AHEAD);
+  localparam int unsigned RegionWords = KSC_SEGBUF_REGION_WORDS;
+  localparam int unsigned FreeW = KSC_SEGBUF_INDEX_W + 1;
 
   typedef enum logic [2:0] {
     ParseIdle,
@@ -175,10 +177,10 @@ module ksc_rx_segment_parse
   // Framing stage
   // ---------------------------------------------------------------------------
 
-  // One segment body in progress. Only the lead tracker holds a reservation in
-  // the segment buffer. The other one runs only while the lead is an unconfirmed
-  // search candidate; it writes past the lead's words without reserving them
-  // and reserves its own when it takes the lead.
+  // One segment body in progress per tracker. Tracker k writes its payload k
+  // regions past the reservation pointer and reserves nothing until its
+  // segment ends, so a search candidate that fails leaves nothing behind. The
+  // second tracker runs only while the lead is an unconfirmed search candidate.
   typedef struct packed {
     logic                          active;
     logic                          search;
@@ -198,12 +200,14 @@ module ksc_rx_segment_parse
     logic                   crc_ok;
     logic                   search;
     logic                   fits;
+    logic                   skip;
     logic [3:0]             words;
     logic [KSC_COUNT_W-1:0] raw_count;
     logic [KSC_WORD_W-1:0]  payload;
   } seg_end_t;
 
-  function automatic seg_end_t end_of(input tracker_t tracker, input logic crc_ok);
+  function automatic seg_end_t end_of(input tracker_t tracker, input logic region,
+                                      input logic crc_ok);
     seg_end_t result;
     logic unused_fields;
     unused_fields = ^{tracker.active, tracker.base, tracker.left, tracker.index, tracker.crc};
@@ -212,6 +216,7 @@ module ksc_rx_segment_parse
     result.search = tracker.search;
     result.fits = tracker.fits;
     result.words = tracker.fits ? tracker.words : 4'd0;
+    result.skip = region && tracker.fits && (tracker.words != '0);
     result.raw_count = tracker.raw_count;
     result.payload = tracker.payload;
     return result;
@@ -245,6 +250,12 @@ module ksc_rx_segment_parse
   logic [Slots-1:0] search_hit;
   logic [Slots-1:0][3:0] need_words;
   tracker_t [Slots-1:0] fresh;
+  logic [Trackers-1:0][KSC_SEGBUF_INDEX_W-1:0] region_base;
+  logic [Slots-1:0][Trackers-1:0] region_fits;
+
+  for (genvar k = 0; k < Trackers; k++) begin : gen_region
+    assign region_base[k] = reserve_base_i + KSC_SEGBUF_INDEX_W'(k * RegionWords);
+  end
 
   for (genvar j = 0; j < Slots; j++) begin : gen_search
     logic [KSC_SEQ_W-1:0] ahead;
@@ -262,46 +273,45 @@ module ksc_rx_segment_parse
       fresh[j].crc = cand_crc_q[j];
       fresh[j].header = cand_header_q[j];
     end
+
+    for (genvar k = 0; k < Trackers; k++) begin : gen_fits
+      assign region_fits[j][k] = descriptor_room_i &&
+          ((FreeW'(need_words[j]) + FreeW'(k * RegionWords)) <= free_words_i);
+    end
   end
 
-  logic [1:0] end_count;
-  logic [1:0] end_fire;
-  seg_end_t [1:0] end_record;
+  logic end_fire;
+  seg_end_t end_record;
   logic header_bad;
-  logic reserve_fire;
-  logic [3:0] reserve_words;
-  logic reserve_twice;
-  logic promote_pending;
-  logic promoted;
+  logic started;
+  logic evicted;
+  logic dropped;
   logic [Trackers-1:0] done;
   logic [Trackers-1:0] pass;
   logic body_byte;
   logic skip_take;
   logic lead;
   logic other;
-  logic [KSC_SEGBUF_INDEX_W:0] free_left;
-  logic [KSC_SEGBUF_INDEX_W-1:0] base_next;
+  logic region;
 
   always_comb begin
     state_d = state_q;
     count_d = count_q;
     track_d = track_q;
     lead_d = lead_q;
-    end_count = '0;
-    end_fire = '0;
+    end_fire = 1'b0;
     end_record = '0;
     header_bad = 1'b0;
-    reserve_fire = 1'b0;
-    reserve_words = '0;
-    reserve_twice = 1'b0;
-    promote_pending = 1'b0;
-    promoted = 1'b0;
+    started = 1'b0;
+    evicted = 1'b0;
+    dropped = 1'b0;
     done = '0;
     pass = '0;
     body_byte = 1'b0;
     skip_take = 1'b0;
     lead = lead_q;
     other = !lead_q;
+    region = 1'b0;
     write_valid_o = '0;
     write_addr_o = '0;
     write_data_o = bytes_q.data;
@@ -319,9 +329,6 @@ module ksc_rx_segment_parse
 
     for (int j = 0; j < Slots; j++) begin
       if (bytes_q.valid[j]) begin
-        // Room after what was reserved earlier in this cycle
-        free_left = free_words_i - (reserve_fire ? (KSC_SEGBUF_INDEX_W + 1)'(reserve_words) : '0);
-        base_next = reserve_base_i + (reserve_fire ? KSC_SEGBUF_INDEX_W'(reserve_words) : '0);
         lead = lead_d;
         other = !lead_d;
         skip_take = 1'b0;
@@ -335,7 +342,8 @@ module ksc_rx_segment_parse
             if (track_d[k].fits && (track_d[k].words != '0) &&
                 (track_d[k].index < track_d[k].header.length)) begin
               write_valid_o[k][j] = 1'b1;
-              write_addr_o[k][j]  = {track_d[k].base, 3'b000} + (KSC_SEGBUF_INDEX_W+3)'(track_d[k].index);
+              write_addr_o[k][j] = {track_d[k].base, 3'b000} +
+                  (KSC_SEGBUF_INDEX_W + 3)'(track_d[k].index);
             end
             track_d[k] = consume(track_d[k], bytes_q.data[j]);
             done[k] = (track_d[k].left == '0);
@@ -343,44 +351,36 @@ module ksc_rx_segment_parse
           end
         end
 
-        // Segment ends
+        // Segment ends, the older tracker first
         if (body_byte) begin
           if (done[lead] && (pass[lead] || !track_d[lead].search)) begin
-            end_record[end_count[0]] = end_of(track_d[lead], pass[lead]);
-            end_fire[end_count[0]] = 1'b1;
-            end_count = end_count + 1'b1;
+            end_record = end_of(track_d[lead], lead, pass[lead]);
+            end_fire = 1'b1;
             track_d[0].active = 1'b0;
             track_d[1].active = 1'b0;
             state_d = ParseIdle;
-          end else if (done[lead] || (track_d[other].active && done[other] && pass[other])) begin
-            // The lead was a false candidate: free its words, if it has any yet
-            if (promote_pending) begin
-              promote_pending = 1'b0;
-            end else if (track_d[lead].fits && (track_d[lead].words != '0)) begin
-              end_record[end_count[0]] = end_of(track_d[lead], 1'b0);
-              end_fire[end_count[0]] = 1'b1;
-              end_count = end_count + 1'b1;
+          end else if (track_d[other].active && done[other] && pass[other]) begin
+            // The lead was a false candidate around a real header
+            end_record = end_of(track_d[other], other, 1'b1);
+            end_fire = 1'b1;
+            track_d[0].active = 1'b0;
+            track_d[1].active = 1'b0;
+            state_d = ParseIdle;
+          end else begin
+            // Search candidates that failed their CRC-32 are dropped
+            if (done[lead]) begin
+              track_d[lead].active = 1'b0;
+              dropped = 1'b1;
             end
-            track_d[lead].active = 1'b0;
-            if (track_d[other].active && done[other] && pass[other]) begin
-              reserve_twice = reserve_fire;
-              reserve_fire = track_d[other].fits && (track_d[other].words != '0);
-              reserve_words = track_d[other].words;
-              end_record[end_count[0]] = end_of(track_d[other], 1'b1);
-              end_fire[end_count[0]] = 1'b1;
-              end_count = end_count + 1'b1;
+            if (track_d[other].active && done[other]) begin
               track_d[other].active = 1'b0;
-              state_d = ParseIdle;
-            end else if (track_d[other].active && !done[other]) begin
+            end
+            if (!track_d[lead].active) begin
               lead_d = other;
-              promote_pending = track_d[other].fits && (track_d[other].words != '0);
-              promoted = 1'b1;
-            end else begin
-              track_d[other].active = 1'b0;
-              state_d = ParseSearch;
+              if (!track_d[other].active) begin
+                state_d = ParseSearch;
+              end
             end
-          end else if (track_d[other].active && done[other]) begin
-            track_d[other].active = 1'b0;
           end
         end
 
@@ -398,12 +398,10 @@ module ksc_rx_segment_parse
                 if (cand_good_q[j]) begin
                   track_d[0] = fresh[j];
                   track_d[0].search = 1'b0;
-                  track_d[0].fits = ((KSC_SEGBUF_INDEX_W+1)'(need_words[j]) <= free_left) && descriptor_room_i;
-                  track_d[0].base = base_next;
+                  track_d[0].fits = region_fits[j][0];
+                  track_d[0].base = region_base[0];
                   lead_d = 1'b0;
-                  reserve_twice = reserve_fire;
-                  reserve_fire = track_d[0].fits && (need_words[j] != '0);
-                  reserve_words = need_words[j];
+                  started = 1'b1;
                   state_d = ParseBody;
                 end else begin
                   header_bad = 1'b1;
@@ -430,32 +428,31 @@ module ksc_rx_segment_parse
           endcase
         end
 
+        // Search candidates. With both trackers busy, the older candidate makes
+        // room, so false candidates ahead of a real header never hide it.
         if (search_hit[j] && ((state_d == ParseSearch) || skip_take)) begin
           track_d[0] = fresh[j];
           track_d[0].search = 1'b1;
-          track_d[0].fits = ((KSC_SEGBUF_INDEX_W+1)'(need_words[j]) <= free_left) && descriptor_room_i;
-          track_d[0].base = base_next;
+          track_d[0].fits = region_fits[j][0];
+          track_d[0].base = region_base[0];
           lead_d = 1'b0;
-          reserve_twice = reserve_fire;
-          reserve_fire = track_d[0].fits && (need_words[j] != '0);
-          reserve_words = need_words[j];
+          started = 1'b1;
           state_d = ParseBody;
-        end else if (search_hit[j] && (state_d == ParseBody) && track_d[lead_d].search &&
-                     !track_d[!lead_d].active && !promoted) begin
-          // Second candidate while the lead is unconfirmed
-          track_d[!lead_d] = fresh[j];
-          track_d[!lead_d].search = 1'b1;
-          track_d[!lead_d].fits = ((KSC_SEGBUF_INDEX_W+1)'(need_words[j]) <= free_left) && descriptor_room_i;
-          track_d[!lead_d].base = base_next;
+        end else if (search_hit[j] && (state_d == ParseBody) && track_d[lead_d].search) begin
+          if (track_d[!lead_d].active) begin
+            region  = lead_d;
+            lead_d  = !lead_d;
+            evicted = 1'b1;
+          end else begin
+            region = !lead_d;
+          end
+          track_d[region] = fresh[j];
+          track_d[region].search = 1'b1;
+          track_d[region].fits = region_fits[j][region];
+          track_d[region].base = region_base[region];
+          started = 1'b1;
         end
       end
-    end
-
-    // A lead taken over in this cycle reserves its words now
-    if (promote_pending) begin
-      reserve_twice = reserve_fire;
-      reserve_fire  = 1'b1;
-      reserve_words = track_d[lead_d].words;
     end
   end
 
@@ -477,40 +474,40 @@ module ksc_rx_segment_parse
     end
   end
 
-  // Segment ends, oldest first; a second end in one cycle waits one cycle
+  // Segment end and its reservation, one cycle later. A segment ends at most
+  // once a cycle, and the next tracker starts two cycles after it at the
+  // earliest, when the pointer has moved.
   logic end_valid_q;
   seg_end_t end_q;
-  logic hold_valid_q;
-  seg_end_t hold_q;
+  logic reserve_valid_q;
+  logic [KSC_SEGBUF_INDEX_W-1:0] reserve_words_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_valid_q <= 1'b0;
       end_q <= '0;
-      hold_valid_q <= 1'b0;
-      hold_q <= '0;
+      reserve_valid_q <= 1'b0;
+      reserve_words_q <= '0;
     end else begin
-      end_valid_q  <= hold_valid_q || end_fire[0];
-      hold_valid_q <= end_fire[1];
-      if (hold_valid_q) begin
-        end_q <= hold_q;
-      end else if (end_fire[0]) begin
-        end_q <= end_record[0];
-      end
-      if (end_fire[1]) begin
-        hold_q <= end_record[1];
+      end_valid_q <= end_fire;
+      reserve_valid_q <= end_fire && (end_record.words != '0);
+      if (end_fire) begin
+        end_q <= end_record;
+        reserve_words_q <= KSC_SEGBUF_INDEX_W'(end_record.words) +
+            (end_record.skip ? KSC_SEGBUF_INDEX_W'(RegionWords) : '0);
       end
     end
   end
 
-  assign reserve_valid_o = reserve_fire;
-  assign reserve_words_o = reserve_words;
+  assign reserve_valid_o = reserve_valid_q;
+  assign reserve_words_o = reserve_words_q;
   assign end_valid_o = end_valid_q;
   assign end_header_o = end_q.header;
   assign end_crc_ok_o = end_q.crc_ok;
   assign end_search_o = end_q.search;
   assign end_fits_o = end_q.fits;
   assign end_words_o = end_q.words;
+  assign end_skip_o = end_q.skip;
   assign end_raw_count_o = end_q.raw_count;
   assign end_payload_o = end_q.payload;
 
@@ -551,23 +548,24 @@ module ksc_rx_segment_parse
   `KSC_ASSERT_KNOWN(BytesKnown, {bytes_i.valid, bytes_i.block_start})
   `KSC_ASSERT(SlotZeroFirst, bytes_i.valid != 2'b10)
   `KSC_ASSERT(NoBytesAtBlockStart, bytes_i.block_start |-> bytes_i.valid == 2'b00)
-  `KSC_ASSERT(HoldFree, hold_valid_q |-> !end_fire[0])
-  `KSC_ASSERT(OneReservation, !reserve_twice)
   `KSC_ASSERT(
       BodyFits,
       (state_q == ParseBody) |-> track_q[lead_q].active && (track_q[lead_q].left <= BodyW'(KSC_MAX_PAYLOAD + KSC_CRC_BYTES)))
   `KSC_ASSERT(SecondNeedsSearchLead,
               track_q[!lead_q].active |-> (state_q == ParseBody) && track_q[lead_q].search)
-  `KSC_ASSERT(TakeOverAtBase,
-              reserve_fire && promote_pending |-> track_d[lead_d].base == reserve_base_i)
+  `KSC_ASSERT(RegionsAtBase, track_q[0].active |-> track_q[0].base == region_base[0])
+  `KSC_ASSERT(SecondRegionAtBase, track_q[1].active |-> track_q[1].base == region_base[1])
+  `KSC_ASSERT(StartAfterReservation, started |-> !reserve_valid_q)
   `KSC_ASSERT(
       WritesApart,
       !(write_valid_o[0][0] && write_valid_o[1][0] && (write_addr_o[0][0] == write_addr_o[1][0])))
+  `KSC_ASSERT(SkipOnlyConfirmed, end_fire && end_record.skip |-> end_record.crc_ok)
   `KSC_COVER(SearchCover, state_q == ParseSearch)
   `KSC_COVER(SearchTakeCover, (state_q == ParseSearch) && (state_d == ParseBody))
   `KSC_COVER(SkipCover, state_q == ParseSkip)
   `KSC_COVER(SecondCover, track_q[!lead_q].active)
-  `KSC_COVER(TakeOverCover, promoted)
-  `KSC_COVER(TwoEndsCover, end_fire[1])
+  `KSC_COVER(TakeOverCover, dropped && track_d[lead_d].active)
+  `KSC_COVER(EvictCover, evicted)
+  `KSC_COVER(SecondRegionCover, end_fire && end_record.skip)
 
 endmodule

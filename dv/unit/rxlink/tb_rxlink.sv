@@ -1219,6 +1219,7 @@ module tb_rxlink;
   // Optional trace of segment ends and framing events
   bit trace;
   int unsigned takeovers;
+  int unsigned evictions;
 
   int unsigned second_candidates;
   bit second_active_q;
@@ -1413,9 +1414,9 @@ module tb_rxlink;
     $display("%0d segments delivered, %0d NAKs, %0d errors", delivered, seen_nak.size(),
              error_count);
     $display(
-        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d, false headers %0d",
+        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d, evictions %0d, false headers %0d",
         seen_count[LCNT_WINDOW], seen_count[LCNT_NUMBERING], lane_falls[0], lane_falls[1],
-        lane_messages, second_candidates, takeovers, false_planted);
+        lane_messages, second_candidates, takeovers, evictions, false_planted);
     if (error_count == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
@@ -1594,7 +1595,10 @@ module tb_rxlink;
   always @(posedge clk) begin
     bit second_active;
     second_active = u_segment.u_parse.track_q[!u_segment.u_parse.lead_q].active;
-    if (rst_n && u_segment.u_parse.promoted) takeovers++;
+    if (rst_n && u_segment.u_parse.dropped &&
+        u_segment.u_parse.track_d[u_segment.u_parse.lead_d].active)
+      takeovers++;
+    if (rst_n && u_segment.u_parse.evicted) evictions++;
     if (rst_n && second_active && !second_active_q) second_candidates++;
     second_active_q <= second_active;
   end

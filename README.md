@@ -74,7 +74,6 @@ Every test named here still runs and is reported as KNOWN (see `dv/known_issues.
 
 | issue | reason |
 | --- | --- |
-| `rxlink_false_candidate_pair` | While two overlapping header-search candidates are both unconfirmed, no third is followed, so a real header inside both is missed and ends as a gap NAK (about one search in 10^5). |
 | `top_random_init` | The receive top's `QuietInReset` assertion fires at the first clock edge of a run from a random initial state. The testbench's checks and the model check pass. |
 | `formal_window_expected` and proof `window-expected` | The property states the plan's first rule (a replay never moves E), which the replay protocol replaced. It must be restated with the transmitter's retirement rule as an assumption. |
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
