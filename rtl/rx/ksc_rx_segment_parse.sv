@@ -232,7 +232,6 @@ module ksc_rx_segment_parse
       end
       result.index = tracker.index + 1'b1;
     end
-    result.crc  = crc32_update_byte(tracker.crc, data);
     result.left = tracker.left - 1'b1;
     return result;
   endfunction
@@ -241,7 +240,8 @@ module ksc_rx_segment_parse
   parse_state_e state_d;
   logic [KSC_POINTER_W-1:0] count_q;
   logic [KSC_POINTER_W-1:0] count_d;
-  logic [KSC_POINTER_W-1:0] skip_pointer_q;
+  logic [2:0] skip_seen_q;
+  logic [2:0] skip_seen_d;
   tracker_t [Trackers-1:0] track_q;
   tracker_t [Trackers-1:0] track_d;
   logic lead_q;
@@ -280,6 +280,32 @@ module ksc_rx_segment_parse
     end
   end
 
+  // CRC-32 after one and after two bytes of the cycle, from the registers, so
+  // the second byte's check does not wait for the first byte's decisions. A
+  // tracker started on the first byte's header takes the second byte alone and
+  // can't end on it, because every body has at least the four CRC-32 bytes.
+  logic [Trackers-1:0][Crc32Width-1:0] crc_one;
+  logic [Trackers-1:0][Crc32Width-1:0] crc_two;
+  logic [Crc32Width-1:0] crc_fresh;
+  logic [Trackers-1:0] pass_one;
+  logic [Trackers-1:0] pass_two;
+  logic pass_fresh;
+  logic [Trackers-1:0] done_one;
+  logic [Trackers-1:0] done_two;
+  logic [Trackers-1:0] fresh_slot;
+
+  for (genvar k = 0; k < Trackers; k++) begin : gen_crc
+    assign crc_one[k]  = crc32_update_byte(track_q[k].crc, bytes_q.data[0]);
+    assign crc_two[k]  = crc32_update_byte(crc_one[k], bytes_q.data[1]);
+    assign pass_one[k] = (crc_one[k] == Crc32Residue);
+    assign pass_two[k] = (crc_two[k] == Crc32Residue);
+    assign done_one[k] = (track_q[k].left == BodyW'(1));
+    assign done_two[k] = (track_q[k].left == BodyW'(2));
+  end
+
+  assign crc_fresh  = crc32_update_byte(cand_crc_q[0], bytes_q.data[1]);
+  assign pass_fresh = (crc_fresh == Crc32Residue);
+
   logic end_fire;
   seg_end_t end_record;
   logic header_bad;
@@ -297,12 +323,14 @@ module ksc_rx_segment_parse
   always_comb begin
     state_d = state_q;
     count_d = count_q;
+    skip_seen_d = skip_seen_q;
     track_d = track_q;
     lead_d = lead_q;
     end_fire = 1'b0;
     end_record = '0;
     header_bad = 1'b0;
     started = 1'b0;
+    fresh_slot = '0;
     evicted = 1'b0;
     dropped = 1'b0;
     done = '0;
@@ -324,6 +352,7 @@ module ksc_rx_segment_parse
       end else begin
         state_d = ParseSkip;
         count_d = bytes_q.pointer;
+        skip_seen_d = '0;
       end
     end
 
@@ -346,8 +375,18 @@ module ksc_rx_segment_parse
                   (KSC_SEGBUF_INDEX_W + 3)'(track_d[k].index);
             end
             track_d[k] = consume(track_d[k], bytes_q.data[j]);
-            done[k] = (track_d[k].left == '0);
-            pass[k] = (track_d[k].crc == Crc32Residue);
+            if (j == 0) begin
+              track_d[k].crc = crc_one[k];
+              done[k] = done_one[k];
+              pass[k] = pass_one[k];
+            end else if (fresh_slot[k]) begin
+              track_d[k].crc = crc_fresh;
+              pass[k] = pass_fresh;
+            end else begin
+              track_d[k].crc = crc_two[k];
+              done[k] = done_two[k];
+              pass[k] = pass_two[k];
+            end
           end
         end
 
@@ -397,6 +436,7 @@ module ksc_rx_segment_parse
               if (count_d == 10'(KSC_HEADER_BYTES - 1)) begin
                 if (cand_good_q[j]) begin
                   track_d[0] = fresh[j];
+                  fresh_slot[0] = 1'b1;
                   track_d[0].search = 1'b0;
                   track_d[0].fits = region_fits[j][0];
                   track_d[0].base = region_base[0];
@@ -415,10 +455,13 @@ module ksc_rx_segment_parse
               // Only a header that straddles the marker can end in the first
               // bytes of the block; any other candidate lies inside the segment
               // in flight.
-              if (search_hit[j] && ((skip_pointer_q - count_d) < 10'(KSC_HEADER_BYTES - 1))) begin
+              if (search_hit[j] && (skip_seen_d < 3'(KSC_HEADER_BYTES - 1))) begin
                 skip_take = 1'b1;
               end else begin
                 count_d = count_d - 1'b1;
+                if (skip_seen_d < 3'(KSC_HEADER_BYTES - 1)) begin
+                  skip_seen_d = skip_seen_d + 1'b1;
+                end
                 if (count_d == '0) begin
                   state_d = ParseIdle;
                 end
@@ -432,6 +475,7 @@ module ksc_rx_segment_parse
         // room, so false candidates ahead of a real header never hide it.
         if (search_hit[j] && ((state_d == ParseSearch) || skip_take)) begin
           track_d[0] = fresh[j];
+          fresh_slot[0] = 1'b1;
           track_d[0].search = 1'b1;
           track_d[0].fits = region_fits[j][0];
           track_d[0].base = region_base[0];
@@ -447,6 +491,7 @@ module ksc_rx_segment_parse
             region = !lead_d;
           end
           track_d[region] = fresh[j];
+          fresh_slot[region] = 1'b1;
           track_d[region].search = 1'b1;
           track_d[region].fits = region_fits[j][region];
           track_d[region].base = region_base[region];
@@ -460,17 +505,15 @@ module ksc_rx_segment_parse
     if (!rst_ni) begin
       state_q <= ParseIdle;
       count_q <= '0;
-      skip_pointer_q <= '0;
+      skip_seen_q <= '0;
       track_q <= '0;
       lead_q <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
       track_q <= track_d;
-      lead_q  <= lead_d;
-      if (bytes_q.block_start) begin
-        skip_pointer_q <= bytes_q.pointer;
-      end
+      lead_q <= lead_d;
+      skip_seen_q <= skip_seen_d;
     end
   end
 
