@@ -38,7 +38,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model accept clean
 
 all: lint test elab
 
@@ -65,6 +65,22 @@ test:
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)')
+
+# Acceptance runs of use cases 1 and 4 run outside CI; each prints its model summary
+ACCEPT_JOBS ?= 3
+accept:
+	@mkdir -p $(BUILD); \
+	TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
+	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
+	python3 dv/run_tests.py --list dv/tb/accept.list --build $(BUILD)/accept/$(SIM) \
+	  --jobs $(ACCEPT_JOBS) $(if $(TESTS),--only '$(TESTS)') > $(BUILD)/accept.log 2>&1; \
+	status=$$?; cat $(BUILD)/accept.log; \
+	for log in $(BUILD)/accept/$(SIM)/*/check.log; do \
+	  [ -f $$log ] && { echo "== $$log"; sed -n '/^[a-z0-9_]*:$$/,$$p' $$log | head -40; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS accept"; else echo "FAIL accept"; exit 1; fi
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:

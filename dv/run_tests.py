@@ -54,10 +54,10 @@ class Test:
             raise ValueError("timeout must be positive")
 
 
-def read_tests(root):
+def read_tests(root, listing=None):
     tests = []
     problems = []
-    fragments = sorted((root / "dv").rglob("*.tests"))
+    fragments = [root / listing] if listing else sorted((root / "dv").rglob("*.tests"))
     for fragment in fragments:
         for number, line in enumerate(fragment.read_text().splitlines(), start=1):
             text = line.split("#", 1)[0].strip()
@@ -159,6 +159,25 @@ def run_test(test, root, build_root, templates):
     remaining = int(deadline - time.monotonic())
     if remaining <= 0:
         return test, f"timed out after {test.timeout} s", folder
+    # Targeted events are placed from a probe run of the same case, at most three stages
+    scenario = test.case
+    for stage in range(3):
+        if not test.case or not (case_folder / "unresolved.txt").exists():
+            break
+        probe_log = folder / f"probe{stage}.log"
+        reason = run_step(fill(templates["run"], fields), probe_log, int(deadline - time.monotonic()), root)
+        if reason:
+            return test, f"probe run: {reason}", folder
+        reason = run_step([sys.executable, MODEL, "resolve", scenario, str(case_folder)],
+                          folder / f"resolve{stage}.log", int(deadline - time.monotonic()), root)
+        if reason:
+            return test, f"resolve: {reason}", folder
+        scenario = str(case_folder / "resolved.json")
+    if test.case and (case_folder / "unresolved.txt").exists():
+        return test, "targeted events still unresolved after three probe runs", folder
+    remaining = int(deadline - time.monotonic())
+    if remaining <= 0:
+        return test, f"timed out after {test.timeout} s", folder
     log_path = folder / "run.log"
     reason = run_step(fill(templates["run"], fields), log_path, remaining, root)
     if reason:
@@ -170,7 +189,7 @@ def run_test(test, root, build_root, templates):
         if remaining <= 0:
             return test, f"timed out after {test.timeout} s", folder
         check_log = folder / "check.log"
-        reason = run_step([sys.executable, MODEL, "check", test.case, str(case_folder)],
+        reason = run_step([sys.executable, MODEL, "check", scenario, str(case_folder)],
                           check_log, remaining, root)
         if reason:
             return test, f"model check: {reason}", folder
@@ -202,6 +221,7 @@ def main():
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
     parser.add_argument("--only", default="", help="run only tests whose names match this glob")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--list", help="read the tests from this one file instead of dv/**/*.tests")
     arguments = parser.parse_args()
 
     root = Path(__file__).resolve().parent.parent
@@ -215,7 +235,11 @@ def main():
         print("test: 0 passed, 1 failed")
         return 1
 
-    fragments, tests, problems = read_tests(root)
+    if arguments.list and not (root / arguments.list).is_file():
+        print(f"FAIL test:setup (no test list {arguments.list})")
+        print("test: 0 passed, 1 failed")
+        return 1
+    fragments, tests, problems = read_tests(root, arguments.list)
     failed = 0
     for problem in problems:
         print(f"FAIL test:parse ({problem})")

@@ -89,6 +89,8 @@ class Checker:
         self.notes = []
         self.stats = defaultdict(int)
         self.cause_counts = defaultdict(int)
+        self.window_counts = defaultdict(int)
+        self.in_window = False
 
     def error(self, text):
         self.errors.append(text)
@@ -234,6 +236,8 @@ class Checker:
         self.clean_copies = 0
         self.hit_copies = 0
         self.naks = {}
+        self.nak_list = {}
+        self.clean_naks = {}
         for link in range(self.links):
             tx_words, _ = dense(self.lane_tx[link], self.size, 0xFFFF)
             rx_words, rx_valid = dense(self.lane_rx[link], self.size, 0xFFFF, True, 3)
@@ -247,16 +251,40 @@ class Checker:
             self.check_return(link)
             self.match_copies(link, parser.copies)
             self.mark_clean(link, parser.copies, rx_words, rx_valid)
+            self.check_naks(link, parser.copies)
+
+    def check_naks(self, link, copies):
+        """A NAK may name only a number whose latest original did not arrive clean before it."""
+        originals = defaultdict(list)
+        for copy in copies:
+            h = copy.header
+            if h is not None and not copy.truncated and h.kind != kf.KIND_CONTROL and not h.replay:
+                originals[h.seq].append(copy)
+        wrong = []
+        for cycle, seq in self.nak_list.get(link, []):
+            sent = [c for c in originals.get(seq, []) if c.start < cycle]
+            if not sent:
+                continue
+            latest = sent[-1]
+            if latest.clean and latest.rx_end < cycle and not self.disturbed(link, latest.start, cycle) \
+                    and not any(latest.start <= f <= cycle for (l, d, _lane), items in self.flips.items()
+                                if l == link and d == 0 for f, _m in items):
+                wrong.append((cycle, seq, latest.start, latest.rx_end))
+        self.stats["naks_for_clean"] += len(wrong)
+        self.clean_naks[link] = wrong
 
     def check_return(self, link):
         words, _ = dense(self.ret_tx[link], self.size, kf.IDLE)
         bounds = [0] + [b for _a, b in self.rx_resets]
         ends = [a for a, _b in self.rx_resets] + [self.size]
         naks = 0
+        self.nak_list[link] = []
         for first, last in zip(bounds, ends):
-            for _cycle, msg in ksc_link.parse_return(link, words, first, last, self.errors):
+            for cycle, msg in ksc_link.parse_return(link, words, first, last, self.errors):
                 self.stats[f"return_{msg[0]:02x}"] += 1
-                naks += msg[0] == kf.MSG_NAK
+                if msg[0] == kf.MSG_NAK:
+                    naks += 1
+                    self.nak_list[link].append((cycle, msg[1]))
         self.naks[link] = naks
 
         # Return channel
@@ -500,9 +528,18 @@ class Checker:
         relock = (lc["good"] + 4) * kf.BLOCK_WORDS + 32
         d = self.fwd_delay[link]
         windows = []
-        for (l, direction, _lane), items in self.losses.items():
-            if l == link and direction == 0:
-                windows += [(a + d, b + d + relock + lc["invalid"]) for a, b, _m in items]
+        # A loss of one lane disturbs the link until failover has settled and again when the lane returns
+        settle = (lc["bad"] + 3) * kf.BLOCK_WORDS + self.ret_delay[link] + d + lc["invalid"]
+        for (l, direction, lane), items in self.losses.items():
+            if l != link or direction != 0:
+                continue
+            other = self.losses.get((link, 0, 1 - lane), [])
+            for a, b, _m in items:
+                if any(x <= b and a <= y for x, y, _n in other) or b - a <= settle:
+                    windows.append((a + d, b + d + relock + lc["invalid"]))
+                else:
+                    windows.append((a + d, a + d + settle))
+                    windows.append((b + d, b + d + relock + lc["invalid"] + settle))
         windows += [(a + d - 2 * kf.BLOCK_WORDS, b + d + relock) for a, b in self.tx_resets[link]]
         windows += [(a, b + relock + 8 * self.period) for a, b in self.rx_resets]
         return intervals_hit(windows, start, end)
@@ -525,13 +562,15 @@ class Checker:
             elif first <= cutoff:
                 allowed = {expect, kf.REC_LATE, kf.REC_MISSING}
                 reason = "clean copy near the cut-off"
+                self.in_window = True
             else:
                 allowed = {kf.REC_LATE, kf.REC_MISSING}
                 reason = "clean copy after the cut-off"
         else:
             allowed = {kf.REC_MISSING}
             reason = "no clean copy" if copies else "never sent"
-        if hit:
+        # A clean copy in time must be delivered, so a hit copy excuses CORRUPTED only otherwise
+        if hit and not (clean and min(c.rx_end for c in clean) <= cutoff - pipe):
             allowed.add(kf.REC_CORRUPTED)
         span_start = min([c.start for c in copies], default=ts)
         span_end = max([c.rx_end or c.end for c in copies], default=T)
@@ -638,12 +677,15 @@ class Checker:
                 continue
             link, patch, bitmap = entries[slot]
             seg = self.expected.get((link, patch, r))
+            self.in_window = False
             allowed, reason = self.allowed_records(link, seg, T, ts)
             name = kf.REC_NAMES[rec] if rec < len(kf.REC_NAMES) else str(rec)
             if rec >= len(kf.REC_NAMES) or rec == kf.REC_UNUSED:
                 self.error(f"port {port} round {r} slot {slot}: record {name} is not a used-slot record")
                 continue
             self.cause_counts[name] += 1
+            if self.in_window:
+                self.window_counts[name] += 1
             if seg is not None and seg.copies and not seg.copies[0].clean and seg.kind != kf.KIND_DROP:
                 self.hit_segments += 1
                 if rec == seg.record():
@@ -737,6 +779,18 @@ class Checker:
             self.notes.append("counter comparison skipped: the receiver was reset during the run")
             return
         for link in range(self.links):
+            # A segment lost to a full segment buffer is missing, so its NAK is allowed
+            wrong = self.clean_naks.get(link, [])
+            lost = values.get(ks.reg_link_counter(link, 12))
+            self.stats["buffer_losses"] += lost or 0
+            if lost is None:
+                self.error(f"link {link}: BUFFER counter was not read")
+            elif len(wrong) > lost:
+                cycle, seq, start, end = wrong[0]
+                self.error(f"link {link}: {len(wrong)} NAKs name a number whose original arrived clean "
+                           f"before them on an undisturbed link, but BUFFER counts only {lost} lost "
+                           f"segments; first NAK of {seq} at cycle {cycle} (original sent at {start}, "
+                           f"arrived by {end})")
             naks = values.get(ks.reg_link_counter(link, 5))
             if naks is not None and naks != self.naks.get(link, 0):
                 self.error(f"link {link}: NAK_SENT counter {naks}, the return lane carried {self.naks.get(link, 0)} NAKs")
@@ -766,7 +820,12 @@ class Checker:
                   f"late beats            {s['late_beats']}",
                   f"hit segments released {self.hit_segments}, recovered {self.recovered}"
                   + (f" (recovery rate {100 * rate:.2f}%)" if rate is not None else " (recovery rate n/a)"),
-                  f"corrupted delivered   {self.corrupted_delivered}"]
+                  f"corrupted delivered   {self.corrupted_delivered}",
+                  f"NAKs for clean copies {s['naks_for_clean']} (segment-buffer losses {s['buffer_losses']})"]
+        window = self.sc["checks"]["rx_pipeline"]
+        released = ", ".join(f"{name} {count}" for name, count in sorted(self.window_counts.items()))
+        lines.append(f"receive window        {window} cycles, {sum(self.window_counts.values())} patch rounds "
+                     f"with their first clean copy inside it" + (f" ({released})" if released else ""))
         if self.worst_latency:
             lines.append(f"worst latency to port (channel delay excluded) {self.worst_latency[0]} cycles "
                          f"(link {self.worst_latency[1]} patch {self.worst_latency[2]} round {self.worst_latency[3]})")
@@ -780,6 +839,16 @@ class Checker:
                 self.error(f"recovery rate {rate:.4f} is below the target {target}")
         if self.sc["checks"]["latency_target"] is not None:
             self.error("latency target set, but the crossbar exit is not dumped, so it can't be measured")
+        aimed = self.sc["checks"]["aimed"]
+        if aimed is not None:
+            seg = self.expected.get((aimed["link"], aimed["patch"], ks.tag_of_round(self, aimed["round"])))
+            clean = [c for c in (seg.copies if seg else []) if c.clean and c.header.replay]
+            arrival = min((c.rx_end for c in clean), default=None)
+            lines.append(f"aimed retransmission  link {aimed['link']} patch {aimed['patch']} round "
+                         f"{aimed['round']}: arrives by {arrival}, cut-off {aimed['margin']} cycles later")
+            if arrival != aimed["arrival"]:
+                self.error(f"the aimed retransmission arrives by {arrival}, not by {aimed['arrival']} as in "
+                           f"the probe run, so the case no longer hits its corner")
         if s["beats_skipped"]:
             lines.append(f"beats skipped         {s['beats_skipped']}")
         return lines

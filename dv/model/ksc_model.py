@@ -2,6 +2,7 @@
 """Kagu-SCL reference model: stimulus generation and dump checking for the back-to-back testbench."""
 
 import argparse
+import json
 import os
 import sys
 
@@ -9,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import ksc_check  # noqa: E402
 import ksc_scenario  # noqa: E402
+import ksc_target  # noqa: E402
 
 
 def command_gen(args):
@@ -46,6 +48,24 @@ def command_check(args):
     return 0
 
 
+def command_resolve(args):
+    """Places the targeted events of a case from the probe run's dumps and writes resolved.json."""
+    try:
+        derived, final, notes = ksc_target.resolve(args.case, args.outdir)
+    except (ksc_scenario.ScenarioError, ksc_check.CheckError, KeyError) as exc:
+        print(f"RESOLVE FAILED: {exc}")
+        return 1
+    for note in notes:
+        print(note)
+    path = os.path.join(args.outdir, "resolved.json")
+    with open(path, "w") as handle:
+        handle.write(json.dumps(derived, indent=1) + "\n")
+    sc = ksc_scenario.load(path)
+    ksc_scenario.generate(sc, args.outdir)
+    print(f"resolved into {path}" + ("" if final else ", another probe run is needed"))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -56,7 +76,12 @@ def main():
     check.add_argument("case")
     check.add_argument("outdir")
     check.add_argument("--max-errors", type=int, default=40)
+    resolve = sub.add_parser("resolve", help="place targeted events from a probe run's dumps")
+    resolve.add_argument("case")
+    resolve.add_argument("outdir")
     args = parser.parse_args()
+    if args.command == "resolve":
+        return command_resolve(args)
     if args.command == "gen":
         return command_gen(args)
     return command_check(args)

@@ -42,17 +42,20 @@ TOP_DEFAULTS = {
     "lane_cfg": None, "send_deadline": None, "retry_horizon": 65535, "density": 0.01,
     "bursts": None, "missing": 0.0, "incomplete": 0.0, "readout": 0.0, "patches": None,
     "channel": None, "channels": None, "events": None, "random_init": 0, "checks": None,
-    "initial_results": "zero",
+    "initial_results": "zero", "layout": None, "aim": None,
 }
 PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto", "density": None,
                   "port": 0, "slot": None, "bitmap": False, "enable": True}
 CHANNEL_DEFAULTS = {"link": None, "fwd_delay": 40, "ret_delay": 40, "fwd_skew": 0,
-                    "word_error_rate": 0.0, "ret_error_rate": 0.0}
+                    "word_error_rate": 0.0, "ret_error_rate": 0.0, "error_lanes": [0, 1]}
 CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_target": None,
-                  "allow_overflow": False, "rx_pipeline": 96}
+                  "allow_overflow": False, "rx_pipeline": 96, "aimed": None}
+LAYOUT_DEFAULTS = {"ports": "spread", "distances": "mixed", "hot_density": None, "hot_distance": 25}
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
+    "segment_flip": {"link", "patch", "byte", "mask", "copy"},
+    "segment_lane_loss": {"link", "patch", "byte", "copy", "lane", "length", "mode"},
     "lane_loss": {"link", "dir", "lane", "length", "mode", "offset"},
     "tx_reset": {"link", "length", "offset", "reconfigure_after"},
     "rx_reset": {"length", "offset", "reconfigure_after"},
@@ -89,8 +92,53 @@ def load(path):
     return normalize(raw)
 
 
+def layout_patches(sc):
+    """Patch list of a full-width layout: every link of the case carries 16 patches."""
+    layout = _fill(sc["layout"], LAYOUT_DEFAULTS, "layout")
+    ports = sc["ports"]
+    if ports != 8:
+        raise ScenarioError("layout: needs 8 ports")
+    patches = []
+    for link in range(sc["links"]):
+        for patch in range(16):
+            if layout["distances"] == "mixed":
+                distance = 3 + 2 * ((patch + 3 * link) % 12)
+            else:
+                distance = int(layout["distances"])
+            entry = {"link": link, "patch": patch, "distance": distance}
+
+            # spread: two patches of every link on each port, neighbours on different ports
+            if layout["ports"] == "spread":
+                entry["port"] = (link + patch) % 8
+                entry["slot"] = 2 * link + (1 if patch >= 8 else 0)
+            # pairs: patches 2o and 2o + 1 of every link on port o, so all links land together
+            elif layout["ports"] == "pairs":
+                entry["port"] = patch // 2
+                entry["slot"] = 2 * link + patch % 2
+            # hot: patches 0 and 1 of every link on port 0, the other 112 on ports 1 to 7
+            elif layout["ports"] == "hot":
+                if patch < 2:
+                    entry["port"] = 0
+                    entry["slot"] = 2 * link + patch
+                    entry["distance"] = layout["hot_distance"]
+                    if layout["hot_density"] is not None:
+                        entry["density"] = layout["hot_density"]
+                else:
+                    index = 14 * link + patch - 2
+                    entry["port"] = 1 + index % 7
+                    entry["slot"] = index // 7
+            else:
+                raise ScenarioError(f"layout: ports {layout['ports']!r}")
+            patches.append(entry)
+    return patches
+
+
 def normalize(raw):
     sc = _fill(raw, TOP_DEFAULTS, "scenario")
+    if sc["layout"] is not None:
+        if sc["patches"] is not None:
+            raise ScenarioError("scenario: give either 'layout' or 'patches'")
+        sc["patches"] = layout_patches(sc)
     for key in ("name", "seed", "rounds", "patches"):
         if sc[key] is None:
             raise ScenarioError(f"scenario: '{key}' is required")
@@ -110,6 +158,8 @@ def normalize(raw):
         _fill(override, CHANNEL_DEFAULTS, f"channel of link {link}")
         entry.update(override)
         entry["link"] = link
+        if not entry["error_lanes"] or not set(entry["error_lanes"]) <= {0, 1}:
+            raise ScenarioError("error_lanes must list lanes 0 and 1")
         if not 0 <= entry["fwd_skew"] <= 16:
             raise ScenarioError("fwd_skew must be 0 to 16")
         channels.append(entry)
@@ -160,6 +210,10 @@ def normalize(raw):
 
 def tag_of(sc, k):
     return (sc["first_round"] + k) & 0xFFFF
+
+
+def tag_of_round(checker, k):
+    return (checker.sc["first_round"] + k) & 0xFFFF
 
 
 def strobe_cycle(sc, k):
@@ -394,18 +448,23 @@ def generate(sc, outdir):
             apb.add(k, "W", REG_COMMIT, tag_of(sc, switch))
             apb.add(k, "R", REG_COMMIT, 0, 1 << 17)
 
+    # Targeted events wait for a probe run (see ksc_target.py)
+    unresolved = any(e["type"] in ("segment_flip", "segment_lane_loss") for e in sc["events"]) \
+        or sc["aim"] is not None
+
     # Random channel errors inside the traffic window
     window = (sc["first_strobe"], last_strobe + P)
     for channel in sc["channels"]:
-        for direction, rate, lanes in ((0, channel["word_error_rate"], 2), (1, channel["ret_error_rate"], 1)):
+        for direction, rate, lanes in ((0, channel["word_error_rate"], channel["error_lanes"]),
+                                       (1, channel["ret_error_rate"], [0])):
             if rate <= 0:
                 continue
-            words = (window[1] - window[0]) * lanes
+            words = (window[1] - window[0]) * len(lanes)
             count = rng.binomial(words, rate)
             positions = rng.choice(words, size=count, replace=False)
             for position in sorted(int(x) for x in positions):
-                cycle = window[0] + position // lanes
-                lane = position % lanes
+                cycle = window[0] + position // len(lanes)
+                lane = lanes[position % len(lanes)]
                 channel_events.append((cycle, 0, channel["link"], direction, lane,
                                        1 << int(rng.integers(8))))
 
@@ -519,6 +578,12 @@ def generate(sc, outdir):
         with open(os.path.join(outdir, f"beats_{link}.txt"), "w") as f:
             for k, patch, tag, erasure, last, data in beat_lines[link]:
                 f.write(f"{k} {patch} {tag} {erasure} {last} {data:016x}\n")
+    marker = os.path.join(outdir, "unresolved.txt")
+    if unresolved:
+        with open(marker, "w") as f:
+            f.write("targeted events wait for a probe run\n")
+    elif os.path.exists(marker):
+        os.remove(marker)
     channel_events.sort(key=lambda e: (e[0], e[1]))
     with open(os.path.join(outdir, "channel.txt"), "w") as f:
         for cycle, kind, link, direction, lane, arg in channel_events:

@@ -112,6 +112,21 @@ def main():
         print(f"CASE FAILED (stimulus generation exit status {generate.returncode})")
         return 1
 
+    # Targeted events are placed from a probe run of the same case
+    for _stage in range(3):
+        if not (case_dir / "unresolved.txt").exists():
+            break
+        simulate(command, case_dir)
+        resolved = subprocess.run([sys.executable, str(MODEL / "ksc_model.py"), "resolve", str(case),
+                                   str(case_dir)], cwd=ROOT)
+        if resolved.returncode != 0:
+            print("CASE FAILED (targeted events could not be placed)")
+            return 1
+        case = case_dir / "resolved.json"
+    if (case_dir / "unresolved.txt").exists():
+        print("CASE FAILED (targeted events still unresolved after three probe runs)")
+        return 1
+
     status, seen = simulate(command, case_dir)
 
     if arguments.tx_only:
