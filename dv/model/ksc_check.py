@@ -90,6 +90,7 @@ class Checker:
         self.stats = defaultdict(int)
         self.cause_counts = defaultdict(int)
         self.window_counts = defaultdict(int)
+        self.window_sizes = []
         self.in_window = False
 
     def error(self, text):
@@ -544,11 +545,25 @@ class Checker:
         windows += [(a, b + relock + 8 * self.period) for a, b in self.rx_resets]
         return intervals_hit(windows, start, end)
 
-    def allowed_records(self, link, seg, T, ts):
+    def window(self, link, seg, bitmap):
+        """Receive path bound from the pins to the final cell in the release store."""
+        pipe = self.sc["checks"]["rx_pipeline"]
+        if pipe != "bound":
+            return pipe
+        if seg.kind != kf.KIND_DATA:
+            cells = 1
+        elif bitmap:
+            cells = kf.beats(seg.code) + 1
+        else:
+            cells = max(1, -(-len(seg.defects) // 4))
+        return kf.RX_BOUND_BASE + kf.RX_BOUND_PER_CELL * cells + self.fwd_skew[link]
+
+    def allowed_records(self, link, seg, T, ts, bitmap=False):
         if seg is None:
             return {kf.REC_MISSING}, "nothing built"
         cutoff = T - kf.CUTOFF
-        pipe = self.sc["checks"]["rx_pipeline"]
+        pipe = self.window(link, seg, bitmap)
+        self.window_sizes.append(pipe)
         expect = kf.REC_DROPPED if seg.dropped else seg.record()
         copies = [c for c in seg.copies if c.header is not None]
         clean = [c for c in copies if c.clean]
@@ -678,7 +693,7 @@ class Checker:
             link, patch, bitmap = entries[slot]
             seg = self.expected.get((link, patch, r))
             self.in_window = False
-            allowed, reason = self.allowed_records(link, seg, T, ts)
+            allowed, reason = self.allowed_records(link, seg, T, ts, bitmap)
             name = kf.REC_NAMES[rec] if rec < len(kf.REC_NAMES) else str(rec)
             if rec >= len(kf.REC_NAMES) or rec == kf.REC_UNUSED:
                 self.error(f"port {port} round {r} slot {slot}: record {name} is not a used-slot record")
@@ -823,6 +838,9 @@ class Checker:
                   f"corrupted delivered   {self.corrupted_delivered}",
                   f"NAKs for clean copies {s['naks_for_clean']} (segment-buffer losses {s['buffer_losses']})"]
         window = self.sc["checks"]["rx_pipeline"]
+        if window == "bound" and self.window_sizes:
+            window = (f"{kf.RX_BOUND_BASE} + {kf.RX_BOUND_PER_CELL} x cells + skew, "
+                      f"{min(self.window_sizes)} to {max(self.window_sizes)}")
         released = ", ".join(f"{name} {count}" for name, count in sorted(self.window_counts.items()))
         lines.append(f"receive window        {window} cycles, {sum(self.window_counts.values())} patch rounds "
                      f"with their first clean copy inside it" + (f" ({released})" if released else ""))

@@ -37,6 +37,9 @@ CRC_BYTES = 4
 MAX_PAYLOAD = 78
 SEQ_SPACE = 128
 CUTOFF = 32
+# Receive path bound, lane pins to the final cell at the release store, K cells with 8 links contending
+RX_BOUND_BASE = 20
+RX_BOUND_PER_CELL = 8
 
 MSG_NAK, MSG_WRITE, MSG_LANE = 0x01, 0x02, 0x03
 MSG_BYTES = {MSG_NAK: 3, MSG_WRITE: 8, MSG_LANE: 3}

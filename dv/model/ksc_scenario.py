@@ -49,7 +49,7 @@ PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto",
 CHANNEL_DEFAULTS = {"link": None, "fwd_delay": 40, "ret_delay": 40, "fwd_skew": 0,
                     "word_error_rate": 0.0, "ret_error_rate": 0.0, "error_lanes": [0, 1]}
 CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_target": None,
-                  "allow_overflow": False, "rx_pipeline": 96, "aimed": None}
+                  "allow_overflow": False, "rx_pipeline": "bound", "aimed": None}
 LAYOUT_DEFAULTS = {"ports": "spread", "distances": "mixed", "hot_density": None, "hot_distance": 25}
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 EVENT_KEYS = {
@@ -69,6 +69,8 @@ CONFIG_PATCH_KEYS = {"link", "patch", "distance", "mode", "port", "slot", "bitma
                      "history_reset"}
 
 RESET_CYCLES = 20
+# Receive allowance in the default SEND_DEADLINE, unchanged from the earlier fixed window
+RX_PIPELINE_ALLOWANCE = 96
 POLL_TIMEOUT = 200000
 TX_RELOCK_ROUNDS = 4
 
@@ -349,7 +351,10 @@ def generate(sc, outdir):
     P = sc["strobe_period"]
     if sc["send_deadline"] is None:
         worst = max(c["fwd_delay"] for c in sc["channels"])
-        sc["send_deadline"] = max(64, sc["latency"] - worst - sc["checks"]["rx_pipeline"] - kf.CUTOFF)
+        pipe = sc["checks"]["rx_pipeline"]
+        if pipe == "bound":
+            pipe = RX_PIPELINE_ALLOWANCE
+        sc["send_deadline"] = max(64, sc["latency"] - worst - pipe - kf.CUTOFF)
 
     # Switch rounds of configuration events need room for the forwarded writes
     for event in sc["events"]:
