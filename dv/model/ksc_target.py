@@ -99,6 +99,9 @@ def resolve(case_path, outdir):
         if not target.clean:
             raise ks.ScenarioError("aim: the retransmission was not clean in the probe run")
         strobe = first_strobe + aim["round"] * period
+        aim = dict(aim)
+        if aim["margin"] == "window":
+            aim["margin"] = checker.window(aim["link"], seg, False)
         # cut-off = strobe + L - C = arrival + margin
         latency = target.rx_end + aim["margin"] + kf.CUTOFF - strobe
         if not 64 <= latency <= 3 * scenario["period"]:
