@@ -59,10 +59,10 @@ class Test:
             raise ValueError("timeout must be positive")
 
 
-def read_tests(root):
+def read_tests(root, listing=None):
     tests = []
     problems = []
-    fragments = sorted((root / "dv").rglob("*.tests"))
+    fragments = [root / listing] if listing else sorted((root / "dv").rglob("*.tests"))
     for fragment in fragments:
         for number, line in enumerate(fragment.read_text().splitlines(), start=1):
             text = line.split("#", 1)[0].strip()
@@ -243,6 +243,24 @@ def run_test(test, root, build_root, build_folder, templates):
     remaining = int(deadline - time.monotonic())
     if remaining <= 0:
         return test, f"timed out after {test.timeout} s", folder
+    # Targeted events are placed from a probe run of the same case, at most three stages
+    for stage in range(3):
+        if not test.case or not (case_folder / "unresolved.txt").exists():
+            break
+        probe_log = folder / f"probe{stage}.log"
+        reason = run_step(fill(templates["run"], fields), probe_log, int(deadline - time.monotonic()), root)
+        if reason:
+            return test, f"probe run: {reason}", folder
+        reason = run_step([sys.executable, MODEL, "resolve", str(scenario), str(case_folder)],
+                          folder / f"resolve{stage}.log", int(deadline - time.monotonic()), root)
+        if reason:
+            return test, f"resolve: {reason}", folder
+        scenario = str(case_folder / "resolved.json")
+    if test.case and (case_folder / "unresolved.txt").exists():
+        return test, "targeted events still unresolved after three probe runs", folder
+    remaining = int(deadline - time.monotonic())
+    if remaining <= 0:
+        return test, f"timed out after {test.timeout} s", folder
     log_path = folder / "run.log"
     reason = run_step(fill(templates["run"], fields), log_path, remaining, root)
     if reason:
@@ -290,6 +308,7 @@ def main():
                         help="factor on every test's timeout, for slower builds such as coverage")
     parser.add_argument("--case-args", default="",
                         help="compile arguments added to every top-level test, such as its size")
+    parser.add_argument("--list", help="read the tests from this one file instead of dv/**/*.tests")
     arguments = parser.parse_args()
 
     root = Path(__file__).resolve().parent.parent
@@ -303,7 +322,11 @@ def main():
         print("test: 0 passed, 1 failed")
         return 1
 
-    fragments, tests, problems = read_tests(root)
+    if arguments.list and not (root / arguments.list).is_file():
+        print(f"FAIL test:setup (no test list {arguments.list})")
+        print("test: 0 passed, 1 failed")
+        return 1
+    fragments, tests, problems = read_tests(root, arguments.list)
     failed = 0
     for problem in problems:
         print(f"FAIL test:parse ({problem})")
