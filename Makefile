@@ -38,7 +38,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model sweep latency clean
 
 all: lint test elab
 
@@ -65,6 +65,21 @@ test:
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)')
+
+# Full-width density sweep and latency run, outside CI; at most 3 points run at once
+SWEEP_JOBS ?= 3
+SWEEP_ROUNDS ?= 2000
+
+sweep:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	python3 dv/tb/sweep.py density --build $(BUILD)/sweep/$(SIM) --jobs $(SWEEP_JOBS) \
+	  --rounds $(SWEEP_ROUNDS)
+
+latency:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM)
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:

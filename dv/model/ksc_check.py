@@ -778,8 +778,12 @@ class Checker:
                 self.error("recovery target set but no corrupted segment was released")
             elif rate < target:
                 self.error(f"recovery rate {rate:.4f} is below the target {target}")
-        if self.sc["checks"]["latency_target"] is not None:
-            self.error("latency target set, but the crossbar exit is not dumped, so it can't be measured")
+        if self.sc["checks"]["latency_target"] is not None or self.sc["checks"]["all_delivered"]:
+            import ksc_perf
+            if self.sc["checks"]["all_delivered"]:
+                lines += ksc_perf.delivery_lines(self)
+            if self.sc["checks"]["latency_target"] is not None:
+                lines += ksc_perf.latency_lines(self)
         if s["beats_skipped"]:
             lines.append(f"beats skipped         {s['beats_skipped']}")
         return lines

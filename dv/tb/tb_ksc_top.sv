@@ -300,6 +300,18 @@ module tb_ksc_top
     );
   end
 
+`ifndef KSC_TB_TX_ONLY
+  // Crossbar exit into the release stores, observed for the latency measurement only
+  tb_ksc_latency #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_latency (
+    .clk_i       (clk),
+    .cycle_i     (cycle_q),
+    .cell_valid_i(u_builds.u_rx.out_valid),
+    .cell_i      (u_builds.u_rx.out_cell)
+  );
+`endif
+
   tb_ksc_release_check #(
     .NUM_PORTS(NUM_PORTS)
   ) u_release (
