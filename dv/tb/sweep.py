@@ -66,21 +66,25 @@ def latency_case(rounds=2000):
         description="Latency at 1% on two lanes, 16 patches at distance 25 per link spread over the 8 ports")
 
 
-def commands(case_dir, folder, seed, plusargs):
-    run = os.environ.get("TEST_RUN_CMD", "")
-    build = os.environ.get("TEST_BUILD_CMD", "")
-    if not run.strip():
-        raise RuntimeError("TEST_RUN_CMD is not set; run this through make")
+def command(template, folder, seed, plusargs):
     fields = {"filelist": FILELIST, "top": TOP, "seed": str(seed), "dir": str(folder), "compile_args": "",
-              "run_args": " ".join([shlex.quote(f"+case={case_dir}")] + plusargs), "module": "",
-              "random_init_compile": "", "random_init_run": ""}
+              "run_args": " ".join(plusargs), "module": "", "random_init_compile": "", "random_init_run": ""}
+    for key, value in fields.items():
+        template = template.replace("{" + key + "}", value)
+    return shlex.split(template)
 
-    def fill(template):
-        for key, value in fields.items():
-            template = template.replace("{" + key + "}", value)
-        return shlex.split(template)
 
-    return (fill(build) if build.strip() else None), fill(run)
+def build_once(folder):
+    """Compiles the testbench once for every point when the simulator has a separate build step."""
+    template = os.environ.get("TEST_BUILD_CMD", "")
+    if not os.environ.get("TEST_RUN_CMD", "").strip():
+        raise RuntimeError("TEST_RUN_CMD is not set; run this through make")
+    if not template.strip():
+        return
+    folder.mkdir(parents=True, exist_ok=True)
+    reason = step(command(template, folder, 1, []), folder / "build.log", POINT_TIMEOUT)
+    if reason:
+        raise RuntimeError(f"testbench build: {reason} (log: {folder / 'build.log'})")
 
 
 def step(command, log, timeout):
@@ -97,7 +101,7 @@ def has_line(path, text):
     return text in (line.strip() for line in Path(path).read_text(errors="replace").splitlines())
 
 
-def run_point(scenario, folder, plusargs=()):
+def run_point(scenario, folder, binary, plusargs=()):
     """Generates, simulates and checks one scenario; returns (passed, reason, check log lines)."""
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -108,11 +112,8 @@ def run_point(scenario, folder, plusargs=()):
     reason = step([sys.executable, str(MODEL), "gen", str(case), str(case_dir)], folder / "gen.log", 600)
     if reason:
         return False, f"stimulus: {reason}", []
-    build, run = commands(case_dir, folder, scenario["seed"], list(plusargs))
-    if build:
-        reason = step(build, folder / "build.log", POINT_TIMEOUT)
-        if reason:
-            return False, f"build: {reason}", []
+    run = command(os.environ["TEST_RUN_CMD"], binary, scenario["seed"],
+                  [shlex.quote(f"+case={case_dir}")] + list(plusargs))
     reason = step(run, folder / "run.log", POINT_TIMEOUT)
     if reason:
         return False, f"simulation: {reason}", []
@@ -140,6 +141,7 @@ def sweep(arguments):
     running = {}
     pace_pending = arguments.pace
     pace_result = None
+    build_once(build)
 
     def next_point():
         nonlocal pace_pending
@@ -171,7 +173,7 @@ def sweep(arguments):
                     scenario = density_case(lanes, density, arguments.rounds)
                 folder = build / scenario["name"]
                 print(f"start {scenario['name']}", flush=True)
-                running[pool.submit(run_point, scenario, folder)] = point
+                running[pool.submit(run_point, scenario, folder, build)] = point
             if not running:
                 break
             done, _ = wait(running, return_when=FIRST_COMPLETED)
@@ -218,7 +220,8 @@ def sweep(arguments):
 def latency(arguments):
     build = Path(arguments.build).resolve()
     scenario = latency_case(arguments.rounds)
-    passed, reason, lines = run_point(scenario, build / scenario["name"], ["+xbar_dump"])
+    build_once(build)
+    passed, reason, lines = run_point(scenario, build / scenario["name"], build, ["+xbar_dump"])
     for line in lines:
         if re.search(r"latency|last beat in|segment on the lane|last byte at|worst patch round|measured", line):
             print(line.strip())
