@@ -136,7 +136,7 @@ def latency_lines(checker):
         parts = None
         if copy is not None:
             parts = (copy.start - seg.last_cycle, copy.end - copy.start + 1, leave - copy.rx_end)
-        samples.append((leave - seg.last_cycle - delay, link, patch, tag, parts))
+        samples.append((leave - seg.last_cycle - delay, link, patch, tag, parts, seg.last_cycle, leave))
     lines = [f"crossbar cells dumped {cells}, patch rounds measured {len(samples)}"]
     if unmatched:
         checker.error(f"{len(unmatched)} delivered patch rounds have no last cell out of the crossbar, "
@@ -151,6 +151,16 @@ def latency_lines(checker):
     lines.append(f"latency to crossbar exit (channel delay excluded): worst {worst[0]} cycles "
                  f"(link {worst[1]} patch {worst[2]} round {worst[3]}), mean {mean:.1f}, "
                  f"99.9th percentile {percentile}")
+    # The same figure for a link's whole round and for the round over every link
+    for label, group in (("per link round", lambda s: (s[1], s[3])), ("per round, all links", lambda s: s[3])):
+        spans = defaultdict(lambda: [None, None, 0])
+        for value, link, patch, tag, parts, entered, leave in samples:
+            span = spans[group((value, link, patch, tag))]
+            span[0] = entered if span[0] is None else max(span[0], entered)
+            span[1] = leave if span[1] is None else max(span[1], leave)
+            span[2] = checker.fwd_delay[link]
+        figures = [leave - entered - delay for entered, leave, delay in spans.values()]
+        lines.append(f"  {label:<44} worst {max(figures)}, mean {sum(figures) / len(figures):.1f}")
     with_parts = [s for s in samples if s[4] is not None]
     if with_parts:
         for index, label in enumerate(("last beat in to first byte on the lane",
