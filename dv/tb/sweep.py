@@ -109,7 +109,8 @@ def run_point(scenario, folder, binary, plusargs=()):
     case.write_text(json.dumps(scenario, indent=1) + "\n")
     case_dir = folder / "case"
     started = time.monotonic()
-    reason = step([sys.executable, str(MODEL), "gen", str(case), str(case_dir)], folder / "gen.log", 600)
+    reason = step([sys.executable, str(MODEL), "gen", str(case), str(case_dir)], folder / "gen.log",
+                  POINT_TIMEOUT)
     if reason:
         return False, f"stimulus: {reason}", []
     run = command(os.environ["TEST_RUN_CMD"], binary, scenario["seed"],
@@ -146,18 +147,20 @@ def sweep(arguments):
     def next_point():
         nonlocal pace_pending
         with lock:
+            if pace_pending:
+                pace_pending = False
+                return ("pace", 2, None)
             # The lane count furthest below its target goes next
+            busy = [point[1] for point in running.values() if point[0] == "density"]
             open_lanes = [lanes for lanes in lanes_list
-                          if state[lanes]["failed_at"] is None and state[lanes]["next"] <= CEILING + 1e-9]
+                          if state[lanes]["failed_at"] is None and state[lanes]["next"] <= CEILING + 1e-9
+                          and busy.count(lanes) < 2]
             if open_lanes:
                 lanes = min(open_lanes, key=lambda count: state[count]["next"] / TARGETS[count])
                 entry = state[lanes]
                 density = round(entry["next"], 4)
                 entry["next"] += STEP
                 return ("density", lanes, density)
-            if pace_pending:
-                pace_pending = False
-                return ("pace", 2, None)
         return None
 
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
