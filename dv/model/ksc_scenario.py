@@ -49,8 +49,9 @@ PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto",
 CHANNEL_DEFAULTS = {"link": None, "fwd_delay": 40, "ret_delay": 40, "fwd_skew": 0,
                     "word_error_rate": 0.0, "ret_error_rate": 0.0}
 CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_target": None,
-                  "allow_overflow": False, "rx_pipeline": 96, "all_delivered": False, "coding": None}
+                  "allow_overflow": False, "rx_pipeline": 96}
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
+CHECK_DEFAULTS.update({"all_delivered": False, "coding": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
     "lane_loss": {"link", "dir", "lane", "length", "mode", "offset"},
