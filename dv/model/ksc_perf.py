@@ -19,6 +19,11 @@ PORT_LOSS_COUNTERS = {1: "STALL_DROPS", 2: "LATE", 3: "ERASURES", 5: "BUDGET"}
 PORT_DELIVERED = 4
 
 
+# A forwarded write takes about 115 cycles with the default channel, so the set-up of 8 links
+# needs far less than the generator's default allowance
+WRITE_CYCLES = 250
+
+
 def full_width(name, seed, rounds, lanes, density, patches=16, distance=25, mode=None, period=360,
                latency=1080, checks=None, description=""):
     """Scenario with every link in use and patch p of link l on port (l + p) mod 8, slot 2l + p / 8,
@@ -33,7 +38,8 @@ def full_width(name, seed, rounds, lanes, density, patches=16, distance=25, mode
             entries.append(entry)
     scenario = {"name": name, "description": description, "seed": seed, "rounds": rounds,
                 "links": FULL_LINKS, "ports": FULL_PORTS, "lanes": lanes, "period": period,
-                "latency": latency, "density": density, "checks": dict(checks or {}), "patches": entries}
+                "latency": latency, "density": density, "write_cycles": WRITE_CYCLES,
+                "checks": dict(checks or {}), "patches": entries}
     return scenario
 
 

@@ -52,6 +52,7 @@ CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_targ
                   "allow_overflow": False, "rx_pipeline": 96}
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 CHECK_DEFAULTS.update({"all_delivered": False, "coding": None})
+TOP_DEFAULTS.update({"write_cycles": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
     "lane_loss": {"link", "dir", "lane", "length", "mode", "offset"},
@@ -271,6 +272,8 @@ def tx_write_count(sc, table, link):
 
 
 def write_cycles(sc, link):
+    if sc["write_cycles"] is not None:
+        return sc["write_cycles"]
     channel = sc["channels"][link]
     return 2 * (channel["fwd_delay"] + channel["ret_delay"]) + 600
 

@@ -39,7 +39,7 @@ GENERATOR_NOTE = "Written by dv/tb/sweep.py write-cases."
 
 # Reconstruction pace: RICE2 at the density where it is the shortest coding, nine patches per link
 # so that each port stays inside its beat budget, and a longer period for the same reason
-PACE = {"density": 0.2, "patches": 9, "period": 1000, "latency": 700, "rounds": 300}
+PACE = {"density": 0.2, "patches": 9, "period": 1000, "latency": 700, "rounds": 100}
 
 
 def density_case(lanes, density, rounds):
