@@ -63,12 +63,14 @@ def delivery_lines(checker):
 
     counters = getattr(checker, "counters", {})
     port_delivered = 0
+    totals = defaultdict(int)
     for link in range(checker.links):
         for index, name in LINK_LOSS_COUNTERS.items():
             value = counters.get(ks.reg_link_counter(link, index))
             if value is None:
                 checker.error(f"link {link}: counter {name} was not read")
             elif value:
+                totals[name] += value
                 checker.error(f"link {link}: counter {name} is {value}")
     for port in range(checker.ports):
         for index, name in PORT_LOSS_COUNTERS.items():
@@ -76,6 +78,7 @@ def delivery_lines(checker):
             if value is None:
                 checker.error(f"port {port}: counter {name} was not read")
             elif value:
+                totals[name] += value
                 checker.error(f"port {port}: counter {name} is {value}")
         value = counters.get(ks.reg_port_counter(port, PORT_DELIVERED))
         if value is None:
@@ -84,7 +87,8 @@ def delivery_lines(checker):
             port_delivered += value
     if port_delivered != delivered:
         checker.error(f"the ports count {port_delivered} patch rounds delivered, the dumps show {delivered}")
-    lines.append(f"receiver loss counters all zero, DELIVERED counters {port_delivered}")
+    lost_text = ", ".join(f"{name} {count}" for name, count in sorted(totals.items())) or "all zero"
+    lines.append(f"receiver loss counters over all links and ports: {lost_text}; DELIVERED {port_delivered}")
 
     codings = defaultdict(int)
     for seg in checker.expected.values():
