@@ -40,7 +40,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model accept clean
+.PHONY: all lint test elab model accept sweep latency clean
 
 all: lint test elab
 
@@ -84,6 +84,21 @@ accept:
 	  [ -f $$log ] && { echo "== $$log"; sed -n '/^[a-z0-9_]*:$$/,$$p' $$log | head -40; }; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS accept"; else echo "FAIL accept"; exit 1; fi
+
+# Full-width density sweep and latency run, outside CI; at most 3 points run at once
+SWEEP_JOBS ?= 3
+SWEEP_ROUNDS ?= 2000
+
+sweep:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	python3 dv/tb/sweep.py density --build $(BUILD)/sweep/$(SIM) --jobs $(SWEEP_JOBS) \
+	  --rounds $(SWEEP_ROUNDS)
+
+latency:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM)
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:
