@@ -9,11 +9,7 @@
 
 module ksc_tx_framer
   import ksc_pkg::*;
-#(
-    // Start a segment on the lanes as soon as its first word is stored. Only
-    // for a coder that sends the words of a segment on consecutive cycles.
-    parameter bit CUT_THROUGH = 1'b1
-) (
+(
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     // Coded segments
@@ -63,7 +59,6 @@ module ksc_tx_framer
   logic [PtrW-1:0] commit_ptr_q;
   logic [KSC_WORD_W-1:0] tail_word_q;
   logic [KSC_SEQ_W-1:0] built_seq_q;
-  logic [KSC_SEQ_W-1:0] complete_seq_q;
   logic [KSC_SEQ_W-1:0] ready_seq;
   logic [PtrW-1:0] space_q;
   logic [KSC_SEQ_W-1:0] send_seq;
@@ -84,9 +79,10 @@ module ksc_tx_framer
   logic [KSC_WORD_W-1:0] store_rdata;
 
   assign unsent = built_seq_q - send_seq;
-  // With cut-through the scheduler sees a segment in the cycle its first word
-  // is stored, and its index entry is forwarded from the write
-  assign ready_seq = CUT_THROUGH ? built_seq_q + KSC_SEQ_W'(accept && seg_i.first) : complete_seq_q;
+  // A segment goes to the lanes as soon as its first word is stored, so the
+  // scheduler sees it in that cycle and its index entry is forwarded from the
+  // write. The coder sends the words of a segment on consecutive cycles.
+  assign ready_seq = built_seq_q + KSC_SEQ_W'(accept && seg_i.first);
   assign seg_ready_o = space_q >= ReadySpace && unsent < UnsentLimit;
   assign accept = seg_valid_i && seg_ready_o;
   assign bytes_in = accept ? seg_i.bytes : '0;
@@ -122,11 +118,10 @@ module ksc_tx_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
+      write_ptr_q  <= '0;
       commit_ptr_q <= '0;
-      tail_word_q <= '0;
-      built_seq_q <= '0;
-      complete_seq_q <= '0;
+      tail_word_q  <= '0;
+      built_seq_q  <= '0;
     end else begin
       if (bytes_in != '0) begin
         write_ptr_q <= write_ptr_q + PtrW'(bytes_in);
@@ -143,9 +138,6 @@ module ksc_tx_framer
       end
       if (accept && seg_i.first) begin
         built_seq_q <= built_seq_q + 1'b1;
-      end
-      if (accept && seg_i.last) begin
-        complete_seq_q <= complete_seq_q + 1'b1;
       end
     end
   end
@@ -347,9 +339,7 @@ module ksc_tx_framer
 
   // Assertions
   `KSC_ASSERT(FirstStartsSegment, accept |-> seg_i.first == !in_segment_q)
-  if (CUT_THROUGH) begin : gen_cut_through_check
-    `KSC_ASSERT(SegmentContiguous, in_segment_q && seg_ready_o |-> seg_valid_i)
-  end
+  `KSC_ASSERT(SegmentContiguous, in_segment_q && seg_ready_o |-> seg_valid_i)
   `KSC_COVER(SegmentGap, in_segment_q && seg_ready_o && !seg_valid_i)
   `KSC_ASSERT(
       SegmentLength,
