@@ -28,18 +28,6 @@ module ksc_rx_recon_decode
   localparam int unsigned ShiftW = $clog2(KSC_WORD_W);
   localparam int unsigned RunW = KSC_STAB_W;
 
-  // Bits with only ones under them, found in log depth
-  function automatic logic [KSC_WORD_W-1:0] ones_below(input logic [KSC_WORD_W-2:0] value);
-    logic [KSC_WORD_W-1:0] result;
-    result = {value, 1'b1};
-    for (int s = 1; s < KSC_WORD_W; s = s * 2) begin
-      for (int b = KSC_WORD_W - 1; b >= s; b--) begin
-        result[b] = result[b] & result[b-s];
-      end
-    end
-    return result;
-  endfunction
-
   // Lowest set bit of a word
   function automatic logic [ShiftW-1:0] lowest_set(input logic [KSC_WORD_W-1:0] value);
     logic [ShiftW-1:0] result;
@@ -50,6 +38,22 @@ module ksc_rx_recon_decode
       end
     end
     return result;
+  endfunction
+
+  // At most two set bits, by a tree of counts that stop at three
+  function automatic logic at_most_two(input logic [KSC_WORD_W-1:0] value);
+    logic [KSC_WORD_W-1:0][1:0] count;
+    logic [2:0] sum;
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      count[b] = {1'b0, value[b]};
+    end
+    for (int width = KSC_WORD_W; width > 1; width = width / 2) begin
+      for (int b = 0; b < width / 2; b++) begin
+        sum = 3'(count[2*b]) + 3'(count[2*b+1]);
+        count[b] = (sum > 3'd3) ? 2'd3 : sum[1:0];
+      end
+    end
+    return count[0] <= 2'd2;
   endfunction
 
   function automatic logic [KSC_WORD_W-1:0] byte_mask(input logic [3:0] bytes);
@@ -86,6 +90,9 @@ module ksc_rx_recon_decode
 
   logic [KSC_WORD_W-1:0] raw_bits_q;
   logic raw_loaded_q;
+  // Whether raw_left is empty, kept in a register so that the word ready
+  // does not wait for the two lowest bits to be cleared
+  logic raw_few_q;
   logic [KSC_STAB_W-1:0] raw_base_q;
   logic [ShiftW-1:0] raw_first_bit;
   logic [ShiftW-1:0] raw_second_bit;
@@ -109,17 +116,6 @@ module ksc_rx_recon_decode
   // This stage only splits the stream into codes and never looks at their
   // values, so its loop through the buffer stays short. The second stage turns
   // the codes into indices, and a code it rejects stops the segment there.
-
-  function automatic logic [ShiftW-1:0] bit_position(input logic [KSC_WORD_W-1:0] one_hot);
-    logic [ShiftW-1:0] result;
-    result = '0;
-    for (int b = 0; b < KSC_WORD_W; b++) begin
-      if (one_hot[b]) begin
-        result = result | ShiftW'(b);
-      end
-    end
-    return result;
-  endfunction
 
   logic [BufW-1:0] buffer_q;
   logic [BitsW-1:0] bits_q;
@@ -152,14 +148,23 @@ module ksc_rx_recon_decode
   assign sparse_used = sparse_codes[1] ? BitsW'({width_q, 1'b0}) :
       (sparse_codes[0] ? BitsW'(width_q) : '0);
 
-  // RICE codes: ones, a zero, then k low bits
+  // RICE codes: ones, a zero, then k low bits. The first zero at or above
+  // every bit of the window is found in one scan, with whether a code ending
+  // there fits, so the second code's zero is a lookup at z1 + k + 1 rather
+  // than a second search behind the first.
+  typedef struct packed {
+    logic              found;
+    logic              fits;
+    logic              avail;
+    logic [ShiftW-1:0] at;
+  } zero_t;
+
   logic [KSC_WORD_W-1:0] rice_low;
-  logic [KSC_WORD_W-1:0] ones_below_one;
-  logic [KSC_WORD_W-1:0] zero_one;
-  logic [KSC_WORD_W-1:0] code_one_mask;
-  logic [KSC_WORD_W-1:0] window_after;
-  logic [KSC_WORD_W-1:0] ones_below_two;
-  logic [KSC_WORD_W-1:0] zero_two;
+  logic [KSC_WORD_W-1:0] code_fits;
+  zero_t [KSC_WORD_W-1:0] next_zero;
+  zero_t [KSC_WORD_W-1:0] after_first;
+  zero_t zero_one;
+  zero_t zero_two;
   logic [ShiftW:0] ones_one;
   logic [ShiftW:0] ones_two;
   logic [ShiftW:0] zero_two_at;
@@ -174,18 +179,46 @@ module ksc_rx_recon_decode
 
   assign rice_low = (KSC_WORD_W'(1) << rice_k_q) - 1'b1;
 
-  // The second code's zero is searched with the first code forced to ones
-  assign ones_below_one = ones_below(window[KSC_WORD_W-2:0]);
-  assign zero_one = ~window & ones_below_one;
-  assign code_one_mask = (ones_below_one << rice_k_q) | rice_low;
-  assign window_after = window | code_one_mask;
-  assign ones_below_two = ones_below(window_after[KSC_WORD_W-2:0]);
-  assign zero_two = ~window_after & ones_below_two;
+  // A code whose zero is at b ends at b + k, which must lie in the window and
+  // under the bit count. Both depend on registers only.
+  always_comb begin
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      code_fits[b] = (b + int'(rice_k_q) < KSC_WORD_W) && (bits_q > BitsW'(b + int'(rice_k_q)));
+    end
+  end
 
-  assign ones_one = (window == '1) ? (ShiftW + 1)'(KSC_WORD_W) : (ShiftW + 1)'(bit_position(
-      zero_one
-  ));
-  assign zero_two_at = (ShiftW + 1)'(bit_position(zero_two));
+  // First zero at or above each bit, in log depth
+  always_comb begin
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      next_zero[b].found = !window[b];
+      next_zero[b].fits = code_fits[b];
+      next_zero[b].avail = avail_mask[b];
+      next_zero[b].at = ShiftW'(b);
+    end
+    for (int s = 1; s < KSC_WORD_W; s = s * 2) begin
+      for (int b = 0; b + s < KSC_WORD_W; b++) begin
+        if (!next_zero[b].found) begin
+          next_zero[b] = next_zero[b+s];
+        end
+      end
+    end
+  end
+
+  // The second code starts k + 1 bits above the first code's zero
+  always_comb begin
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      after_first[b] = '0;
+      if (b + int'(rice_k_q) + 1 < KSC_WORD_W) begin
+        after_first[b] = next_zero[b+int'(rice_k_q)+1];
+      end
+    end
+  end
+
+  assign zero_one = next_zero[0];
+  assign zero_two = zero_one.found ? after_first[zero_one.at] : '0;
+
+  assign ones_one = zero_one.found ? (ShiftW + 1)'(zero_one.at) : (ShiftW + 1)'(KSC_WORD_W);
+  assign zero_two_at = zero_two.found ? (ShiftW + 1)'(zero_two.at) : '0;
   assign length_one = (ShiftW + 2)'(ones_one) + (ShiftW + 2)'(rice_k_q) + 1'b1;
   assign length_both = (ShiftW + 2)'(zero_two_at) + (ShiftW + 2)'(rice_k_q) + 1'b1;
   assign ones_two = (ShiftW + 1)'(zero_two_at - length_one);
@@ -193,9 +226,9 @@ module ksc_rx_recon_decode
   assign rice_field[1] = KSC_STAB_W'(window >> (zero_two_at + 1'b1)) & KSC_STAB_W'(rice_low);
 
   // A code fits when its last bit lies under the bit count
-  assign run_to_end = ((zero_one & avail_mask) == '0);
-  assign rice_codes[0] = ((zero_one << rice_k_q) & avail_mask) != '0;
-  assign rice_codes[1] = rice_codes[0] && (((zero_two << rice_k_q) & avail_mask) != '0);
+  assign run_to_end = !(zero_one.found && zero_one.avail);
+  assign rice_codes[0] = zero_one.found && zero_one.fits;
+  assign rice_codes[1] = rice_codes[0] && zero_two.found && zero_two.fits;
 
   always_comb begin
     rice_run = 1'b0;
@@ -321,7 +354,7 @@ module ksc_rx_recon_decode
     if (!busy_q || all_in_q) begin
       word_ready_o = 1'b0;
     end else if (raw_q) begin
-      word_ready_o = (raw_left == '0);
+      word_ready_o = raw_few_q;
     end else begin
       word_ready_o = stopped_q || (bits_q <= BitsW'(KSC_WORD_W));
     end
@@ -334,7 +367,7 @@ module ksc_rx_recon_decode
     done_o = 1'b0;
     if (busy_q && all_in_q) begin
       if (raw_q) begin
-        done_o = (raw_left == '0);
+        done_o = raw_few_q;
       end else begin
         done_o = stopped_q || stop;
       end
@@ -355,6 +388,7 @@ module ksc_rx_recon_decode
       prev_q <= '0;
       raw_bits_q <= '0;
       raw_loaded_q <= 1'b0;
+      raw_few_q <= 1'b1;
       raw_base_q <= '0;
       buffer_q <= '0;
       bits_q <= '0;
@@ -377,6 +411,7 @@ module ksc_rx_recon_decode
       prev_q <= '0;
       raw_bits_q <= '0;
       raw_loaded_q <= 1'b0;
+      raw_few_q <= 1'b1;
       raw_base_q <= '0;
       buffer_q <= '0;
       bits_q <= '0;
@@ -398,11 +433,13 @@ module ksc_rx_recon_decode
         if (take_word) begin
           raw_bits_q   <= word_masked;
           raw_loaded_q <= 1'b1;
+          raw_few_q    <= at_most_two(word_masked);
           if (raw_loaded_q) begin
             raw_base_q <= raw_base_q + KSC_STAB_W'(KSC_WORD_W);
           end
         end else begin
           raw_bits_q <= raw_left;
+          raw_few_q  <= at_most_two(raw_left);
         end
       end else begin
         if (stop) begin
@@ -459,6 +496,7 @@ module ksc_rx_recon_decode
   `KSC_ASSERT(SecondCodeNeedsFirst, token_codes_q[1] |-> token_codes_q[0])
   `KSC_ASSERT(IndicesAscend, index_valid_o[1] |-> (index_o[1] > index_o[0]))
   `KSC_ASSERT(SecondNeedsFirst, index_valid_o[1] |-> index_valid_o[0])
+  `KSC_ASSERT(RawFewMatches, raw_few_q == (raw_left == '0))
   `KSC_ASSERT(WordBytesInRange, take_word |-> (word_bytes_i <= 4'd8))
 
 endmodule
