@@ -256,7 +256,9 @@ module ksc_rx_recon
     end
   end
 
-  assign mapper_busy = (stage1_valid_q != '0) || (stage2_valid_q != '0) || (stage3_valid_q != '0);
+  // The last records are merged in the cycle they leave the third stage, so
+  // the flush may follow right after
+  assign mapper_busy = (stage1_valid_q != '0) || (stage2_valid_q != '0);
 
   // ---------------------------------------------------------------------------
   // Record packer: four records per cell. For RAW the count is known, so the
@@ -437,8 +439,13 @@ module ksc_rx_recon
   // ---------------------------------------------------------------------------
 
   logic release_valid_q;
+  logic [KSC_PORT_W-1:0] release_port_q;
   logic [CellsW-1:0] release_cells_q;
   logic [CellsW-1:0] written_after;
+  logic head_take;
+
+  assign head_take = seg_valid_i && seg_i.first &&
+      ((state_q == RECON_IDLE) || ((state_q == RECON_FLUSH) && segment_end));
 
   assign written_after = written_q + CellsW'(enq);
 
@@ -468,6 +475,7 @@ module ksc_rx_recon
       flush_second_q <= 1'b0;
       finished_q <= 1'b0;
       release_valid_q <= 1'b0;
+      release_port_q <= '0;
       release_cells_q <= '0;
     end else begin
       release_valid_q <= 1'b0;
@@ -475,28 +483,6 @@ module ksc_rx_recon
 
       unique case (state_q)
         RECON_IDLE: begin
-          if (seg_valid_i && seg_i.first) begin
-            state_q <= RECON_RESERVE;
-            desc_q <= head;
-            entry_q <= head_entry;
-            enabled_q <= head_enabled;
-            data_q <= head_data;
-            bitmap_q <= head_data && head_bitmap;
-            raw_q <= head.coding == CODING_RAW;
-            defects_q <= head_defects;
-            written_q <= '0;
-            final_status_q <= head.status;
-            half_q <= ksc_stabilizers(head.distance) >> 1;
-            width_q <= ksc_row_width(head.distance);
-            reciprocal_q <= row_reciprocal(head.distance);
-            part_count_q <= '0;
-            pending_valid_q <= 1'b0;
-            total_q <= '0;
-            bitmap_bits_q <= '0;
-            bitmap_word_q <= '0;
-            flush_second_q <= 1'b0;
-            finished_q <= 1'b0;
-          end
         end
         RECON_RESERVE: begin
           cells_q <= reserve_cells;
@@ -571,6 +557,7 @@ module ksc_rx_recon
             state_q <= RECON_IDLE;
             release_valid_q <= (cells_q != written_after);
             release_cells_q <= cells_q - written_after;
+            release_port_q <= entry_q.port;
           end else begin
             flush_second_q <= 1'b1;
           end
@@ -584,11 +571,35 @@ module ksc_rx_recon
         end
         default: state_q <= RECON_IDLE;
       endcase
+
+      // A head waiting behind a flush is taken in the flush's last cycle
+      if (head_take) begin
+        state_q <= RECON_RESERVE;
+        desc_q <= head;
+        entry_q <= head_entry;
+        enabled_q <= head_enabled;
+        data_q <= head_data;
+        bitmap_q <= head_data && head_bitmap;
+        raw_q <= head.coding == CODING_RAW;
+        defects_q <= head_defects;
+        written_q <= '0;
+        final_status_q <= head.status;
+        half_q <= ksc_stabilizers(head.distance) >> 1;
+        width_q <= ksc_row_width(head.distance);
+        reciprocal_q <= row_reciprocal(head.distance);
+        part_count_q <= '0;
+        pending_valid_q <= 1'b0;
+        total_q <= '0;
+        bitmap_bits_q <= '0;
+        bitmap_word_q <= '0;
+        flush_second_q <= 1'b0;
+        finished_q <= 1'b0;
+      end
     end
   end
 
   assign release_valid_o = release_valid_q;
-  assign release_port_o  = entry_q.port;
+  assign release_port_o  = release_port_q;
   assign release_cells_o = release_cells_q;
 
   logic unused;
