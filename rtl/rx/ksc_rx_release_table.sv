@@ -153,23 +153,30 @@ module ksc_rx_release_table
 
   assign entry_o = entry_q;
 
-  // Late beat scan
-  logic [Lists-1:0] late_left;
+  // Late beat scan. The next pick is found both with and without the list on
+  // offer, from registers only, and the port's take only chooses between the
+  // two, which keeps the port out of the scan.
+  function automatic logic [ListW:0] first_pending(input logic [Lists-1:0] pending);
+    logic [ListW:0] result;
+    result = '0;
+    for (int l = Lists - 1; l >= 0; l--) begin
+      if (pending[l]) begin
+        result = {1'b1, ListW'(l)};
+      end
+    end
+    return result;
+  endfunction
+
+  logic [Lists-1:0] offered_mask;
+  logic [ListW:0] first_kept;
+  logic [ListW:0] first_taken;
   logic late_found;
   logic [ListW-1:0] late_first;
 
-  assign late_left = late_pending_q & ~late_taken_mask;
-
-  always_comb begin
-    late_found = 1'b0;
-    late_first = '0;
-    for (int unsigned l = 0; l < Lists; l++) begin
-      if (late_left[l] && !late_found) begin
-        late_found = 1'b1;
-        late_first = ListW'(l);
-      end
-    end
-  end
+  assign offered_mask = late_scan_valid_q ? (Lists'(1) << late_scan_list_q) : '0;
+  assign first_kept = first_pending(late_pending_q);
+  assign first_taken = first_pending(late_pending_q & ~offered_mask);
+  assign {late_found, late_first} = late_taken_i ? first_taken : first_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
