@@ -591,7 +591,11 @@ module ksc_rx_release_sched
   logic [Lists-1:0] candidates;
   logic pick_found;
   logic [ListW-1:0] pick;
-  logic pick_is_drop;
+  logic offer_valid_q;
+  logic [ListW-1:0] offer_q;
+  logic [Lists-1:0] offer_mask;
+  logic offer_is_drop;
+  logic offer_due;
   logic pick_go;
   logic [Lists-1:0] pick_mask;
 
@@ -612,7 +616,11 @@ module ksc_rx_release_sched
     end
   end
 
-  assign candidates = drop_pending_q | (free_pending_q & ~list_empty_i);
+  // The list is picked a cycle before it goes to the store, so the search
+  // over the lists ends in a register. The list on offer is left out of the
+  // next search and goes again later if it could not go now.
+  assign offer_mask = offer_valid_q ? (Lists'(1) << offer_q) : '0;
+  assign candidates = (drop_pending_q | (free_pending_q & ~list_empty_i)) & ~offer_mask;
 
   always_comb begin
     pick_found = 1'b0;
@@ -625,24 +633,29 @@ module ksc_rx_release_sched
     end
   end
 
-  assign pick_is_drop = drop_pending_q[pick];
-  assign pick_go = pick_found && !(pick_is_drop && port_drop_i) &&
-      !(deq_valid_o && (deq_list_o == pick));
-  assign pick_mask = pick_go ? (Lists'(1) << pick) : '0;
+  assign offer_is_drop = drop_pending_q[offer_q];
+  assign offer_due = offer_is_drop || (free_pending_q[offer_q] && !list_empty_i[offer_q]);
+  assign pick_go = offer_valid_q && offer_due && !(offer_is_drop && port_drop_i) &&
+      !(deq_valid_o && (deq_list_o == offer_q));
+  assign pick_mask = pick_go ? (Lists'(1) << offer_q) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_pending_q <= '0;
       drop_pending_q <= '0;
+      offer_valid_q <= 1'b0;
+      offer_q <= '0;
     end else begin
       free_pending_q <= ((free_pending_q & ~list_empty_i) & ~pick_mask) | free_set;
       drop_pending_q <= (drop_pending_q & ~pick_mask) | drop_set;
+      offer_valid_q <= pick_found;
+      offer_q <= pick;
     end
   end
 
   assign free_valid_o = pick_go;
-  assign free_list_o  = pick;
-  assign stall_drop_o = pick_go && pick_is_drop;
+  assign free_list_o  = offer_q;
+  assign stall_drop_o = pick_go && offer_is_drop;
 
   logic unused;
 
