@@ -3,8 +3,9 @@
 # file and provides BUILD, BUILDS, <build>_FILES, _TOP and _PARAMS and check.
 
 FLOW_HOME ?= /opt/orfs/flow
-FLOW_THREADS ?= $(shell nproc)
-SYNTH_TIMEOUT ?= 7200
+FLOW_THREADS ?= 4
+# The receive build at 8 links and 8 ports took 21 minutes on a loaded machine
+SYNTH_TIMEOUT ?= 3600
 PNR_TIMEOUT ?= 7200
 SDC := syn/constraints.sdc
 LAYOUT_CONFIG := syn/config.mk
@@ -32,15 +33,21 @@ endef
 
 .PHONY: synth pnr
 
-synth: CHECK_TIMEOUT = $(SYNTH_TIMEOUT)
+# $(call SYNTH_RUN,NAME,OUTDIR,COMMAND): one synthesis under the time limit,
+# then one PASS or FAIL line from its summary
+define SYNTH_RUN
+mkdir -p $(2); rm -f $(2)/summary.txt; start=$$(date +%s); \
+if timeout $(SYNTH_TIMEOUT) $(3) > $(2)/synth.log 2>&1; then status=0; else status=$$?; fi; \
+cat $(2)/summary.txt 2>/dev/null; \
+sh tools/synth_verdict.sh $(1) $(2)/summary.txt $$status $$(( $$(date +%s) - start )) \
+  $(2)/synth.log || failed=1;
+endef
+
 synth:
 	@failed=0; \
 	$(foreach b,$(BUILDS), \
-	  rm -f $(BUILD)/synth/$(b)/summary.txt; \
-	  $(call check,synth:$(b),$(BUILD)/synth/$(b)/synth.log, \
-	    $(call SYNTH_CMD,$(b),$($(b)_FILES),$($(b)_TOP),$(BUILD)/synth/$(b),$(patsubst -G%,%,$($(b)_PARAMS)))) \
-	  $(call SETUP_CHECK,synth:$(b):setup,$(BUILD)/synth/$(b)/summary.txt) \
-	  cat $(BUILD)/synth/$(b)/summary.txt 2>/dev/null; ) \
+	  $(call SYNTH_RUN,synth:$(b),$(BUILD)/synth/$(b), \
+	    $(call SYNTH_CMD,$(b),$($(b)_FILES),$($(b)_TOP),$(BUILD)/synth/$(b),$(patsubst -G%,%,$($(b)_PARAMS))))) \
 	exit $$failed
 
 # Layout: netlist, the stock flow to GDS, sign-off checks, equivalence

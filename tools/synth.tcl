@@ -81,7 +81,7 @@ synthesize -stages $outdir/stages
 report_results > $outdir/results.txt
 report_cell_usage > $outdir/cells.txt
 report_memories > $outdir/memories.txt
-report_estimate -path_count 4 > $outdir/estimate.txt
+report_estimate -path_count 20 > $outdir/estimate.txt
 report_checks -path_count 10 -digits 1 > $outdir/paths.txt
 report_checks -path_count 100000 -format end -digits 1 > $outdir/endpoints.txt
 write_netlist $outdir/netlist.v
@@ -152,12 +152,37 @@ foreach line [split [file_text $outdir/endpoints.txt] \n] {
   }
 }
 
+# Registers and macros of each unit, from the instance names of the netlist
+set unit_registers [dict create]
+set unit_macros [dict create]
+set counted_registers 0
+foreach {-> cell instance} [regexp -all -inline -line \
+    {^\s+((?:DFF|DHL|DLL|fakeregfile_)\S*)\s+\\?(\S+)\s+\($} [file_text $outdir/netlist.v]] {
+  set unit [unit_of $instance]
+  dict incr unit_registers $unit 0
+  dict incr unit_macros $unit 0
+  if {[string match fakeregfile_* $cell]} {
+    dict incr unit_macros $unit
+  } else {
+    dict incr unit_registers $unit
+    incr counted_registers
+  }
+}
+if {$counted_registers != $result(registers)} {
+  puts stderr "synth: $counted_registers registers by name, $result(registers) by the report"
+  exit 1
+}
+
 set summary [open $outdir/summary.txt w]
 puts $summary "Build $build ([string trim "$top $parameters"]), ASAP7 RVT slow corner (SS, 0.63 V, 100 C), clock 2780 ps"
 puts $summary [format "  cells %s, registers %s, macros %d, area %s um2" \
   $result(cells) $result(registers) $macros $result(area)]
 puts $summary [format "  worst setup slack %s ps by the layout estimate, %s ps with ideal clock and fan-out wires" \
   $estimate_slack $ideal_slack]
+puts $summary "  Worst paths by the layout estimate"
+foreach {-> from to slack} [regexp -all -inline {Path from (\S+) to (\S+): [^\n]*slack (-?[0-9.]+)\n} [file_text $outdir/estimate.txt]] {
+  puts $summary [format "    %8.1f  %-24s %s -> %s" $slack [unit_of [point_of $to]] [point_of $from] [point_of $to]]
+}
 puts $summary "  Ten worst endpoints (ideal clock)"
 puts $summary [format "    %8s %6s  %-24s %s" slack levels unit "startpoint -> endpoint"]
 foreach path $paths {
@@ -170,5 +195,10 @@ puts $summary "  Worst endpoint of each unit among the 100000 worst (ideal clock
 dict for {unit path} $worst_by_unit {
   lassign $path slack startpoint endpoint
   puts $summary [format "    %8s  %-24s %s -> %s" $slack $unit $startpoint $endpoint]
+}
+puts $summary "  Registers and macros of each unit"
+puts $summary [format "    %-24s %9s %6s" unit registers macros]
+foreach unit [lsort [dict keys $unit_registers]] {
+  puts $summary [format "    %-24s %9d %6d" $unit [dict get $unit_registers $unit] [dict get $unit_macros $unit]]
 }
 close $summary
