@@ -4,8 +4,9 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_THREADS ?= 4
-# The receive build at 8 links and 8 ports took 21 minutes on a loaded machine
-SYNTH_TIMEOUT ?= 3600
+# The receive build at 8 links and 8 ports took 21 minutes with the machine
+# lightly shared, and twice that with every core busy
+SYNTH_TIMEOUT ?= 5400
 PNR_TIMEOUT ?= 7200
 SDC := syn/constraints.sdc
 LAYOUT_CONFIG := syn/config.mk
