@@ -472,6 +472,36 @@ A segment's 4-bit round is extended to the latest round r at or below the curren
 
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
+Receive path delay
+~~~~~~~~~~~~~~~~~~
+
+The cut-off leaves the transmitter and the channel whatever L − C does not spend in the receiver, so here is the receiver's share. We count from the cycle in which a segment's last byte is on the lane pins (on two lanes, the lane whose word carries it last) to the cycle in which its final cell is presented to the port's release unit. That is the cycle in which the cell is checked against the cut-off, and the cell is written into the release store one cycle later.
+
+The worst case is a patch round of K cells on each of the 8 links, all mapped to the same port and all arriving together, with nothing else queued for that port and credit in the port's release store. The crossbar then serves each link exactly once every 8 cycles, in its preferred slot, so the links' cells leave in turn.
+
+.. list-table:: Receive path delay of a patch round of K cells
+   :header-rows: 1
+
+   * - stage
+     - cycles
+     - what it covers
+   * - lane receiver and segment checker
+     - 7
+     - deskew and de-striping, CRC-32 and sequence window, hand-over of the head word to reconstruction
+   * - reconstruction, to the first cell
+     - 10
+     - map lookup and reservation (2), then eight records through the decoder and the record mapper, since a full cell of a compressed payload waits until the next record shows that it is not the last
+   * - crossbar, first cell to last match
+     - 8K
+     - the first cell waits at most 8 cycles for its pair's slot, and each further cell 8 more
+   * - VOQ read and switch register
+     - 3
+     - from the match to the release unit's input
+
+The bound is 20 + 8K cycles. It holds while reconstruction enqueues the last cell at most 8K − 8 cycles after the first, which it does, because it emits one cell every 2 cycles. At the 4% design point a patch round averages about 26 defects, which fit in K = 7 cells, giving 76 cycles. The largest patch round in 2,000 rounds of the 4% density case had 52 defects (K = 13), giving 124 cycles.
+
+The bound leaves out two waits that depend on the traffic rather than on the path. When the lanes are skewed and the segment's last byte travels on the leading lane, it waits in the deskew buffer for the other lane's word, up to 16 cycles. Reconstruction takes one segment at a time, so a segment also waits for the earlier segments of its link, and each cell of the same link already queued for the port adds 8 cycles.
+
 Port beats
 ~~~~~~~~~~
 
