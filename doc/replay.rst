@@ -89,7 +89,7 @@ A false candidate's length can cover the real header behind it, so the checker f
 * A candidate whose CRC-32 passes is taken, and any other open candidate is dropped. One whose CRC-32 fails is dropped, and a younger one goes on alone.
 * With no candidate open, a marker with a pointer ends the search (see the block format in *Kagu-SCL interface specification*).
 
-So a real header is found however many false candidates ahead of it cover it, because each newer candidate pushes out the oldest. The bound is on the other side. A real header is lost only if two further candidates start inside its own segment before it ends, that is, if its payload and CRC bytes hold two false headers that pass all three checks. A search that loses its header ends at the next marker pointer, and the numbers it skipped are NAKed by the next segment taken, as for any loss.
+So a real header is found however many false candidates ahead of it cover it, because each newer candidate pushes out the oldest. The bound is on the other side. A real header is lost only if two further candidates start inside its own segment before it ends, that is, if its payload and CRC bytes hold two false headers that pass all three checks. A search that loses its header goes on to the next header, or to the next marker pointer, and the numbers it skipped are NAKed by the next segment taken, as for any loss.
 
 For example, take E = 20 with the header of segment 20 hit. A candidate F1 with number 22 starts 10 bytes into segment 20 and shows 60 bytes. A second candidate F2 starts 20 bytes in and shows 70 bytes. The real header of segment 21 follows segment 20 at byte 35, while both are open, and replaces F1. The CRC-32 of segment 21 passes at its end, so it is taken, F2 is dropped, and 20 is NAKed as missing.
 
