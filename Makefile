@@ -88,12 +88,13 @@ accept:
 # Full-width density sweep and latency run, outside CI; at most 3 points run at once
 SWEEP_JOBS ?= 3
 SWEEP_ROUNDS ?= 2000
+SWEEP_ARGS ?=
 
 sweep:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	python3 dv/tb/sweep.py density --build $(BUILD)/sweep/$(SIM) --jobs $(SWEEP_JOBS) \
-	  --rounds $(SWEEP_ROUNDS)
+	  --rounds $(SWEEP_ROUNDS) $(SWEEP_ARGS)
 
 latency:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
