@@ -159,7 +159,7 @@ module ksc_rx_recon_decode
     logic [ShiftW-1:0] at;
   } zero_t;
 
-  logic [KSC_WORD_W-1:0] rice_low;
+  logic [KSC_STAB_W-1:0] rice_low;
   logic [KSC_WORD_W-1:0] code_fits;
   zero_t [KSC_WORD_W-1:0] next_zero;
   zero_t [KSC_WORD_W-1:0] after_first;
@@ -177,7 +177,7 @@ module ksc_rx_recon_decode
   logic rice_end;
   logic [BitsW-1:0] rice_used;
 
-  assign rice_low = (KSC_WORD_W'(1) << rice_k_q) - 1'b1;
+  assign rice_low = (KSC_STAB_W'(1) << rice_k_q) - 1'b1;
 
   // A code whose zero is at b ends at b + k, which must lie in the window and
   // under the bit count. Both depend on registers only.
@@ -188,21 +188,30 @@ module ksc_rx_recon_decode
   end
 
   // First zero at or above each bit, in log depth
-  always_comb begin
-    for (int b = 0; b < KSC_WORD_W; b++) begin
-      next_zero[b].found = !window[b];
-      next_zero[b].fits = code_fits[b];
-      next_zero[b].avail = avail_mask[b];
-      next_zero[b].at = ShiftW'(b);
-    end
-    for (int s = 1; s < KSC_WORD_W; s = s * 2) begin
-      for (int b = 0; b + s < KSC_WORD_W; b++) begin
-        if (!next_zero[b].found) begin
-          next_zero[b] = next_zero[b+s];
-        end
+  localparam int unsigned ScanLevels = $clog2(KSC_WORD_W);
+
+  zero_t [ScanLevels:0][KSC_WORD_W-1:0] zero_scan;
+
+  for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_scan_leaf
+    assign zero_scan[0][b] = '{
+            found: !window[b],
+            fits: code_fits[b],
+            avail: avail_mask[b],
+            at: ShiftW'(b)
+        };
+  end
+
+  for (genvar level = 0; level < ScanLevels; level++) begin : gen_scan_level
+    for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_scan_bit
+      if (b + (1 << level) < KSC_WORD_W) begin : gen_pair
+        assign zero_scan[level+1][b] = zero_scan[level][b].found ? zero_scan[level][b] : zero_scan[level][b+(1<<level)];
+      end else begin : gen_top
+        assign zero_scan[level+1][b] = zero_scan[level][b];
       end
     end
   end
+
+  assign next_zero = zero_scan[ScanLevels];
 
   // The second code starts k + 1 bits above the first code's zero
   always_comb begin
@@ -222,13 +231,18 @@ module ksc_rx_recon_decode
   assign length_one = (ShiftW + 2)'(ones_one) + (ShiftW + 2)'(rice_k_q) + 1'b1;
   assign length_both = (ShiftW + 2)'(zero_two_at) + (ShiftW + 2)'(rice_k_q) + 1'b1;
   assign ones_two = (ShiftW + 1)'(zero_two_at - length_one);
-  assign rice_field[0] = KSC_STAB_W'(window >> (ones_one + 1'b1)) & KSC_STAB_W'(rice_low);
-  assign rice_field[1] = KSC_STAB_W'(window >> (zero_two_at + 1'b1)) & KSC_STAB_W'(rice_low);
+  assign rice_field[0] = KSC_STAB_W'(window >> (ones_one + 1'b1)) & rice_low;
+  assign rice_field[1] = KSC_STAB_W'(window >> (zero_two_at + 1'b1)) & rice_low;
 
   // A code fits when its last bit lies under the bit count
   assign run_to_end = !(zero_one.found && zero_one.avail);
   assign rice_codes[0] = zero_one.found && zero_one.fits;
   assign rice_codes[1] = rice_codes[0] && zero_two.found && zero_two.fits;
+
+  // Only the first code's zero is checked against the bit count alone
+  logic unused_avail;
+
+  assign unused_avail = zero_two.avail;
 
   always_comb begin
     rice_run = 1'b0;
