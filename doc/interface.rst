@@ -502,6 +502,8 @@ The bound is 20 + 8K cycles. It holds while reconstruction enqueues the last cel
 
 The bound leaves out two waits that depend on the traffic rather than on the path. When the lanes are skewed and the segment's last byte travels on the leading lane, it waits in the deskew buffer for the other lane's word, up to 16 cycles. Reconstruction takes one segment at a time, so a segment also waits for the earlier segments of its link, and each cell of the same link already queued for the port adds 8 cycles.
 
+Reconstruction on each link sustains two SPARSE or RICE codes, or one RAW payload word, per cycle. On top of that it spends about 7 cycles on each segment for the reservation, the first word, the end of the code stream and the final cell, and these do not overlap with the next segment. Segments that arrive faster than that wait in the link's segment buffer.
+
 Port beats
 ~~~~~~~~~~
 
