@@ -5,7 +5,9 @@
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_THREADS ?= 4
 SYNTH_TIMEOUT ?= 7200
-PNR_TIMEOUT ?= 7200
+# The receive layout at two links and two ports took over two hours to reach
+# global routing on a loaded machine
+PNR_TIMEOUT ?= 14400
 SDC := syn/constraints.sdc
 LAYOUT_CONFIG := syn/config.mk
 
