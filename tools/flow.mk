@@ -7,7 +7,9 @@ FLOW_THREADS ?= 4
 # The receive build at 8 links and 8 ports took 21 minutes with the machine
 # lightly shared, and twice that with every core busy
 SYNTH_TIMEOUT ?= 5400
-PNR_TIMEOUT ?= 7200
+# The receive layout at two links and two ports took over two hours to reach
+# global routing on a loaded machine
+PNR_TIMEOUT ?= 14400
 SDC := syn/constraints.sdc
 LAYOUT_CONFIG := syn/config.mk
 
