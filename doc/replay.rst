@@ -80,7 +80,7 @@ For example, take E = 10 with segment 10 ending late, so its copy is booked. Seg
 Header search
 -------------
 
-The checker expects a header right after each segment, or after idle bytes. When the header found there fails its CRC-7 or the field rules, the checker counts a header-check failure and searches the following bytes for the next header. A *candidate* is any five bytes that pass the CRC-7 and the field rules and carry a number 0 to 15 ahead of E (``KSC_SEARCH_AHEAD``). Candidates are tested at every byte position, two positions per cycle. A candidate is taken only when the CRC-32 at the end of the length it shows passes, and a failed candidate changes nothing in the window.
+The checker expects a header right after each segment, or after idle bytes. When the header found there fails its CRC-7 or the field rules, the checker counts a header-check failure and searches the following bytes for the next header. A *candidate* is any five bytes that pass the CRC-7 and the field rules and carry either a number 0 to 15 ahead of E (``KSC_SEARCH_AHEAD``), or the replay flag and a number behind E whose entry is missing or pending. The second kind lets a retransmission that arrives during a search be taken, since otherwise its number ends as an erasure although a clean copy arrived. Candidates are tested at every byte position, two positions per cycle. A candidate is taken only when the CRC-32 at the end of the length it shows passes, and a failed candidate changes nothing in the window.
 
 A false candidate's length can cover the real header behind it, so the checker follows two candidates at once:
 

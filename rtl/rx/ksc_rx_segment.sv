@@ -39,6 +39,7 @@ module ksc_rx_segment
 );
 
   logic [KSC_SEQ_W-1:0] expected;
+  logic [KSC_SEQ_WINDOW-1:0] wanted;
   logic [KSC_SEGBUF_INDEX_W:0] free_words;
   logic descriptor_room;
   logic [KSC_SEGBUF_INDEX_W-1:0] reserve_base;
@@ -69,6 +70,7 @@ module ksc_rx_segment
       .rst_ni           (rst_ni),
       .bytes_i          (bytes_i),
       .expected_i       (expected),
+      .wanted_i         (wanted),
       .free_words_i     (free_words),
       .descriptor_room_i(descriptor_room),
       .reserve_base_i   (reserve_base),
@@ -110,6 +112,7 @@ module ksc_rx_segment
       .cycle_i        (cycle_i),
       .retry_budget_i (retry_budget_i),
       .expected_o     (expected),
+      .wanted_o       (wanted),
       .push_valid_o   (push_valid),
       .push_deliver_o (push_deliver),
       .push_desc_o    (push_desc),

@@ -17,6 +17,7 @@ module ksc_rx_segment_parse
     input  logic                                                                  rst_ni,
     input  ksc_rx_bytes_t                                                         bytes_i,
     input  logic            [         KSC_SEQ_W-1:0]                              expected_i,
+    input  logic            [    KSC_SEQ_WINDOW-1:0]                              wanted_i,
     // Segment buffer reservation and writes
     input  logic            [  KSC_SEGBUF_INDEX_W:0]                              free_words_i,
     input  logic                                                                  descriptor_room_i,
@@ -116,6 +117,7 @@ module ksc_rx_segment_parse
   ksc_seg_header_t [Slots-1:0] cand_header;
   logic [Slots-1:0] cand_good;
   logic [Slots-1:0][Crc32Width-1:0] cand_crc;
+  logic [Slots-1:0] cand_wanted;
 
   // Byte 4 of a window is the newest, byte 0 the header's first
   assign window[0] = {history_q, bytes_i.data[0]};
@@ -141,6 +143,11 @@ module ksc_rx_segment_parse
       end
     end
     assign cand_crc[j] = header_crc;
+
+    // A retransmission of a number still missing or pending behind E
+    assign cand_wanted[j] = cand_header[j].replay && wanted_i[cand_header[j].seq[$clog2(
+        KSC_SEQ_WINDOW
+    )-1:0]];
   end
 
   always_comb begin
@@ -156,6 +163,7 @@ module ksc_rx_segment_parse
   ksc_seg_header_t [Slots-1:0] cand_header_q;
   logic [Slots-1:0] cand_good_q;
   logic [Slots-1:0][Crc32Width-1:0] cand_crc_q;
+  logic [Slots-1:0] cand_wanted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,12 +172,14 @@ module ksc_rx_segment_parse
       cand_header_q <= '0;
       cand_good_q <= '0;
       cand_crc_q <= '0;
+      cand_wanted_q <= '0;
     end else begin
       history_q <= history_d;
       bytes_q <= bytes_i;
       cand_header_q <= cand_header;
       cand_good_q <= cand_good & bytes_i.valid;
       cand_crc_q <= cand_crc;
+      cand_wanted_q <= cand_wanted;
     end
   end
 
@@ -260,7 +270,8 @@ module ksc_rx_segment_parse
   for (genvar j = 0; j < Slots; j++) begin : gen_search
     logic [KSC_SEQ_W-1:0] ahead;
     assign ahead = cand_header_q[j].seq - expected_i;
-    assign search_hit[j] = cand_good_q[j] && (ahead < SearchAhead);
+    assign search_hit[j] = cand_good_q[j] &&
+        ((ahead < SearchAhead) || (ahead[KSC_SEQ_W-1] && cand_wanted_q[j]));
     assign need_words[j] = (cand_header_q[j].kind == SEG_CONTROL) ? 4'd0 :
         4'((cand_header_q[j].length + 7'd7) >> 3);
 

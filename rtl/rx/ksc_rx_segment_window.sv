@@ -31,6 +31,7 @@ module ksc_rx_segment_window
     input  logic             [                 15:0]                  retry_budget_i,
     // Window state for the header search
     output logic             [        KSC_SEQ_W-1:0]                  expected_o,
+    output logic             [   KSC_SEQ_WINDOW-1:0]                  wanted_o,
     // Descriptors to the segment buffer
     output logic                                                      push_valid_o,
     output logic                                                      push_deliver_o,
@@ -474,7 +475,12 @@ module ksc_rx_segment_window
   logic unused_check;
   assign unused_check = ^header.check;
 
-  assign expected_o = expected_q;
+  assign expected_o   = expected_q;
+
+  // Numbers behind E whose retransmission is still wanted
+  for (genvar i = 0; i < Window; i++) begin : gen_wanted
+    assign wanted_o[i] = (entry_q[i] != EntryReceived);
+  end
   assign push_valid_o = end_valid_i && (delivered || (end_words_i != '0));
   assign push_deliver_o = delivered;
   assign push_desc_o = desc;

@@ -41,6 +41,7 @@ module tb_rxlink;
   // transmitter from two lanes to one and back
   bit mask_test = 1'b0;
   bit false_candidates = 1'b0;
+  bit replay_idle_hits = 1'b0;
   int unsigned false_planted;
 
   logic clk;
@@ -127,6 +128,8 @@ module tb_rxlink;
     int unsigned shown_seq;
     byte unsigned payload[$];
     fate_e fate;
+    // A replay of an original that never arrived
+    bit of_lost;
 
     function automatic void header_bytes(ref byte unsigned bytes[$], input int unsigned number);
       logic [39:0] header;
@@ -279,6 +282,7 @@ module tb_rxlink;
     seg.shown_seq = original.seq;
     seg.payload = original.payload;
     seg.fate = SendClean;
+    seg.of_lost = (original.fate == SendLost);
     return seg;
   endfunction
 
@@ -448,6 +452,12 @@ module tb_rxlink;
       if (!after_hit && replay_queue.size() != 0 && replay_due[0] <= made) begin
         seg = replay_queue.pop_front();
         void'(replay_due.pop_front());
+        if (replay_idle_hits && seg.of_lost && $urandom_range(0, 99) < 50) begin
+          // A hit idle byte right before the replay of a lost original
+          idle_hits.push_back(stream.size());
+          stream.push_back(8'hFF ^ 8'(1 << $urandom_range(0, 7)));
+          boundary.push_back(1'b1);
+        end
         append_segment(seg);
         made++;
         append_idle($urandom_range(0, 2));
@@ -1370,6 +1380,7 @@ module tb_rxlink;
     enable_test = $test$plusargs("disable");
     mask_test = $test$plusargs("mask");
     false_candidates = $test$plusargs("false_candidates");
+    replay_idle_hits = $test$plusargs("replay_idle_hits");
     if ($value$plusargs("good=%d", value)) good_markers = value;
     if ($value$plusargs("bad=%d", value)) bad_markers = value;
     if ($value$plusargs("down=%d", value)) down_blocks = value;
