@@ -77,7 +77,7 @@ Every test named here still runs and is reported as KNOWN (see `dv/known_issues.
 | `top_random_init` | The receive top's `QuietInReset` assertion fires at the first clock edge of a run from a random initial state. The testbench's checks and the model check pass. |
 | `formal_window_expected` and proof `window-expected` | The property states the plan's first rule (a replay never moves E), which the replay protocol replaced. It must be restated with the transmitter's retirement rule as an assumption. |
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
-| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, counter write-back, release tables, window NAK request, timebase. |
+| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: counter write-back, release tables, timebase. The segment checker's reservation, NAK-request and parser paths were restructured since: at 2 links and 2 ports (the synthesis script) their ideal-clock slack went from -246.0, -99.8 and -117.9 ps to +36.0 (buffer write), +304.0 and -56.3 ps. |
 | `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
 | latency, use case 3 | Not yet measured from encoder input to crossbar exit. The transmit build alone takes up to 42 cycles (the plan gave it about 33). |
 | density sweep and recovery rate, use cases 2 and 4 | Their scenarios exist (`dv/tests/cases/density_*`, `recovery_errors`), but only the 1% two-lane point runs as a test. The sweep's highest density and the recovery rate are not yet measured. |
