@@ -13,6 +13,8 @@ MAKEFLAGS += --keep-going
 BUILD ?= build
 CHECK_TIMEOUT ?= 600
 TESTS ?=
+CASE_ARGS ?=
+TIMEOUT_SCALE ?= 1
 TEST_JOBS ?= $(shell nproc)
 
 # Shipped builds: file list, top and parameters
@@ -38,7 +40,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model accept clean
+.PHONY: all lint test elab model accept sweep latency clean
 
 all: lint test elab
 
@@ -64,7 +66,8 @@ test:
 	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) \
-	  $(if $(TESTS),--only '$(TESTS)')
+	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
+	  --timeout-scale $(TIMEOUT_SCALE)
 
 # Acceptance runs of use cases 1 and 4 run outside CI; each prints its model summary
 ACCEPT_JOBS ?= 3
@@ -81,6 +84,22 @@ accept:
 	  [ -f $$log ] && { echo "== $$log"; sed -n '/^[a-z0-9_]*:$$/,$$p' $$log | head -40; }; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS accept"; else echo "FAIL accept"; exit 1; fi
+
+# Full-width density sweep and latency run, outside CI; at most 3 points run at once
+SWEEP_JOBS ?= 3
+SWEEP_ROUNDS ?= 2000
+SWEEP_ARGS ?=
+
+sweep:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	python3 dv/tb/sweep.py density --build $(BUILD)/sweep/$(SIM) --jobs $(SWEEP_JOBS) \
+	  --rounds $(SWEEP_ROUNDS) $(SWEEP_ARGS)
+
+latency:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM)
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:

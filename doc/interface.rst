@@ -472,6 +472,36 @@ A segment's 4-bit round is extended to the latest round r at or below the curren
 
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
+Receive path delay
+~~~~~~~~~~~~~~~~~~
+
+The cut-off leaves the transmitter and the channel whatever L − C does not spend in the receiver, so here is the receiver's share. We count from the cycle in which a segment's last byte is on the lane pins (on two lanes, the lane whose word carries it last) to the cycle in which its final cell is presented to the port's release unit. That is the cycle in which the cell is checked against the cut-off, and the cell is written into the release store one cycle later.
+
+The worst case is a patch round of K cells on each of the 8 links, all mapped to the same port and all arriving together, with nothing else queued for that port and credit in the port's release store. The crossbar then serves each link exactly once every 8 cycles, in its preferred slot, so the links' cells leave in turn.
+
+.. list-table:: Receive path delay of a patch round of K cells
+   :header-rows: 1
+
+   * - stage
+     - cycles
+     - what it covers
+   * - lane receiver and segment checker
+     - 7
+     - deskew and de-striping, CRC-32 and sequence window, hand-over of the head word to reconstruction
+   * - reconstruction, to the first cell
+     - 10
+     - map lookup and reservation (2), then eight records through the decoder and the record mapper, since a full cell of a compressed payload waits until the next record shows that it is not the last
+   * - crossbar, first cell to last match
+     - 8K
+     - the first cell waits at most 8 cycles for its pair's slot, and each further cell 8 more
+   * - VOQ read and switch register
+     - 3
+     - from the match to the release unit's input
+
+The bound is 20 + 8K cycles. It holds while reconstruction enqueues the last cell at most 8K − 8 cycles after the first, which it does, because it emits one cell every 2 cycles. At the 4% design point a patch round averages about 26 defects, which fit in K = 7 cells, giving 76 cycles. The largest patch round in 2,000 rounds of the 4% density case had 52 defects (K = 13), giving 124 cycles.
+
+The bound leaves out two waits that depend on the traffic rather than on the path. When the lanes are skewed and the segment's last byte travels on the leading lane, it waits in the deskew buffer for the other lane's word, up to 16 cycles. Reconstruction takes one segment at a time, so a segment also waits for the earlier segments of its link, and each cell of the same link already queued for the port adds 8 cycles.
+
 Port beats
 ~~~~~~~~~~
 
@@ -568,6 +598,8 @@ Receive registers
 
 The APB4 completer decodes a transfer in its setup phase and answers in the access phase with no wait state. The one exception is a transfer whose setup phase falls while the receive build is still in reset: its access phase gets one wait state, because the setup was not seen. A transfer whose setup phase comes in the first cycle after the synchronized release completes in the next cycle. Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
 
+Software takes the addresses, fields and reset values below, and those of the transmit registers, from the C header ``sw/include/ksc_regs.h``. The tests ``regs_header_*`` compare that header with the RTL's packages and read the reset values back over APB.
+
 .. list-table:: Global registers
    :header-rows: 1
 
@@ -580,7 +612,7 @@ The APB4 completer decodes a transfer in its setup phase and answers in the acce
      - ID
      - RO
      - ``0x4B534331``
-     - 
+     - ``0x4B534331``
    * - ``0x004``
      - CTRL
      - RW
@@ -666,7 +698,7 @@ The APB4 completer decodes a transfer in its setup phase and answers in the acce
    * - 8:6
      - port
 
-A read returns the staged value.
+A read returns the staged value. Every entry is 0 after reset.
 
 Commits
 ~~~~~~~
@@ -700,14 +732,16 @@ Each link has a one-deep forwarding queue at ``0x400`` + 16 x link.
    * - ``0xC``
      - TX_STATUS
      - RO
-     - bytes 0, 2 and 3 of the link's last STATUS payload in [7:0], [31:16]
+     - the link's last STATUS payload: byte 0 in [7:0] (restart [0], return lane locked [1], active-lane mask [3:2], enabled [4]) and DROP notices (bytes 2 and 3) in [31:16]
+
+Every forwarding register reads 0 after reset. The refused bit is set by any WRITE_ACK status other than 0 (done).
 
 A write to FWD_ADDR takes a new tag and sends a WRITE message. The transmitter applies the write before it sends the acknowledgement, so once the acknowledged bit is set the write has taken effect. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set.
 
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate. A write of any value clears a counter. If a clear and an increment meet in one cycle, the clear wins. Link l's counters are at ``0x800`` + 64 x l + 4 x index and port o's at ``0xC00`` + 32 x o + 4 x index.
+Counters are 32 bits, start at 0 after reset and saturate. A write of any value clears a counter. If a clear and an increment meet in one cycle, the clear wins. Link l's counters are at ``0x800`` + 64 x l + 4 x index and port o's at ``0xC00`` + 32 x o + 4 x index.
 
 .. list-table:: Link counters
    :header-rows: 1

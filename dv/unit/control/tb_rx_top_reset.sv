@@ -4,6 +4,7 @@
 module tb_rx_top_reset;
 
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   parameter int unsigned NUM_LINKS = 8;
   parameter int unsigned NUM_PORTS = 8;
@@ -16,15 +17,8 @@ module tb_rx_top_reset;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0][7:0] phy_rx_data;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0] phy_rx_valid;
   logic [NUM_LINKS-1:0][7:0] ret_tx_data;
-  logic [11:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
+  tb_apb_request_t apb_request;
+  tb_apb_response_t apb_response;
   logic [NUM_PORTS-1:0] tvalid;
   logic [NUM_PORTS-1:0][KSC_WORD_W-1:0] tdata;
   ksc_port_user_t [NUM_PORTS-1:0] tuser;
@@ -41,16 +35,16 @@ module tb_rx_top_reset;
       .phy_rx_data_i  (phy_rx_data),
       .phy_rx_valid_i (phy_rx_valid),
       .ret_tx_data_o  (ret_tx_data),
-      .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (3'b000),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
+      .paddr_i        (apb_request.addr),
+      .psel_i         (apb_request.sel),
+      .penable_i      (apb_request.enable),
+      .pwrite_i       (apb_request.write),
+      .pwdata_i       (apb_request.wdata),
+      .pstrb_i        (apb_request.strb),
+      .pprot_i        (apb_request.prot),
+      .prdata_o       (apb_response.rdata),
+      .pready_o       (apb_response.ready),
+      .pslverr_o      (apb_response.slverr),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i('1),
       .m_axis_tdata_o (tdata),
@@ -73,7 +67,7 @@ module tb_rx_top_reset;
 
   // Ports that must be quiet while the build is in reset
   task automatic check_quiet(input string when);
-    check(pready === 1'b0, {"pready high ", when});
+    check(apb_response.ready === 1'b0, {"pready high ", when});
     check(tvalid === '0, {"tvalid high ", when});
     for (int l = 0; l < NUM_LINKS; l++) begin
       check(ret_tx_data[l] === KSC_IDLE_BYTE, $sformatf(
@@ -92,32 +86,93 @@ module tb_rx_top_reset;
     end
   endtask
 
-  // Reads ID with the setup phase in the given cycle after the reset release
-  // (1 and 2 are the synchronizer's cycles) and returns the wait states seen
-  task automatic release_and_read(input int unsigned setup_cycle, output int unsigned waits);
+  // One APB transfer with its setup phase in the given cycle after the reset
+  // release (1 and 2 are the synchronizer's cycles). Returns the wait states
+  // seen and the answer.
+  task automatic release_and_access(input int unsigned setup_cycle, input bit write,
+                                    input logic [11:0] address, input logic [31:0] data,
+                                    output int unsigned waits, output tb_apb_response_t answer);
     rst_n = 1'b1;
     for (int unsigned c = 1; c < setup_cycle; c++) begin
       if (c <= 2) check_quiet($sformatf("in synchronizer cycle %0d", c));
       @(negedge clk);
     end
     if (setup_cycle <= 2) check_quiet($sformatf("in synchronizer cycle %0d", setup_cycle));
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = KSC_REG_ID;
+    apb_request = apb_setup(write, address, data, 4'hF);
     @(negedge clk);
-    penable = 1'b1;
+    apb_request = apb_access(apb_request);
     #0.1;
     waits = 0;
-    while (pready !== 1'b1 && waits < 10) begin
+    while (apb_response.ready !== 1'b1 && waits < 10) begin
       waits++;
       @(negedge clk);
       #0.1;
     end
-    check(prdata === KSC_RX_ID && pslverr === 1'b0, $sformatf("ID read 0x%08h", prdata));
+    answer = apb_response;
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_request = apb_idle();
+  endtask
+
+  task automatic release_and_read(input int unsigned setup_cycle, output int unsigned waits);
+    tb_apb_response_t answer;
+    release_and_access(setup_cycle, 1'b0, KSC_REG_ID, '0, waits, answer);
+    check(answer.rdata === KSC_RX_ID && answer.slverr === 1'b0, $sformatf(
+          "ID read 0x%08h", answer.rdata));
+  endtask
+
+  // A transfer while the build runs
+  task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
+                         output tb_apb_response_t answer);
+    @(negedge clk);
+    apb_request = apb_setup(write, address, data, 4'hF);
+    @(negedge clk);
+    apb_request = apb_access(apb_request);
+    #0.1;
+    while (apb_response.ready !== 1'b1) begin
+      @(negedge clk);
+      #0.1;
+    end
+    answer = apb_response;
+    @(negedge clk);
+    apb_request = apb_idle();
+  endtask
+
+  task automatic expect_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                               input logic [31:0] expected, input string what);
+    tb_apb_response_t answer;
+    access (write, address, data, answer);
+    check(answer.slverr === 1'b0 && (write || answer.rdata === expected), $sformatf(
+          "%s: 0x%08h with pslverr %b", what, answer.rdata, answer.slverr));
+  endtask
+
+  // Traffic of the control block: a commit, strobes, a forwarded write that
+  // waits for its acknowledgement, and a write whose access phase the reset
+  // cuts short
+  task automatic traffic_then_reset();
+    expect_access(1'b1, KSC_REG_CTRL, 32'd1, '0, "CTRL write");
+    expect_access(1'b1, KSC_REG_COMMIT, 32'd3, '0, "COMMIT write");
+    repeat (3) begin
+      @(negedge clk);
+      round_strobe = 1'b1;
+      @(negedge clk);
+      round_strobe = 1'b0;
+    end
+    expect_access(1'b1, 12'h400, 32'h0000_00A5, '0, "FWD_DATA write");
+    expect_access(1'b1, 12'h404, 32'h0000_0001, '0, "FWD_ADDR write");
+    expect_access(1'b0, 12'h408, '0, 32'h0001_0101, "FWD_STATUS of a write in flight");
+    @(negedge clk);
+    apb_request = apb_setup(1'b1, KSC_REG_PERIOD, 32'd999, 4'hF);
+    @(negedge clk);
+    apb_request = apb_access(apb_request);
+    rst_n = 1'b0;
+    #0.1;
+    check_quiet("at a reset in an access phase");
+    @(negedge clk);
+    apb_request = apb_idle();
+    repeat (4) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
   endtask
 
   initial begin
@@ -127,12 +182,7 @@ module tb_rx_top_reset;
     round_strobe = 1'b0;
     phy_rx_data = '1;
     phy_rx_valid = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    apb_request = apb_idle();
 
     // A transfer offered in the first cycle after the synchronized release
     // is taken at once
@@ -144,6 +194,39 @@ module tb_rx_top_reset;
     reset_build();
     release_and_read(2, waits);
     check(waits == 1, $sformatf("%0d wait states for a setup in the synchronizer", waits));
+
+    // Reset in mid-traffic, then a write in the first cycle after the
+    // release: taken at once, and the registers behind it are reset
+    begin
+      tb_apb_response_t answer;
+
+      traffic_then_reset();
+      release_and_access(3, 1'b1, KSC_REG_PERIOD, 32'd400, waits, answer);
+      check(waits == 0 && answer.slverr === 1'b0, $sformatf(
+            "first-cycle write: %0d wait states, pslverr %b", waits, answer.slverr));
+      expect_access(1'b0, KSC_REG_PERIOD, '0, 32'd400, "PERIOD after a first-cycle write");
+      expect_access(1'b0, KSC_REG_CTRL, '0, 32'd0, "CTRL after the reset");
+      expect_access(1'b0, KSC_REG_COMMIT, '0, 32'd0, "COMMIT after the reset");
+      expect_access(1'b0, 12'h408, '0, 32'd0, "FWD_STATUS after the reset");
+
+      // A forwarding write in the first cycle finds the queue idle
+      traffic_then_reset();
+      release_and_access(3, 1'b1, 12'h400, 32'h0000_005A, waits, answer);
+      check(waits == 0 && answer.slverr === 1'b0, $sformatf(
+            "first-cycle FWD_DATA write: %0d wait states, pslverr %b", waits, answer.slverr));
+      expect_access(1'b0, 12'h400, '0, 32'h0000_005A, "FWD_DATA after a first-cycle write");
+      expect_access(1'b0, KSC_REG_PERIOD, '0, 32'd360, "PERIOD after the reset");
+
+      // A counter read in the first cycle, through the counter RAM
+      traffic_then_reset();
+      release_and_access(3, 1'b0, KSC_REG_LINK_CNT_BASE, '0, waits, answer);
+      check(waits == 0 && answer.slverr === 1'b0 && answer.rdata === 32'd0, $sformatf(
+            "first-cycle counter read: 0x%08h, %0d wait states, pslverr %b",
+            answer.rdata,
+            waits,
+            answer.slverr
+            ));
+    end
 
     // Strobes and idle lanes leave the decoder ports quiet before a commit
     repeat (3) begin

@@ -1,6 +1,7 @@
 // Lane receiver and segment checker against a behavioural transmitter and a window model
 module tb_rxlink;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -51,43 +52,8 @@ module tb_rxlink;
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------------------
-  // Reference codes, written independently of the design's package
+  // Reference sizes, written independently of the design's package
   // ---------------------------------------------------------------------------
-
-  function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
-    logic [39:0] dividend;
-    dividend = {fields, 7'b0};
-    for (int i = 39; i >= 7; i--) begin
-      if (dividend[i]) dividend[i-:8] = dividend[i-:8] ^ 8'b1000_1001;
-    end
-    return dividend[6:0];
-  endfunction
-
-  function automatic logic [7:0] ref_crc8(input byte unsigned message[$]);
-    logic [15:0] dividend;
-    logic [ 7:0] remainder;
-    remainder = '0;
-    foreach (message[n]) begin
-      dividend = {remainder ^ message[n], 8'h00};
-      for (int i = 15; i >= 8; i--) begin
-        if (dividend[i]) dividend[i-:9] = dividend[i-:9] ^ 9'h107;
-      end
-      remainder = dividend[7:0];
-    end
-    return remainder;
-  endfunction
-
-  function automatic logic [31:0] ref_crc32(input byte unsigned message[$]);
-    logic [31:0] value;
-    value = 32'hFFFF_FFFF;
-    foreach (message[n]) begin
-      for (int i = 0; i < 8; i++) begin
-        if (value[0] ^ message[n][i]) value = (value >> 1) ^ 32'hEDB8_8320;
-        else value = value >> 1;
-      end
-    end
-    return ~value;
-  endfunction
 
   function automatic int unsigned raw_bytes_of(input int unsigned code);
     int unsigned d;
@@ -1219,6 +1185,7 @@ module tb_rxlink;
   // Optional trace of segment ends and framing events
   bit trace;
   int unsigned takeovers;
+  int unsigned evictions;
 
   int unsigned second_candidates;
   bit second_active_q;
@@ -1413,9 +1380,9 @@ module tb_rxlink;
     $display("%0d segments delivered, %0d NAKs, %0d errors", delivered, seen_nak.size(),
              error_count);
     $display(
-        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d, false headers %0d",
+        "window %0d, numbering %0d, lane losses %0d/%0d, LANE messages %0d, second candidates %0d, takeovers %0d, evictions %0d, false headers %0d",
         seen_count[LCNT_WINDOW], seen_count[LCNT_NUMBERING], lane_falls[0], lane_falls[1],
-        lane_messages, second_candidates, takeovers, false_planted);
+        lane_messages, second_candidates, takeovers, evictions, false_planted);
     if (error_count == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
@@ -1594,7 +1561,10 @@ module tb_rxlink;
   always @(posedge clk) begin
     bit second_active;
     second_active = u_segment.u_parse.track_q[!u_segment.u_parse.lead_q].active;
-    if (rst_n && u_segment.u_parse.promoted) takeovers++;
+    if (rst_n && u_segment.u_parse.dropped &&
+        u_segment.u_parse.track_d[u_segment.u_parse.lead_d].active)
+      takeovers++;
+    if (rst_n && u_segment.u_parse.evicted) evictions++;
     if (rst_n && second_active && !second_active_q) second_candidates++;
     second_active_q <= second_active;
   end

@@ -24,6 +24,7 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 | `dv/README.rst`, `dv/model/README.rst`, `dv/model/FORMATS.rst` | tests, the reference model and the top-level file formats |
 | `dv/formal/README.rst`, `dv/mutants/mutants.rst` | proofs and the mutation table |
 | `syn/README.rst` | constraints, synthesis and layout |
+| `sw/include/ksc_regs.h` | C register header of both builds as software sees them (receive registers on APB, transmit registers through forwarded writes) |
 | `tools/README.rst` | which tool runs each step, with versions |
 
 ## Features
@@ -59,6 +60,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | reset of each build alone in mid-traffic, access in the first cycle after it | release cycles exact, first-cycle transfer taken | `make test TESTS=top_tx_reset`, `top_rx_reset` |
 | decoder stall, lane loss | other ports exact, passed rounds dropped and counted | `make test TESTS=top_decoder_stall`, `top_lane_loss` |
 | forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, 1% on two lanes with 16 patches at d = 25 | exact | `make test TESTS=top_forced_modes`, `top_one_patch_full`, `top_density_2l_010` |
+| register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
@@ -74,12 +76,9 @@ Every test named here still runs and is reported as KNOWN (see `dv/known_issues.
 
 | issue | reason |
 | --- | --- |
-| `rxlink_false_candidate_pair` | While two overlapping header-search candidates are both unconfirmed, no third is followed, so a real header inside both is missed and ends as a gap NAK (about one search in 10^5). |
-| `top_auto_2lane` | In the first two rounds after both builds leave reset, 8 patch rounds whose segments arrived clean and in time are released as MISSING. The 1,998 later rounds are exact. |
-| `top_random_init` | The receive top's `QuietInReset` assertion fires at the first clock edge of a run from a random initial state. The testbench's checks and the model check pass. |
 | `formal_window_expected` and proof `window-expected` | The property states the plan's first rule (a replay never moves E), which the replay protocol replaced. It must be restated with the transmitter's retirement rule as an assumption. |
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
-| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, counter write-back, release tables, window NAK request, timebase. |
+| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, release tables, window NAK request. The counter write-back and the timebase were restructured after that run; the synthesis script on `ksc_rx_control` alone at 8 x 8 gives the write-back +1,318 ps (was +136 ps) and the counter read to `prdata_o` +660 ps (was +318 ps), and on `ksc_rx_timebase` alone the due cycle +151 ps (was -67 ps), all with ideal clock. |
 | `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
 | latency, use case 3 | Not yet measured from encoder input to crossbar exit. The transmit build alone takes up to 42 cycles (the plan gave it about 33). |
 | density sweep and recovery rate, use cases 2 and 4 | Their scenarios exist (`dv/tests/cases/density_*`, `recovery_errors`), but only the 1% two-lane point runs as a test. The sweep's highest density and the recovery rate are not yet measured. |
