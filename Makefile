@@ -99,7 +99,7 @@ sweep:
 latency:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
-	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM)
+	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM) --rounds $(SWEEP_ROUNDS)
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:
