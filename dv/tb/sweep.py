@@ -120,10 +120,12 @@ def run_point(scenario, folder, binary, plusargs=()):
         return False, f"simulation: {reason}", []
     if not has_line(folder / "run.log", "TEST PASSED"):
         return False, "no 'TEST PASSED' line from the testbench", []
-    step([sys.executable, str(MODEL), "check", str(case), str(case_dir), "--max-errors", "10"],
-         folder / "check.log", 1800)
+    reason = step([sys.executable, str(MODEL), "check", str(case), str(case_dir), "--max-errors", "10"],
+                  folder / "check.log", POINT_TIMEOUT)
     lines = (folder / "check.log").read_text(errors="replace").splitlines()
     minutes = (time.monotonic() - started) / 60
+    if reason and "timed out" in reason:
+        return False, f"model check {reason} [{minutes:.0f} min]", lines
     if not has_line(folder / "check.log", "MODEL CHECK PASSED"):
         errors = [line for line in lines if line.startswith(("ERROR", "MODEL CHECK FAILED"))]
         return False, (errors[0] if errors else "no closing line from the model check") + f" [{minutes:.0f} min]", lines
