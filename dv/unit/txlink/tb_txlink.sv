@@ -267,6 +267,15 @@ module tb_txlink;
     queue_message('{8'h03, mask});
   endtask
 
+  // A WRITE whose check byte is wrong in one bit
+  task automatic send_bad_write(input byte unsigned tag, input byte unsigned address,
+                                input logic [31:0] data);
+    byte unsigned message[$];
+    message = '{8'h02, tag, address, data[7:0], data[15:8], data[23:16], data[31:24]};
+    message.push_back(ref_crc8(message) ^ 8'h01);
+    foreach (message[i]) return_queue.push_back(message[i]);
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_data <= 8'hFF;
@@ -961,6 +970,19 @@ module tb_txlink;
     stale_strobe = 1'b0;
 
     directed_rules();
+
+    // A message that fails its check is dropped, and the next one is taken
+    if ($test$plusargs("bad_check")) begin
+      send_bad_write(8'h1A, 8'h02, 32'h0000_0123);
+      repeat (400) @(posedge clk);
+      if (acks.size() != 0 || cfg.retry_horizon != 16'hFFFF) begin
+        $error("a WRITE with a bad check was taken: %0d acks, horizon %h", acks.size(),
+               cfg.retry_horizon);
+        errors++;
+      end
+      send_write(8'h1B, 8'h02, 32'h0000_FFFF);
+      expect_ack(8'h1B, 8'h02, 8'h00);
+    end
 
     repeat (5000) @(posedge clk);
     if (statuses == 0) begin
