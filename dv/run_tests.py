@@ -174,6 +174,24 @@ def run_build(build, root, templates):
     return build, reason and f"build: {reason} (log in {build.folder / 'build.log'})"
 
 
+def links_built(test):
+    """The link count that the test's -G arguments build, or None."""
+    count = None
+    for arg in test.compile_args:
+        for prefix, key in SIZE_PARAMETERS.items():
+            if key == "num_links" and arg.startswith(prefix):
+                count = int(arg[len(prefix):])
+    return count
+
+
+def scenario_links(root, test):
+    """The link count that a scenario uses, or None when it can't be read."""
+    try:
+        return json.loads((root / test.case).read_text()).get("links", 1)
+    except (OSError, ValueError):
+        return None
+
+
 def sized_scenario(test, root, folder):
     """The scenario, with the receive build's size taken from the test's -G arguments when it has them.
 
@@ -302,7 +320,7 @@ def read_known_issues(root):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
-    parser.add_argument("--only", default="", help="run only tests whose names match this glob")
+    parser.add_argument("--only", default="", help="run only tests whose names match one of these blank-separated globs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout-scale", type=float, default=1.0,
                         help="factor on every test's timeout, for slower builds such as coverage")
@@ -335,7 +353,8 @@ def main():
         print("FAIL test:setup (no dv/**/*.tests files)")
         failed += 1
     if arguments.only:
-        tests = [test for test in tests if fnmatch.fnmatch(test.name, arguments.only)]
+        globs = arguments.only.split()
+        tests = [test for test in tests if any(fnmatch.fnmatch(test.name, glob) for glob in globs)]
         if not tests:
             print(f"FAIL test:setup (no test matches {arguments.only})")
             failed += 1
@@ -349,6 +368,20 @@ def main():
         if test.case:
             test.compile_args += case_args
         test.timeout = max(1, int(test.timeout * arguments.timeout_scale))
+
+    # A run at a reduced size (coverage) leaves out the scenarios that need more links than it
+    # builds. Each one is named, and make test runs it at full size.
+    if case_args:
+        kept = []
+        for test in tests:
+            built = links_built(test)
+            needed = scenario_links(root, test)
+            if test.case and built is not None and needed is not None and needed > built:
+                print(f"NOTE test:{test.name} not run at this size (the scenario uses {needed} links, "
+                      f"this run builds {built}); make test runs it at full size", flush=True)
+            else:
+                kept.append(test)
+        tests = kept
 
     # One build per key, the longest (most tests, longest time limit) started first
     builds = {}
