@@ -5,7 +5,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_THREADS ?= 4
 # The receive build at 8 links and 8 ports took 21 minutes with the machine
-# lightly shared, and twice that with every core busy
+# lightly shared, and over twice that with every core busy
 SYNTH_TIMEOUT ?= 5400
 PNR_TIMEOUT ?= 7200
 SDC := syn/constraints.sdc
