@@ -5,7 +5,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_THREADS ?= 4
 # The receive build at 8 links and 8 ports took 21 minutes with the machine
-# lightly shared, and twice that with every core busy
+# lightly shared, and over twice that with every core busy
 SYNTH_TIMEOUT ?= 5400
 # The receive layout at two links and two ports took over two hours to reach
 # global routing on a loaded machine
