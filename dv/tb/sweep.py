@@ -228,7 +228,8 @@ def latency(arguments):
     build_once(build)
     passed, reason, lines = run_point(scenario, build / scenario["name"], build, ["+xbar_dump"])
     for line in lines:
-        if re.search(r"latency|last beat in|segment on the lane|last byte at|worst patch round|measured", line):
+        if re.search(r"latency|per link round|per round|last beat in|segment on the lane|last byte at|"
+                     r"worst patch round|measured|loss counters", line):
             print(line.strip())
     print(f"{'PASS' if passed else 'FAIL'} latency:{scenario['name']} ({reason})")
     return 0 if passed else 1
