@@ -16,11 +16,15 @@ FORMAL_CHECKS := \
   window.expected \
   recon.d3
 
-# Checks that are open: undecided within hours, or a property that states a
-# rule the replay protocol no longer has. README.rst says why for each one.
-# They run with `make formal-open` and are listed as known issues.
+# Checks that are open: undecided within hours, or decided only in a run
+# longer than the CI budget. README.rst says why for each one. They run with
+# `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
   xbar.fifo \
+  release.timing \
+  release.timing_nocells \
+  release.records \
+  release.records_short \
   release.word \
   release.word_bounded \
   recon.d5 \

@@ -17,7 +17,9 @@ module ksc_formal_release
     // A fixed period and latency in cycles, or 0 to choose each freely
     // within the specification's limits
     parameter int unsigned PERIOD  = 0,
-    parameter int unsigned LATENCY = 0
+    parameter int unsigned LATENCY = 0,
+    // Cells may be left out of a check of the word timing alone
+    parameter bit CELLS = 1'b1
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -164,7 +166,7 @@ module ksc_formal_release
   // it, as reconstruction and the crossbar take cycles of their own. In the
   // strobe cycle the slot still shows the cut-off of its previous round.
   assign cell_opens = strobe && (port_cell.tag.round_slot == round[KSC_ROUND_SLOT_W-1:0]);
-  assign cell_valid = cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
+  assign cell_valid = CELLS && cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
       !closed_q[cell_list] && !cell_opens;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
