@@ -16,7 +16,7 @@ module ksc_formal_release
 #(
     // A fixed period and latency in cycles, or 0 to choose each freely
     // within the specification's limits
-    parameter int unsigned PERIOD  = 0,
+    parameter int unsigned PERIOD = 0,
     parameter int unsigned LATENCY = 0,
     // Cells may be left out of a check of the word timing alone
     parameter bit CELLS = 1'b1
@@ -69,8 +69,8 @@ module ksc_formal_release
   end else begin : gen_free_latency
     assign latency = init_i ? latency_i : latency_q;
   end
-  assign slots   = init_i ? slots_i : slots_q;
-  assign enable  = init_i ? enable_i : enable_q;
+  assign slots  = init_i ? slots_i : slots_q;
+  assign enable = init_i ? enable_i : enable_q;
 
   ksc_rx_version_t version;
 
@@ -238,7 +238,7 @@ module ksc_formal_release
   logic strobed_q;
   logic set_allowed;
 
-  assign round_next = set_pending_q ? set_round_q : round_q + 1'b1;
+  assign round_next  = set_pending_q ? set_round_q : round_q + 1'b1;
 
   // A set in the cycle of the first strobe is kept for the second round, so
   // it counts as a set after the first round opened
