@@ -92,6 +92,8 @@ def main():
     parser.add_argument("--work", default=str(common.ROOT / "build" / "mutants" / "draw"))
     parser.add_argument("--append", action="store_true",
                         help="add --count rows to the existing table, never changing its rows")
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
+                        help="draw only control or only data lines, to keep the table's halves")
     arguments = parser.parse_args()
 
     if common.TABLE.exists() and not arguments.append:
@@ -123,7 +125,10 @@ def main():
     wanted = {}
     for line_kind in ("control", "data"):
         sizes = {key: size for key, size in strata.items() if key[1] == line_kind}
-        share = arguments.count // 2 if line_kind == "control" else arguments.count - arguments.count // 2
+        if arguments.kind == "both":
+            share = arguments.count // 2 if line_kind == "control" else arguments.count - arguments.count // 2
+        else:
+            share = arguments.count if line_kind == arguments.kind else 0
         wanted.update(quotas(sizes, share))
 
     # One shuf over every candidate, then fill each stratum in drawn order
@@ -136,7 +141,8 @@ def main():
 
     chooser = random.Random(arguments.seed)
     baseline = {}
-    next_id = len(rows) + 1
+    # Ids of rows that left the table are never given again
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     drawn = []
     for entry in shuffled:
         unit, line_kind, path, number, tests = entry.split("\t")
@@ -192,7 +198,7 @@ def main():
         ]
     else:
         header.append(f"# Appended by dv/mutants/draw.py --append --seed {arguments.seed} "
-                      f"--count {arguments.count} from commit {commit}")
+                      f"--count {arguments.count} --kind {arguments.kind} from commit {commit}")
     common.write_table(header, rows + drawn)
     for key in sorted(strata):
         print(f"{key[0]:10} {key[1]:8} {strata[key]:5} candidates")
