@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case; the README's known-issues list names every planned row.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - Sixteen patches on one port are released at T to T + 15, not at exactly L.
      - high
      - One release word at exactly T(r) with a 4-bit record per slot. Counts move to the patch beats.
-     - release unit test; release-cycle check of the top-level runs
+     - release unit test; release-cycle check of the top-level runs, at full width in ``top_full_width``, ``top_full_hot`` and ``top_full_pairs``
    * - 4
      - The marker at a block start would have to point at a header the coder has not sized yet, so the transmitter would hold a whole block.
      - medium
@@ -41,12 +41,12 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A header hit sends the receiver to the next marker, losing about six good segments, and a replay landing at the pointer resets E, so segments are delivered twice.
      - high
      - Byte-wise search for a header whose number lies just ahead of E, the gap rule for skipped numbers, replays never rebase E behind it, relock keeps E.
-     - protocol model; segment checker unit tests of the search and false candidates (``rxlink_*``); a top-level header-corruption run is planned
+     - protocol model; segment checker unit tests of the search, false candidates and a replay found by the search (``rxlink_*``); top-level header errors ``top_hdr_crc7_old_seq``, ``top_hdr_proactive_copy``, ``top_hdr_last_segment``, and random word errors in ``top_link_errors_all`` and ``top_link_errors_lane0``
    * - 7
      - The single LANE message is corrupted, so the transmitter keeps striping over a dead lane, and an inactive lane sends nothing, so it never comes back.
      - high
      - LANE repeats every return-lane block while the marker mask differs, and inactive lanes carry markers and idle.
-     - segment checker unit test of a mask change with the first LANE messages ignored; ``top_lane_loss``
+     - segment checker unit test of a mask change with the first LANE messages ignored; ``top_lane_loss``, ``top_lane0_loss_mid``, ``top_lane1_loss_mid``; ``top_link_errors_return`` (LANE messages lost while a lane is down)
    * - 8
      - With a 300-cycle channel the forwarded round number reaches the transmitter one strobe late, so rounds are labelled one low and wrong data is released.
      - high
@@ -56,17 +56,17 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A NAK retry costs three channel trips, so with L = RTT + 384 only about 75% of retries fit at D = 100 and 4%.
      - high
      - The retry-fit condition is stated, and late segments get one proactive copy in spare lane cycles.
-     - recovery-rate test (planned)
+     - ``top_uc4_short_1pct``, ``top_uc4_short_4pct`` print the recovery rate (both below 99%, known issues); ``make accept`` holds the long runs, not yet run
    * - 10
      - One lane at 2% runs at 92% before markers, replays and status, so the worst round takes 422 to 511 cycles.
      - medium
      - Status goes only in idle cycles, lane priority is fixed, and the density sweep sets L near 3P.
-     - density sweep (planned)
+     - ``make sweep`` (one lane reaches 2.0% at 200 rounds per point); ``top_density_8l_1l_020``
    * - 11
      - The request, grant and accept loop through the 9-bit VOQ counter takes about 2.55 ns of the 2.78 ns clock before wires.
      - medium
      - Registered empty and two-or-more flags keep the adder out of the loop, and credits work the same way.
-     - synthesis and timing of the full-size receive build (planned)
+     - ``make synth`` of the receive build at 8 x 8
    * - 12
      - A header byte error equal to the CRC-7 polynomial passes the check with an old sequence number. The CRC-32 fails, the old number is set pending, and its replay delivers it twice.
      - high
@@ -81,7 +81,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - One corrupted marker drops a lane for good, and the rest of a 4% run becomes drops.
      - high
      - A lane goes down after K bad markers and up after M good ones, and two-lane mode is asked for again automatically.
-     - segment checker unit tests of lane loss and relock; the long two-lane run with marker hits is planned
+     - segment checker unit tests of lane loss and relock; ``top_uc1_short`` (word errors on both lanes of 8 links also hit markers); the 20,000-round run of ``make accept`` is not yet run
    * - 15
      - Remapping a patch onto a port renumbers the ranks, so untouched patches move.
      - medium
@@ -106,22 +106,22 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - After an outage of 64 or more numbers, good new originals fall behind E and are discarded as duplicates for many rounds.
      - high
      - Originals are sent once, so a good original behind E is delivered, E moves past it and the window is cleared without NAKs.
-     - protocol model; segment checker window tests; a top-level outage run is planned
+     - protocol model; segment checker window tests; ``top_outage_64``
    * - R4
      - A proactive copy arrives intact after its original's header was destroyed. The entry is neither pending nor missing, so the copy is discarded and the round erases.
      - high
      - A good replay ahead of E is handled like an original, with the gap rule.
-     - protocol model
+     - protocol model; ``top_hdr_proactive_copy``
    * - R5
      - A header error in a round's last segment is seen only when the next round's first segment arrives, too late for a retry.
      - medium
      - A STATUS segment follows once the queue of new segments has been empty for 16 cycles, and its sequence field lets the gap rule see the loss within the round.
-     - protocol model; ``rxlink_hint_budget``; the recovery-rate run is planned
+     - protocol model; ``rxlink_hint_budget``; ``top_hdr_last_segment``
    * - R6
      - With two patches of every link on each port, about 47 cells reach one port at once at 1%, so the latency budget is exceeded.
      - medium
      - The last defect cell carries the final information, and a separate final cell is sent only for rounds with no defect cells.
-     - latency test (planned)
+     - ``top_latency_8l_2l_010`` and ``make latency`` (worst 128 cycles against 96, a known issue)
    * - M1
      - After a transmitter reset with a lost restart marker, a NAK left over from the old run is answered before the new segment of that number has gone out. The retransmission is delivered, and the original then arrives behind E and is delivered again.
      - high
@@ -141,4 +141,4 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - If the window were read in one pipeline stage and written in the next, back-to-back originals would read a stale E and NAK a number that was just delivered.
      - medium
      - The segment checker reads and writes the window in the cycle a segment ends, and segment ends are at least 4 cycles apart. A pipelined window must bypass every stage-2 write.
-     - protocol model (pipeline model, cases 4 and 5)
+     - protocol model (pipeline model, cases 4 and 5); the top-level checker fails a link whose NAKs of clean originals exceed its segment-buffer losses
