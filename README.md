@@ -17,14 +17,14 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 
 | document | content |
 | --- | --- |
-| `doc/interface.rst` | ports, link format, segment codings, release timing, registers, resets: everything needed to verify from |
-| `doc/replay.rst` | the NAK and replay rules, and what the protocol models found |
+| `doc/interface.rst` | ports, link format, segment codings, release timing and the receive path delay, registers, resets: everything needed to verify from |
+| `doc/replay.rst` | the NAK and replay rules, the header search, and what the protocol models found |
 | `doc/architecture.rst` | how each unit is built |
 | `doc/design_review.rst` | faults found in the plan, their fixes and the tests that cover them |
-| `dv/README.rst`, `dv/model/README.rst`, `dv/model/FORMATS.rst` | tests, the reference model and the top-level file formats |
-| `dv/formal/README.rst`, `dv/mutants/mutants.rst` | proofs and the mutation table |
-| `syn/README.rst` | constraints, synthesis and layout |
 | `sw/include/ksc_regs.h` | C register header of both builds as software sees them (receive registers on APB, transmit registers through forwarded writes) |
+| `dv/README.rst`, `dv/model/README.rst`, `dv/model/FORMATS.rst` | tests, the reference model, the top-level file formats and the full-width results |
+| `dv/formal/README.rst`, `dv/mutants/mutants.rst`, `dv/coverage/README.rst` | proofs, the mutation table and coverage |
+| `syn/README.rst` | constraints, synthesis and layout, area by unit |
 | `tools/README.rst` | which tool runs each step, with versions |
 
 ## Features
@@ -33,21 +33,21 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - Defect coder that sizes RAW, SPARSE and RICE k = 2 to 6 in parallel, up to 8 defects per cycle, and emits the shortest payload, or the coding that the per-patch mode forces.
 - Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies.
 - Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests.
-- Segment checker with byte-wise header search, store-and-forward buffer and the sequence window of the replay protocol.
+- Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one), a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
 - Reconstruction of all three codings into defect records or dense bitmaps, exact VOQ admission, never stalling.
 - 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles.
 - Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule.
-- APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts.
+- APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
 
 ## Running the checks
 
 The test command, which `.ci/run` runs on a clean clone:
 
 ```sh
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator), and `make elab` runs the synthesis front end's structural checks. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. `make model` (protocol models), `make formal-open` (the open proofs), `make coverage`, `make synth` and `make pnr` run outside CI. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. These run outside CI: `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
 ## Measured results
 
@@ -56,32 +56,50 @@ Each figure names the target that measured it. Targets that are not met are in t
 | item | result | target |
 | --- | --- | --- |
 | raw coding, one lane, one port, 2,000 rounds each at d = 3, 5 and 25 | every release word at its exact cycle, every delivered defect set equal to the model, every segment CRC checked with zlib | `make test TESTS='top_raw_*'` |
-| erasures for missing, incomplete and readout-flagged rounds, round counter wrap | released in their cycle with the cause the model allows | `make test TESTS=top_erasures`, `top_wrap` |
-| reset of each build alone in mid-traffic, access in the first cycle after it | release cycles exact, first-cycle transfer taken | `make test TESTS=top_tx_reset`, `top_rx_reset` |
-| decoder stall, lane loss | other ports exact, passed rounds dropped and counted | `make test TESTS=top_decoder_stall`, `top_lane_loss` |
-| forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, 1% on two lanes with 16 patches at d = 25 | exact | `make test TESTS=top_forced_modes`, `top_one_patch_full`, `top_density_2l_010` |
-| register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
+| erasures for missing, incomplete and readout-flagged rounds, round counter wrap | released in their cycle with the cause the model allows | `make test TESTS='top_erasures top_wrap'` |
+| reset of each build alone in mid-traffic, access in the first cycle after it | release cycles exact, first-cycle transfer taken | `make test TESTS='top_tx_reset top_rx_reset rx_top_reset_*'` |
+| decoder stall, lane loss, lane lost in mid-segment on lane 0 and on lane 1 | other ports exact, passed rounds dropped and counted; failover to one lane and every later round exact | `make test TESTS='top_decoder_stall top_lane_loss top_lane*_loss_mid'` |
+| targeted header errors: a CRC-7 alias carrying an old and a new number, a segment that relies on its proactive copy, a round's last segment | every hit segment recovered, none delivered twice | `make test TESTS='top_hdr_*'` |
+| outage of 123 sequence numbers, then good originals | exact | `make test TESTS=top_outage_64` |
+| corrupted final segment whose retransmission lands one cycle after the cut-off, and its twin that lands in time | CORRUPTED with a LATE beat, and DATA | `make test TESTS='top_final_replay_*'` |
+| forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, all distances with bursts on two lanes | exact | `make test TESTS='top_forced_modes top_one_patch_full top_auto_2lane'` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
+| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | 4.0% on two lanes, 2.0% on one lane, at 200 rounds per point (4.5% and 2.5% fail) | `make sweep SWEEP_ROUNDS=200` |
+| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, channel delay excluded | worst 128, mean 78.2 cycles over 200 rounds (target 96) | `make latency SWEEP_ROUNDS=200` |
+| recovery of corrupted segments, one word in 10,000, L = RTT + 384, 8 links | 1%: 96.0% (24 of 25) over 150 rounds; corrupted segments delivered as data: 0 | `top_uc4_short_1pct` run shortened to 150 rounds |
+| register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
-| proofs at 4 links and 4 ports | wait bound and routes of the crossbar, and no double delivery by the window, proved unbounded; VOQ order to depth 9, four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
-| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`) | `make mutants` |
+| receive path delay, last byte at the lane pins to the final cell at the release unit, K cells of each of 8 links landing on one port | 20 + 8K cycles (76 at K = 7), stated in `doc/interface.rst` and used as the checker's window | derived from the RTL, probe on `density_2lane_040` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, the window's no double delivery, and the window's E rule under the transmitter's numbering rules, proved unbounded; VOQ order to depth 9, four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
+| release word timing at P = 32, L = 64, without cells | no counterexample to depth 100 (two rounds), 46 minutes | `make formal-open` |
+| mutation table, 30 one-line faults | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason (`dv/mutants/mutants.rst`) | `make mutants` |
+| coverage, 81 of 101 tests, top-level tests at 2 links and 2 ports | lines 97.9%, branches 95.6% overall; every unit at 90% or more but reconstruction's branches (86.6%); 50 of 54 cover points | `make coverage` (collected in groups, see `dv/coverage/README.rst`) |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
-| synthesis at the slow corner, 2.78 ns | transmit build 49,020 cells, +45.4 ps; receive build at 8 x 8 845,717 cells, -0.5 ps (estimate), measured before the reconstruction decoder was pipelined | `make synth` (transmit), the synthesis script (receive) |
+| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 55,532 cells, 11,623 registers, 9 macros, +23.7 ps; receive build at 8 x 8 RX_SYNTH | `make synth` |
+| layout, transmit build whole | every net routed, no DRC violation, setup +618.6 / +1,631.3 ps and hold +62.7 / +15.7 ps at WC / BC on extracted parasitics, routed netlist proved equivalent, netlist passes a back-to-back case and leaves reset from X with every control output known | `make pnr` and `make pnr-gate` (RTL before the last timing changes) |
+| layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +299.2 / +1,253.2 ps and hold +56.1 / +24.6 ps at WC / BC, routed netlist proved equivalent, both netlist simulations pass; the GDS merge ran past the time limit | `make pnr` and `make pnr-gate` (same RTL) |
 
 ## Known issues
 
-Every test named here still runs and is reported as KNOWN (see `dv/known_issues.txt`).
+Every test or check named here still runs where its target runs and is reported as KNOWN (see `dv/known_issues.txt`).
 
 | issue | reason |
 | --- | --- |
-| `formal_window_expected` and proof `window-expected` | The property states the plan's first rule (a replay never moves E), which the replay protocol replaced. It must be restated with the transmitter's retirement rule as an assumption. |
-| open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
-| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, release tables, window NAK request. The counter write-back and the timebase were restructured after that run; the synthesis script on `ksc_rx_control` alone at 8 x 8 gives the write-back +1,318 ps (was +136 ps) and the counter read to `prdata_o` +660 ps (was +318 ps), and on `ksc_rx_timebase` alone the due cycle +151 ps (was -67 ps), all with ideal clock. |
-| receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: counter write-back, release tables, timebase. The segment checker's reservation, NAK-request and parser paths were restructured since: at 2 links and 2 ports (the synthesis script) their ideal-clock slack went from -246.0, -99.8 and -117.9 ps to +36.0 (buffer write), +304.0 and -56.3 ps. |
-| `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
-| latency, use case 3 | Worst 128 cycles against 96, mean 78.2, from the last beat into the encoder to the last cell out of the crossbar at 1% on two lanes, 8 links (`make latency SWEEP_ROUNDS=200`, 200 rounds). The receiver's per-segment pace causes it (see dv/README.rst). |
-| density sweep and recovery rate, use cases 2 and 4 | The full-width sweep (`make sweep SWEEP_ROUNDS=200`, 200 rounds per point, not the 2,000 of the acceptance) reached 4.0% on two lanes (4.5% loses segments to a full segment buffer) and 2.0% on one lane (2.5% sends DROP notices). Reconstruction can't keep pace with two lanes of RICE2 (segments lost to a full segment buffer). The recovery rate is not yet measured. |
-| coverage | `make coverage` exists but has not joined CI, because every test builds its own Verilator binary and the top-level testbench takes about 30 minutes to build. Over the 76 unit tests that ran (no top-level test), lines were 93.9% and branches 90.2% overall, with ingest, framer and segment checker under 90% in both, the lane transmitter and reconstruction under 90% in branches, and 51 of the 81 RTL cover properties hit (`dv/coverage/README.rst`). |
-| Verilator runs | The transmit link testbench's window-retirement case fails under Verilator (it passes in the simulator), and the full back-to-back testbench was not rerun in Verilator after its last change. |
+| reconstruction pace | Reconstruction takes one segment at a time. About 7 cycles of each segment (reservation, first word, end of the code stream, final cell) do not overlap the next segment, which the requirements do not allow where throughput is specified. The 512-byte segment buffer absorbs a round's backlog up to 4%, but the backlog sets the latency. Taking the next segment's head and reservation while the current one drains is the fix, and it is not built. |
+| `top_latency_8l_2l_010`, use case 3 | The worst latency is 128 cycles against 96 (mean 78.2), because of the reconstruction pace. |
+| `top_rice2_pace` | Reconstruction decodes 2 codes per cycle, and two lanes of RICE2 bring up to about 4 defects per cycle, so the segment buffer overflows and rounds are released MISSING or LATE. The specification states the sustained rate. This figure was measured with the 256-byte buffer and has not been rerun. |
+| `top_uc4_short_1pct`, `top_uc4_short_4pct`, use case 4 | Recovery was 96.0% at 1% over 150 rounds (target 99%). At 4% it was 17.7% with the 256-byte buffer and settings that left a gap between the retry horizon and the retry budget; neither run was repeated on the final design. No corrupted segment was delivered as data. |
+| `top_uc1_short`, use case 1 | At full width, 2 of 10 rounds with a clean copy well ahead of the cut-off were still released as erasures in 80 rounds after the segment buffer and search fixes. The 2,000-round run has not been finished. |
+| `make accept` not run | The 20,000-round run of use case 1 and the 10,000-round runs of use case 4 exist as a target but were never run to the end, so use cases 1 and 4 have no acceptance figure. |
+| density sweep length | `make sweep` reached 4.0% and 2.0% at 200 rounds per point. The requirement's 2,000 rounds per point was not run. |
+| open proofs (`make formal-open`) | VOQ order unbounded, the release word with cells and with P and L free, and the round trip at d = 5 gave no result within their limits, so they are not counted as proved. Each is a line in `dv/known_issues.txt`. The release timing without cells rests on the port giving the release word priority, which is not proved. |
+| release cell in its slot's opening cycle | A cell of round r that reaches the release unit in the cycle in which r's slot opens is taken as late while the rest of its patch round is not. The pipeline makes such an arrival impossible (a segment before its round's strobe is discarded, and reconstruction and the crossbar add more than 10 cycles), but the release unit does not guard it. |
+| timing margin | Both builds meet 2.78 ns by the layout estimate, but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's reservation pointer, the parser's tracker, the timebase's release times and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is still negative (release store offer pick, reconstruction decoder). |
+| `make pnr` | The receive layout's flow ran past its two-hour limit in the GDS merge, after routing and sign-off. The layouts were made from the RTL before the last timing, segment checker and control changes, and `make pnr` was not run end to end with its final recipe. |
+| area | The receive build at 8 x 8 has about 868,000 cells and 168,000 registers. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The segment buffer doubled to 512 bytes per link (about 3,300 registers each). The transmit build has 11,623 registers. |
+| coverage | `coverage:branches:recon` (86.6%: the coverage simulator records no count inside two lookup functions) and `coverage:cover_properties` (4 of 54 not hit). The figures come from tests collected in groups on a loaded machine, not from one `make coverage` run, and the full-width tests are left out of the coverage run because it builds 2 links and 2 ports. |
+| review of the changes | The segment buffer's size and the header-search rule changed the architecture and have not had an independent review. |
+| receive path bound | The stated bound leaves out the deskew wait (up to 16 cycles) and queueing behind earlier segments of the same link. |
+| transmit reset check | The transmit top has no concurrent assertion that its ports are quiet in reset; the netlist reset test checks it from X. |
