@@ -80,7 +80,7 @@ Every test named here still runs and is reported as KNOWN (see `dv/known_issues.
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word in its cycle, and the round trip at d = 5 gave no result within hours, so they run outside CI and are not counted as proved. |
 | receive build timing | Synthesis of the full-size receive build missed 2.78 ns by 0.5 ps (estimate) and 442 ps (ideal clock). The reconstruction decoder has since been pipelined (+71 ps alone), but the full build has not been synthesized again. Other late paths: segment buffer reservation, release tables, window NAK request. The counter write-back and the timebase were restructured after that run; the synthesis script on `ksc_rx_control` alone at 8 x 8 gives the write-back +1,318 ps (was +136 ps) and the counter read to `prdata_o` +660 ps (was +318 ps), and on `ksc_rx_timebase` alone the due cycle +151 ps (was -67 ps), all with ideal clock. |
 | `make pnr` | Both layouts route every net but leave router DRC violations at the pins of the `fakeregfile_128x64` macro, so sign-off fails. A trial with every RAM tiled from `fakeregfile_64x64` routed clean and was proved equivalent. The receive layout at 2 x 2 was not signed off, and no gate-level simulation was run. |
-| latency, use case 3 | Worst 128 cycles against 96, mean 78.2, from the last beat into the encoder to the last cell out of the crossbar at 1% on two lanes, 8 links (`make latency SWEEP_ROUNDS=200`, 200 rounds). The receiver's per-segment pace causes it (see dv/README.rst). |
-| density sweep and recovery rate, use cases 2 and 4 | The full-width sweep (`make sweep SWEEP_ROUNDS=200`, 200 rounds per point, not the 2,000 of the acceptance) reached 4.0% on two lanes (4.5% loses segments to a full segment buffer) and 2.0% on one lane (2.5% sends DROP notices). Reconstruction can't keep pace with two lanes of RICE2 (segments lost to a full segment buffer). The recovery rate is not yet measured. |
+| latency, use case 3 | Worst 128 cycles against 96, mean 78.4, from the last beat into the encoder to the last cell out of the crossbar at 1% on two lanes, 8 links (`make latency`, 2,000 rounds). The receiver's per-segment pace causes it (see dv/README.rst). |
+| density sweep and recovery rate, use cases 2 and 4 | The full-width sweep (`make sweep SWEEP_ROUNDS=200`, 200 rounds per point, not the 2,000 of the acceptance) reached 4.0% on two lanes (4.5% loses segments to a full segment buffer) and 2.0% on one lane (2.5% sends DROP notices). Over 2,000 rounds the 2.0% one-lane point passes and the 4.0% two-lane point fails (468 segments lost to a full segment buffer, 6 patch rounds MISSING). Reconstruction can't keep pace with two lanes of RICE2 (segments lost to a full segment buffer). The recovery rate is not yet measured. |
 | coverage | `make coverage` exists but has not joined CI, because every test builds its own Verilator binary and the top-level testbench takes about 30 minutes to build. Over the 76 unit tests that ran (no top-level test), lines were 93.9% and branches 90.2% overall, with ingest, framer and segment checker under 90% in both, the lane transmitter and reconstruction under 90% in branches, and 51 of the 81 RTL cover properties hit (`dv/coverage/README.rst`). |
 | Verilator runs | The transmit link testbench's window-retirement case fails under Verilator (it passes in the simulator), and the full back-to-back testbench was not rerun in Verilator after its last change. |
