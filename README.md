@@ -63,10 +63,13 @@ Each figure names the target that measured it. Targets that are not met are in t
 | outage of 123 sequence numbers, then good originals | exact | `make test TESTS=top_outage_64` |
 | corrupted final segment whose retransmission lands one cycle after the cut-off, and its twin that lands in time | CORRUPTED with a LATE beat, and DATA | `make test TESTS='top_final_replay_*'` |
 | forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, all distances with bursts on two lanes | exact | `make test TESTS='top_forced_modes top_one_patch_full top_auto_2lane'` |
+| full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model | `make test TESTS='top_full_*'` |
+| word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact, 90 of 90 hit segments recovered in the forward-lane case | `make test TESTS='top_link_errors_*'` |
+| use case 1 at full width, 2,000 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes | zero release deviation, every delivered defect set equal to the model, 276 of 276 hit segments recovered | `make test TESTS=top_uc1_short` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
-| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | 4.0% on two lanes, 2.0% on one lane, at 200 rounds per point (4.5% and 2.5% fail) | `make sweep SWEEP_ROUNDS=200` |
-| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, channel delay excluded | worst 128, mean 78.2 cycles over 200 rounds (target 96) | `make latency SWEEP_ROUNDS=200` |
-| recovery of corrupted segments, one word in 10,000, L = RTT + 384, 8 links | 1%: 96.0% (24 of 25) over 150 rounds; corrupted segments delivered as data: 0 | `top_uc4_short_1pct` run shortened to 150 rounds |
+| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | 4.0% on two lanes and 2.0% on one lane at 200 rounds per point (4.5% and 2.5% fail). At 2,000 rounds 2.0% on one lane passes and 4.0% on two lanes loses 468 segments to the segment buffer and releases 6 patch rounds MISSING, all after round 1,600 (measured before the last reconstruction change). The 500-round tests of both points pass | `make sweep SWEEP_ROUNDS=200`, `make test TESTS='top_density_8l_*'` |
+| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 97, mean 64.0 cycles over 2,000 rounds (target 96) | `make test TESTS=top_latency_8l_2l_010` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 1%: 100% (192 of 192) over 1,000 rounds; 4%: 44.1% (157 of 356). Corrupted segments delivered as data: 0 in both | `make test TESTS='top_uc4_short_*'` |
 | register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
@@ -77,7 +80,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | mutation table, 30 one-line faults | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason (`dv/mutants/mutants.rst`) | `make mutants` |
 | coverage, 81 of 101 tests, top-level tests at 2 links and 2 ports | lines 97.9%, branches 95.6% overall; every unit at 90% or more but reconstruction's branches (86.6%); 50 of 54 cover points | `make coverage` (collected in groups, see `dv/coverage/README.rst`) |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 55,532 cells, 11,623 registers, 9 macros, +23.7 ps; receive build at 8 x 8 RX_SYNTH | `make synth` |
+| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 55,532 cells, 11,623 registers, 9 macros, +23.7 ps (ideal clock +139.2 ps), 49 s; receive build at 8 x 8 968,484 cells, 194,783 registers, 131 macros, +6.9 ps (ideal clock -395.8 ps), 12 minutes | `make synth` |
 | layout, transmit build whole | every net routed, no DRC violation, setup +618.6 / +1,631.3 ps and hold +62.7 / +15.7 ps at WC / BC on extracted parasitics, routed netlist proved equivalent, netlist passes a back-to-back case and leaves reset from X with every control output known | `make pnr` and `make pnr-gate` (RTL before the last timing changes) |
 | layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +299.2 / +1,253.2 ps and hold +56.1 / +24.6 ps at WC / BC, routed netlist proved equivalent, both netlist simulations pass; the GDS merge ran past the time limit | `make pnr` and `make pnr-gate` (same RTL) |
 
@@ -88,17 +91,16 @@ Every test or check named here still runs where its target runs and is reported 
 | issue | reason |
 | --- | --- |
 | reconstruction pace | Reconstruction takes one segment at a time. About 7 cycles of each segment (reservation, first word, end of the code stream, final cell) do not overlap the next segment, which the requirements do not allow where throughput is specified. The 512-byte segment buffer absorbs a round's backlog up to 4%, but the backlog sets the latency. Taking the next segment's head and reservation while the current one drains is the fix, and it is not built. |
-| `top_latency_8l_2l_010`, use case 3 | The worst latency is 128 cycles against 96 (mean 78.2), because of the reconstruction pace. |
-| `top_rice2_pace` | Reconstruction decodes 2 codes per cycle, and two lanes of RICE2 bring up to about 4 defects per cycle, so the segment buffer overflows and rounds are released MISSING or LATE. The specification states the sustained rate. This figure was measured with the 256-byte buffer and has not been rerun. |
-| `top_uc4_short_1pct`, `top_uc4_short_4pct`, use case 4 | Recovery was 96.0% at 1% over 150 rounds (target 99%). At 4% it was 17.7% with the 256-byte buffer and settings that left a gap between the retry horizon and the retry budget; neither run was repeated on the final design. No corrupted segment was delivered as data. |
-| `top_uc1_short`, use case 1 | At full width, 2 of 10 rounds with a clean copy well ahead of the cut-off were still released as erasures in 80 rounds after the segment buffer and search fixes. The 2,000-round run has not been finished. |
-| `make accept` not run | The 20,000-round run of use case 1 and the 10,000-round runs of use case 4 exist as a target but were never run to the end, so use cases 1 and 4 have no acceptance figure. |
-| density sweep length | `make sweep` reached 4.0% and 2.0% at 200 rounds per point. The requirement's 2,000 rounds per point was not run. |
+| `top_latency_8l_2l_010`, use case 3 | The worst latency is 97 cycles against 96 (mean 64.0), because of the reconstruction pace. |
+| `top_rice2_pace` | Reconstruction decodes 2 codes per cycle, and two lanes of RICE2 bring up to about 4 defects per cycle, so the backlog grows to hundreds of cycles and 856 of 7,200 patch rounds are released MISSING and 751 LATE in 100 rounds. The specification states the sustained rate. |
+| `top_uc4_short_4pct`, use case 4 | At 4% only 157 of 356 hit segments are recovered (44.1% against 99%), with no clean segment lost to the segment buffer, so the copy and retry policy does not cover the later segments of a dense round. No corrupted segment is delivered as data. |
+| `make accept` not run | The 20,000-round run of use case 1 and the 10,000-round runs of use case 4 exist as a target but were never run to the end, so use cases 1 and 4 have only their 2,000 and 1,000-round figures from `make test`. |
+| density sweep length, use case 2 | `make sweep` reached 4.0% and 2.0% at 200 rounds per point. At the requirement's 2,000 rounds per point only the two target points were run, and 4.0% on two lanes lost 468 segments and 6 patch rounds after round 1,600. That run was made before the last reconstruction change and has not been repeated. |
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word with cells and with P and L free, and the round trip at d = 5 gave no result within their limits, so they are not counted as proved. Each is a line in `dv/known_issues.txt`. The release timing without cells rests on the port giving the release word priority, which is not proved. |
 | release cell in its slot's opening cycle | A cell of round r that reaches the release unit in the cycle in which r's slot opens is taken as late while the rest of its patch round is not. The pipeline makes such an arrival impossible (a segment before its round's strobe is discarded, and reconstruction and the crossbar add more than 10 cycles), but the release unit does not guard it. |
-| timing margin | Both builds meet 2.78 ns by the layout estimate, but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's reservation pointer, the parser's tracker, the timebase's release times and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is still negative (release store offer pick, reconstruction decoder). |
+| timing margin | Both builds meet 2.78 ns by the layout estimate (+23.7 ps and +6.9 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's reservation pointer, the parser's tracker, the timebase's release times and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-395.8 ps, among others the release store's offer pick and the reconstruction decoder). |
 | `make pnr` | The receive layout's flow ran past its two-hour limit in the GDS merge, after routing and sign-off. The layouts were made from the RTL before the last timing, segment checker and control changes, and `make pnr` was not run end to end with its final recipe. |
-| area | The receive build at 8 x 8 has about 868,000 cells and 168,000 registers. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The segment buffer doubled to 512 bytes per link (about 3,300 registers each). The transmit build has 11,623 registers. |
+| area | The receive build at 8 x 8 has 968,484 cells and 194,783 registers. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The segment buffer doubled to 512 bytes per link (about 3,300 registers each). The transmit build has 11,623 registers. |
 | coverage | `coverage:branches:recon` (86.6%: the coverage simulator records no count inside two lookup functions) and `coverage:cover_properties` (4 of 54 not hit). The figures come from tests collected in groups on a loaded machine, not from one `make coverage` run, and the full-width tests are left out of the coverage run because it builds 2 links and 2 ports. |
 | review of the changes | The segment buffer's size and the header-search rule changed the architecture and have not had an independent review. |
 | receive path bound | The stated bound leaves out the deskew wait (up to 16 cycles) and queueing behind earlier segments of the same link. |
