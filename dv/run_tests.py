@@ -374,9 +374,9 @@ def main():
     if case_args:
         kept = []
         for test in tests:
-            built = links_built(test)
-            needed = scenario_links(root, test)
-            if test.case and built is not None and needed is not None and needed > built:
+            built = links_built(test) if test.case else None
+            needed = scenario_links(root, test) if built is not None else None
+            if built is not None and needed is not None and needed > built:
                 print(f"NOTE test:{test.name} not run at this size (the scenario uses {needed} links, "
                       f"this run builds {built}); make test runs it at full size", flush=True)
             else:
