@@ -67,7 +67,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact, 90 of 90 hit segments recovered in the forward-lane case | `make test TESTS='top_link_errors_*'` |
 | use case 1 at full width, 2,000 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes | zero release deviation, every delivered defect set equal to the model, 276 of 276 hit segments recovered | `make test TESTS=top_uc1_short` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
-| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | 4.0% on two lanes and 2.0% on one lane at 200 rounds per point (4.5% and 2.5% fail). At 2,000 rounds 2.0% on one lane passes and 4.0% on two lanes loses 468 segments to the segment buffer and releases 6 patch rounds MISSING, all after round 1,600 (measured before the last reconstruction change). The 500-round tests of both points pass | `make sweep SWEEP_ROUNDS=200`, `make test TESTS='top_density_8l_*'` |
+| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | 4.0% on two lanes and 2.0% on one lane at 200 rounds per point (4.5% and 2.5% fail). At 2,000 rounds 4.0% on two lanes passes on the design as shipped (the sweep's own point run by `dv/tb/run_case.py --rounds 2000`), and 2.0% on one lane passed before the last reconstruction change. The 500-round tests of both points pass | `make sweep SWEEP_ROUNDS=200`, `make test TESTS='top_density_8l_*'` |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 97, mean 64.0 cycles over 2,000 rounds (target 96) | `make test TESTS=top_latency_8l_2l_010` |
 | recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 1%: 100% (192 of 192) over 1,000 rounds; 4%: 44.1% (157 of 356). Corrupted segments delivered as data: 0 in both | `make test TESTS='top_uc4_short_*'` |
 | register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
@@ -95,7 +95,7 @@ Every test or check named here still runs where its target runs and is reported 
 | `top_rice2_pace` | Reconstruction decodes 2 codes per cycle, and two lanes of RICE2 bring up to about 4 defects per cycle, so the backlog grows to hundreds of cycles and 856 of 7,200 patch rounds are released MISSING and 751 LATE in 100 rounds. The specification states the sustained rate. |
 | `top_uc4_short_4pct`, use case 4 | At 4% only 157 of 356 hit segments are recovered (44.1% against 99%), with no clean segment lost to the segment buffer, so the copy and retry policy does not cover the later segments of a dense round. No corrupted segment is delivered as data. |
 | `make accept` not run | The 20,000-round run of use case 1 and the 10,000-round runs of use case 4 exist as a target but were never run to the end, so use cases 1 and 4 have only their 2,000 and 1,000-round figures from `make test`. |
-| density sweep length, use case 2 | `make sweep` reached 4.0% and 2.0% at 200 rounds per point. At the requirement's 2,000 rounds per point only the two target points were run, and 4.0% on two lanes lost 468 segments and 6 patch rounds after round 1,600. That run was made before the last reconstruction change and has not been repeated. |
+| density sweep length, use case 2 | `make sweep` reached 4.0% and 2.0% at 200 rounds per point. At the requirement's 2,000 rounds per point only the two target points were run, one at a time, and the whole sweep at 2,000 rounds has not been run. |
 | open proofs (`make formal-open`) | VOQ order unbounded, the release word with cells and with P and L free, and the round trip at d = 5 gave no result within their limits, so they are not counted as proved. Each is a line in `dv/known_issues.txt`. The release timing without cells rests on the port giving the release word priority, which is not proved. |
 | release cell in its slot's opening cycle | A cell of round r that reaches the release unit in the cycle in which r's slot opens is taken as late while the rest of its patch round is not. The pipeline makes such an arrival impossible (a segment before its round's strobe is discarded, and reconstruction and the crossbar add more than 10 cycles), but the release unit does not guard it. |
 | timing margin | Both builds meet 2.78 ns by the layout estimate (+23.7 ps and +6.9 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's reservation pointer, the parser's tracker, the timebase's release times and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-395.8 ps, among others the release store's offer pick and the reconstruction decoder). |
