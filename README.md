@@ -49,6 +49,8 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. These run outside CI: `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
+On 8 cores a run of the test command without coverage took 46 minutes, above the half hour aimed for, and coverage adds its own run of every test that fits its reduced size (see the known issues).
+
 ## Measured results
 
 Each figure names the target that measured it. Targets that are not met are in the known issues below.
@@ -104,4 +106,5 @@ Every test or check named here still runs where its target runs and is reported 
 | coverage | `coverage:branches:recon` (86.6%: the coverage simulator records no count inside two lookup functions) and `coverage:cover_properties` (4 of 54 not hit). The figures come from tests collected in groups on a loaded machine, not from one `make coverage` run, and the full-width tests are left out of the coverage run because it builds 2 links and 2 ports. |
 | review of the changes | The segment buffer's size and the header-search rule changed the architecture and have not had an independent review. |
 | receive path bound | The stated bound leaves out the deskew wait (up to 16 cycles) and queueing behind earlier segments of the same link. |
+| CI time | Lint, test, elab, formal and mutants took 46 minutes on 8 cores, and coverage adds to that. The full-width tests and the longer mutant runs are most of it. |
 | transmit reset check | The transmit top has no concurrent assertion that its ports are quiet in reset; the netlist reset test checks it from X. |
