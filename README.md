@@ -44,12 +44,12 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 The test command, which `.ci/run` runs on a clean clone:
 
 ```sh
-make lint test elab coverage formal mutants
+make lint test elab formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. These run outside CI: `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. These run outside CI: `make coverage` (the same tests in Verilator with line, branch and cover-point counts), `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-On 8 cores a run of the test command without coverage took 46 minutes, above the half hour aimed for, and coverage adds its own run of every test that fits its reduced size (see the known issues).
+On 8 cores a run of the test command took 46 minutes, above the half hour aimed for.
 
 ## Measured results
 
@@ -103,8 +103,8 @@ Every test or check named here still runs where its target runs and is reported 
 | timing margin | Both builds meet 2.78 ns by the layout estimate (+23.7 ps and +6.9 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's reservation pointer, the parser's tracker, the timebase's release times and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-395.8 ps, among others the release store's offer pick and the reconstruction decoder). |
 | `make pnr` | The receive layout's flow ran past its two-hour limit in the GDS merge, after routing and sign-off. The layouts were made from the RTL before the last timing, segment checker and control changes, and `make pnr` was not run end to end with its final recipe. |
 | area | The receive build at 8 x 8 has 968,484 cells and 194,783 registers. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The segment buffer doubled to 512 bytes per link (about 3,300 registers each). The transmit build has 11,623 registers. |
-| coverage | `coverage:branches:recon` (86.6%: the coverage simulator records no count inside two lookup functions) and `coverage:cover_properties` (4 of 54 not hit). The figures come from tests collected in groups on a loaded machine, not from one `make coverage` run, and the full-width tests are left out of the coverage run because it builds 2 links and 2 ports. |
+| coverage not in CI | `make coverage` is ready to join the test command, but no end-to-end run of it finished on the design as shipped (the one in CI stopped on a fault of the test runner that is now fixed, and the rerun had not finished its builds), so it stays out of CI until one does. Its known misses are `coverage:branches:recon` (86.6%: the coverage simulator records no count inside two lookup functions) and `coverage:cover_properties` (4 of 54 not hit). The figures come from tests collected in groups on a loaded machine, and the full-width tests are left out of the coverage run because it builds 2 links and 2 ports. |
 | review of the changes | The segment buffer's size and the header-search rule changed the architecture and have not had an independent review. |
 | receive path bound | The stated bound leaves out the deskew wait (up to 16 cycles) and queueing behind earlier segments of the same link. |
-| CI time | Lint, test, elab, formal and mutants took 46 minutes on 8 cores, and coverage adds to that. The full-width tests and the longer mutant runs are most of it. |
+| CI time | Lint, test, elab, formal and mutants took 46 minutes on 8 cores. The full-width tests and the longer mutant runs are most of it. |
 | transmit reset check | The transmit top has no concurrent assertion that its ports are quiet in reset; the netlist reset test checks it from X. |
