@@ -174,14 +174,14 @@ def run_build(build, root, templates):
     return build, reason and f"build: {reason} (log in {build.folder / 'build.log'})"
 
 
-def links_built(test):
-    """The link count that the test's -G arguments build, or None."""
-    count = None
+def built_sizes(test):
+    """The receive build's size that the test's -G arguments set: num_links and num_ports."""
+    sizes = {}
     for arg in test.compile_args:
         for prefix, key in SIZE_PARAMETERS.items():
-            if key == "num_links" and arg.startswith(prefix):
-                count = int(arg[len(prefix):])
-    return count
+            if arg.startswith(prefix):
+                sizes[key] = int(arg[len(prefix):])
+    return sizes
 
 
 def scenario_links(root, test):
@@ -201,11 +201,7 @@ def sized_scenario(test, root, folder):
     can't run, if any.
     """
     path = root / test.case
-    sizes = {}
-    for arg in test.compile_args:
-        for prefix, key in SIZE_PARAMETERS.items():
-            if arg.startswith(prefix):
-                sizes[key] = int(arg[len(prefix):])
+    sizes = built_sizes(test)
     if not sizes:
         return path, None
     scenario = json.loads(path.read_text())
@@ -374,7 +370,7 @@ def main():
     if case_args:
         kept = []
         for test in tests:
-            built = links_built(test) if test.case else None
+            built = built_sizes(test).get("num_links") if test.case else None
             needed = scenario_links(root, test) if built is not None else None
             if built is not None and needed is not None and needed > built:
                 print(f"NOTE test:{test.name} not run at this size (the scenario uses {needed} links, "
