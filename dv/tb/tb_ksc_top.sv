@@ -301,7 +301,9 @@ module tb_ksc_top
   end
 
 `ifndef KSC_TB_TX_ONLY
-  // Crossbar exit into the release stores, observed for the latency measurement only
+`ifndef KSC_TB_RX_NETLIST
+  // Crossbar exit into the release stores, observed for the latency measurement only.
+  // A receive netlist has no such net, so its runs leave the monitor out.
   tb_ksc_latency #(
     .NUM_PORTS(NUM_PORTS)
   ) u_latency (
@@ -310,6 +312,7 @@ module tb_ksc_top
     .cell_valid_i(u_builds.u_rx.out_valid),
     .cell_i      (u_builds.u_rx.out_cell)
   );
+`endif
 `endif
 
   tb_ksc_release_check #(
