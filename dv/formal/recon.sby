@@ -18,11 +18,11 @@ d5_rice: depth 42
 abc bmc3
 
 [script]
-d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G MAX_CYCLES=30 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
-d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
-d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=1 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
-d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=2 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
-d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=3 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_decode.sv ksc_rx_recon.sv ksc_formal_recon.sv
+d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G MAX_CYCLES=30 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_recon.sv
+d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_recon.sv
+d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=1 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_recon.sv
+d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=2 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_recon.sv
+d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=3 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_recon.sv
 prep -top ksc_formal_recon
 
 [files]
@@ -36,6 +36,8 @@ rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_emit.sv
 rtl/tx/ksc_tx_coder_pack.sv
 rtl/tx/ksc_tx_coder.sv
+rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_decode.sv
+rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon.sv
 dv/formal/recon/ksc_formal_recon.sv

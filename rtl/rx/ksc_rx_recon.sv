@@ -1,14 +1,16 @@
-// Reconstruction engine of one link. Each checked segment is looked up in the
-// map version of its round, its cells are reserved in the VOQ store before the
-// first one is written, and it is rebuilt into cells of compact defect records
-// or bitmap words. The last defect cell carries the patch round's final
-// information; a FINAL cell is sent for status segments, for rounds without
-// defect cells and after bitmap cells. A failed reservation sends only a
-// FINAL cell with status OVERFLOW, or nothing if even that cell does not fit.
+// Reconstruction engine of one link. The front end takes each segment's head,
+// looks the patch up in the map version of its round, reserves the segment's
+// cells in the VOQ store and feeds the payload to the decoder; the next
+// segment's head and reservation go ahead while the previous segment's last
+// codes, records and cells are still on their way. Status segments and
+// segments whose reservation fails become a single FINAL cell that follows the
+// earlier segments' cells in order. Bitmap segments run alone, because all of
+// their cells wait for the whole payload to be decoded.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon
   import ksc_pkg::*;
+  import ksc_rx_recon_pkg::*;
 #(
     parameter int unsigned LINK = 0
 ) (
@@ -34,45 +36,51 @@ module ksc_rx_recon
     output logic                             disabled_o
 );
 
-  localparam int unsigned CellsW = 9;
-  localparam int unsigned Records = KSC_RECORDS_PER_CELL;
+  localparam int unsigned DecodeWidth = 2;
+  localparam int unsigned CellsW = KSC_RECON_CELLS_W;
   localparam int unsigned BitmapW = KSC_MAX_BEATS * KSC_WORD_W;
-  localparam int unsigned RowShift = 11;
   localparam int unsigned BoundShift = 13;
+  localparam int unsigned PendingW = 3;
 
-  // Reciprocals for the row of an index, ceil(2^11 / W) with W = code + 1
-  function automatic logic [10:0] row_reciprocal(input logic [KSC_DIST_W-1:0] code);
-    unique case (code)
-      4'd1: return 11'd1024;
-      4'd2: return 11'd683;
-      4'd3: return 11'd512;
-      4'd4: return 11'd410;
-      4'd5: return 11'd342;
-      4'd6: return 11'd293;
-      4'd7: return 11'd256;
-      4'd8: return 11'd228;
-      4'd9: return 11'd205;
-      4'd10: return 11'd187;
-      4'd11: return 11'd171;
-      4'd12: return 11'd158;
-      default: return 11'd0;
-    endcase
-  endfunction
+  // Row reciprocals ceil(2^11 / W) with W = code + 1, by distance code
+  localparam logic [15:0][KSC_RECON_RECIP_W-1:0] RowReciprocal = {
+    11'd0,
+    11'd0,
+    11'd0,
+    11'd158,
+    11'd171,
+    11'd187,
+    11'd205,
+    11'd228,
+    11'd256,
+    11'd293,
+    11'd342,
+    11'd410,
+    11'd512,
+    11'd683,
+    11'd1024,
+    11'd0
+  };
 
-  // Reciprocals for the defect bound floor(8 * length / q), ceil(2^13 / q)
-  function automatic logic [11:0] bound_reciprocal(input logic [3:0] divisor);
-    unique case (divisor)
-      4'd3: return 12'd2731;
-      4'd4: return 12'd2048;
-      4'd5: return 12'd1639;
-      4'd6: return 12'd1366;
-      4'd7: return 12'd1171;
-      4'd8: return 12'd1024;
-      4'd9: return 12'd911;
-      4'd10: return 12'd820;
-      default: return 12'd0;
-    endcase
-  endfunction
+  // Defect bound reciprocals ceil(2^13 / q), by field width q
+  localparam logic [15:0][11:0] BoundReciprocal = {
+    12'd0,
+    12'd0,
+    12'd0,
+    12'd0,
+    12'd0,
+    12'd820,
+    12'd911,
+    12'd1024,
+    12'd1171,
+    12'd1366,
+    12'd1639,
+    12'd2048,
+    12'd2731,
+    12'd0,
+    12'd0,
+    12'd0
+  };
 
   // ---------------------------------------------------------------------------
   // Segment head: map lookup and the cells to reserve
@@ -83,7 +91,6 @@ module ksc_rx_recon
   ksc_map_entry_t head_entry;
   logic head_enabled;
   logic head_data;
-  logic head_bitmap;
   logic [3:0] head_divisor;
   logic [KSC_LEN_W+2:0] head_length_bits;
   logic [KSC_LEN_W+14:0] head_product;
@@ -97,32 +104,31 @@ module ksc_rx_recon
   assign head_entry = head_new ? map_new_i[head.patch] : map_old_i[head.patch];
   assign head_enabled = (head_new || version_i.old_valid) && head_entry.enable;
   assign head_data = (head.status == REC_DATA) || (head.status == REC_DATA_RESET);
-  assign head_bitmap = head_entry.bitmap;
 
   // SPARSE fields are index-width bits, a RICE k code at least k + 1 bits
   assign head_divisor = (head.coding == CODING_SPARSE) ? ksc_index_width(
       head.distance
   ) : (4'(head.coding) + 4'd1);
   assign head_length_bits = {head.length, 3'b000};
-  assign head_product = (KSC_LEN_W + 15)'(head_length_bits) * (KSC_LEN_W + 15)'(bound_reciprocal(
-      head_divisor
-  ));
+  assign head_product = (KSC_LEN_W + 15)'(head_length_bits) *
+      (KSC_LEN_W + 15)'(BoundReciprocal[head_divisor]);
   assign head_bound = KSC_COUNT_W'(head_product >> BoundShift);
   assign head_defects = (head.coding == CODING_RAW) ? head.raw_count : head_bound;
 
   // ---------------------------------------------------------------------------
-  // Control
+  // Front end
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    RECON_IDLE       = 3'd0,
-    RECON_RESERVE    = 3'd1,
-    RECON_OVERFLOW   = 3'd2,
-    RECON_STATUS     = 3'd3,
-    RECON_DRAIN      = 3'd4,
-    RECON_DECODE     = 3'd5,
-    RECON_FLUSH      = 3'd6,
-    RECON_BITMAP_OUT = 3'd7
+  typedef enum logic [3:0] {
+    RECON_HEAD         = 4'd0,
+    RECON_RESERVE      = 4'd1,
+    RECON_OVERFLOW     = 4'd2,
+    RECON_START        = 4'd3,
+    RECON_FEED         = 4'd4,
+    RECON_DRAIN        = 4'd5,
+    RECON_BITMAP       = 4'd6,
+    RECON_BITMAP_OUT   = 4'd7,
+    RECON_BITMAP_FINAL = 4'd8
   } recon_state_e;
 
   recon_state_e state_q;
@@ -131,28 +137,29 @@ module ksc_rx_recon
   logic enabled_q;
   logic data_q;
   logic bitmap_q;
-  logic [KSC_COUNT_W-1:0] defects_q;
-  logic [CellsW-1:0] reserve_cells;
-  logic [CellsW-1:0] cells_q;
-  logic [CellsW-1:0] written_q;
-  ksc_release_rec_e final_status_q;
   logic raw_q;
+  logic [KSC_COUNT_W-1:0] defects_q;
+  ksc_recon_layout_t layout_q;
+  logic words_done_q;
+  logic [CellsW-1:0] reserve_cells;
 
   logic take_word;
-  logic word_last;
-  logic decode_start;
+  logic last_taken;
   logic decode_ready;
-  logic [1:0] decode_valid;
-  logic [1:0][KSC_STAB_W-1:0] decode_index;
-  logic finished_q;
+  logic [DecodeWidth-1:0] decode_valid;
+  logic [DecodeWidth-1:0][KSC_STAB_W-1:0] decode_index;
   logic decode_done;
-  logic mapper_busy;
-  logic enq;
-  ksc_cell_t enq_cell;
-  logic segment_end;
+  logic reserve_go;
+  logic reserve_attempt;
+  logic start_ok;
+  logic decode_start;
+  logic context_valid;
+  logic context_ready;
+  ksc_recon_context_t segment;
+  logic backend_idle;
 
-  // The cell count is taken from the registered bound in RESERVE, because the
-  // bound's multiply fills the cycle of the head word.
+  // The cell count is taken from the registered bound, because the bound's
+  // multiply fills the cycle of the head word.
   always_comb begin
     if (!data_q) begin
       reserve_cells = CellsW'(1);
@@ -165,28 +172,96 @@ module ksc_rx_recon
     end
   end
 
-  assign word_last = seg_i.last;
-  assign take_word = seg_valid_i && seg_ready_o;
+  // Decoder and status marker bookkeeping
+  logic decode_active_q;
+  logic decode_bitmap_q;
+  ksc_recon_layout_t decode_layout_q;
+  logic [PendingW-1:0] status_pending_q;
+  logic status_inject;
+  logic status_push;
 
+  assign status_inject = (status_pending_q != '0) && !decode_active_q;
+  assign start_ok = !decode_active_q && (status_pending_q == '0);
+
+  // A bitmap segment waits for the back end to empty, since it writes its
+  // cells itself
+  always_comb begin
+    if (!enabled_q) begin
+      reserve_go = 1'b1;
+    end else if (data_q && bitmap_q) begin
+      reserve_go = backend_idle;
+    end else begin
+      reserve_go = context_ready;
+    end
+  end
+
+  assign reserve_attempt = (state_q == RECON_RESERVE) && enabled_q && reserve_go;
+  assign reserve_valid_o = reserve_attempt || (state_q == RECON_OVERFLOW);
+  assign reserve_port_o = entry_q.port;
+  assign reserve_cells_o = (state_q == RECON_OVERFLOW) ? CellsW'(1) : reserve_cells;
+  assign disabled_o = (state_q == RECON_RESERVE) && !enabled_q;
+  assign overflow_o = reserve_attempt && !reserve_ok_i;
+
+  // Words of a segment that is not decoded are dropped as soon as its head is
+  // registered
   always_comb begin
     unique case (state_q)
+      RECON_RESERVE: seg_ready_o = reserve_go && (!enabled_q || !data_q);
+      RECON_OVERFLOW: seg_ready_o = !words_done_q;
       RECON_DRAIN: seg_ready_o = 1'b1;
-      RECON_DECODE: seg_ready_o = (raw_q && bitmap_q) ? 1'b1 : decode_ready;
+      RECON_FEED: seg_ready_o = decode_ready;
+      RECON_BITMAP: seg_ready_o = !words_done_q && (raw_q || decode_ready);
       default: seg_ready_o = 1'b0;
     endcase
   end
 
-  assign reserve_valid_o = ((state_q == RECON_RESERVE) && enabled_q) || (state_q == RECON_OVERFLOW);
-  assign reserve_port_o = entry_q.port;
-  assign reserve_cells_o = (state_q == RECON_OVERFLOW) ? CellsW'(1) : reserve_cells;
-  assign decode_start = (state_q == RECON_RESERVE) && enabled_q && reserve_ok_i && data_q &&
-      !(raw_q && bitmap_q);
-  assign disabled_o = (state_q == RECON_RESERVE) && !enabled_q;
-  assign overflow_o = (state_q == RECON_RESERVE) && enabled_q && !reserve_ok_i;
+  assign take_word  = seg_valid_i && seg_ready_o;
+  assign last_taken = take_word && seg_i.last;
+
+  always_comb begin
+    decode_start = 1'b0;
+    if (reserve_attempt && reserve_ok_i && data_q) begin
+      decode_start = bitmap_q ? !raw_q : start_ok;
+    end else if (state_q == RECON_START) begin
+      decode_start = start_ok;
+    end
+  end
+
+  // Contexts of record and status segments, in segment order
+  always_comb begin
+    segment = '0;
+    segment.status_only = 1'b1;
+    segment.status = desc_q.status;
+    segment.distance = desc_q.distance;
+    segment.patch = desc_q.patch;
+    segment.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
+    segment.slot = entry_q.slot;
+    segment.port = entry_q.port;
+    segment.cells = CellsW'(1);
+    context_valid = 1'b0;
+    if (state_q == RECON_OVERFLOW) begin
+      segment.status = REC_OVERFLOW;
+      context_valid  = reserve_ok_i;
+    end else if (reserve_attempt && reserve_ok_i && !(data_q && bitmap_q)) begin
+      context_valid = 1'b1;
+      if (data_q) begin
+        segment.status_only = 1'b0;
+        segment.reset = desc_q.reset;
+        segment.cells = reserve_cells;
+      end
+    end
+  end
+
+  assign status_push = context_valid && segment.status_only;
 
   // ---------------------------------------------------------------------------
-  // Decoder and record mapper
+  // Decoder
   // ---------------------------------------------------------------------------
+
+  logic decode_word_valid;
+
+  assign decode_word_valid = seg_valid_i && ((state_q == RECON_FEED) ||
+      ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
 
   ksc_rx_recon_decode u_decode (
       .clk_i        (clk_i),
@@ -194,162 +269,70 @@ module ksc_rx_recon
       .start_i      (decode_start),
       .coding_i     (desc_q.coding),
       .code_i       (desc_q.distance),
-      .word_valid_i (seg_valid_i && (state_q == RECON_DECODE) && !(raw_q && bitmap_q)),
+      .word_valid_i (decode_word_valid),
       .word_ready_o (decode_ready),
       .word_i       (seg_i.data),
       .word_bytes_i (seg_i.bytes),
-      .word_last_i  (word_last),
+      .word_last_i  (seg_i.last),
       .index_valid_o(decode_valid),
       .index_o      (decode_index),
       .done_o       (decode_done)
   );
 
-  // Three stages: index, then type, index within the type and row, then column
-  logic [KSC_STAB_W-1:0] half_q;
-  logic [KSC_X_W-1:0] width_q;
-  logic [10:0] reciprocal_q;
-  logic [1:0] stage1_valid_q;
-  logic [1:0][KSC_STAB_W-1:0] stage1_index_q;
-  logic [1:0] stage2_valid_q;
-  logic [1:0] stage2_type_q;
-  logic [1:0][KSC_STAB_W-1:0] stage2_within_q;
-  logic [1:0][KSC_Y_W-1:0] stage2_row_q;
-  logic [1:0] stage3_valid_q;
-  ksc_cell_record_t [1:0] stage3_record_q;
-
-  logic [1:0] index_type;
-  logic [1:0][KSC_STAB_W-1:0] index_within;
-  logic [1:0][KSC_STAB_W+10:0] row_product;
-  logic [1:0][KSC_STAB_W-1:0] column_full;
-
-  for (genvar i = 0; i < 2; i++) begin : gen_map
-    assign index_type[i] = stage1_index_q[i] >= half_q;
-    assign index_within[i] = index_type[i] ? stage1_index_q[i] - half_q : stage1_index_q[i];
-    assign row_product[i] = (KSC_STAB_W + 11)'(index_within[i]) * (KSC_STAB_W + 11)'(reciprocal_q);
-    assign column_full[i] = stage2_within_q[i] -
-        KSC_STAB_W'(stage2_row_q[i]) * KSC_STAB_W'(width_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage1_valid_q <= '0;
-      stage1_index_q <= '0;
-      stage2_valid_q <= '0;
-      stage2_type_q <= '0;
-      stage2_within_q <= '0;
-      stage2_row_q <= '0;
-      stage3_valid_q <= '0;
-      stage3_record_q <= '0;
-    end else begin
-      stage1_valid_q  <= (bitmap_q || state_q != RECON_DECODE) ? 2'b00 : decode_valid;
-      stage1_index_q  <= decode_index;
-      stage2_valid_q  <= stage1_valid_q;
-      stage2_type_q   <= index_type;
-      stage2_within_q <= index_within;
-      for (int i = 0; i < 2; i++) begin
-        stage2_row_q[i] <= KSC_Y_W'(row_product[i] >> RowShift);
-        stage3_record_q[i].stype <= stage2_type_q[i];
-        stage3_record_q[i].y <= stage2_row_q[i];
-        stage3_record_q[i].x <= KSC_X_W'(column_full[i]);
-      end
-      stage3_valid_q <= stage2_valid_q;
-    end
-  end
-
-  // The last records are merged in the cycle they leave the third stage, so
-  // the flush may follow right after
-  assign mapper_busy = (stage1_valid_q != '0) || (stage2_valid_q != '0);
-
   // ---------------------------------------------------------------------------
-  // Record packer: four records per cell. For RAW the count is known, so the
-  // last cell goes out at once; otherwise a full cell waits as pending until
-  // we know whether more records follow.
+  // Record mapper and packer
   // ---------------------------------------------------------------------------
 
-  ksc_cell_record_t [Records-1:0] part_q;
-  logic [1:0] part_count_q;
-  ksc_cell_record_t [Records-1:0] pending_q;
-  logic pending_valid_q;
-  logic [KSC_COUNT_W-1:0] total_q;
+  logic [DecodeWidth-1:0] record_valid;
+  logic record_end;
+  logic pack_enq_valid;
+  logic [KSC_PORT_W-1:0] pack_enq_port;
+  ksc_cell_t pack_enq_cell;
 
-  logic [2:0] arriving;
-  logic [2:0] filled;
-  ksc_cell_record_t [Records:0] merged;
-  logic full;
-  logic [KSC_COUNT_W-1:0] total_after;
-  logic raw_complete;
+  assign record_valid = decode_bitmap_q ? '0 : decode_valid;
+  assign record_end   = (decode_done && !decode_bitmap_q) || status_inject;
 
-  assign arriving = 3'(stage3_valid_q[0]) + 3'(stage3_valid_q[1]);
-  assign filled = 3'(part_count_q) + arriving;
-  assign full = (filled >= 3'd4);
-  assign total_after = total_q + KSC_COUNT_W'(arriving);
-  assign raw_complete = raw_q && (arriving != '0) && (total_after == desc_q.raw_count) &&
-      (filled <= 3'd4);
-
-  always_comb begin
-    merged = '0;
-    for (int i = 0; i < Records; i++) begin
-      if (2'(i) < part_count_q) begin
-        merged[i] = part_q[i];
-      end
-    end
-    merged[part_count_q]   = stage3_record_q[0];
-    merged[part_count_q+1] = stage3_record_q[1];
-  end
+  ksc_rx_recon_pack #(
+      .LINK        (LINK),
+      .DECODE_WIDTH(DecodeWidth)
+  ) u_pack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .context_valid_i(context_valid),
+      .context_ready_o(context_ready),
+      .context_i      (segment),
+      .index_valid_i  (record_valid),
+      .index_i        (decode_index),
+      .end_i          (record_end),
+      .layout_i       (decode_layout_q),
+      .enq_valid_o    (pack_enq_valid),
+      .enq_port_o     (pack_enq_port),
+      .enq_cell_o     (pack_enq_cell),
+      .release_valid_o(release_valid_o),
+      .release_port_o (release_port_o),
+      .release_cells_o(release_cells_o),
+      .idle_o         (backend_idle)
+  );
 
   // ---------------------------------------------------------------------------
-  // Cell writer
+  // Bitmap cells
   // ---------------------------------------------------------------------------
 
-  ksc_final_info_t final_info;
   logic [BitmapW-1:0] bitmap_bits_q;
   logic [KSC_BEAT_W-1:0] bitmap_word_q;
-  logic flush_second_q;
+  logic [KSC_COUNT_W-1:0] bitmap_total_q;
+  logic [KSC_COUNT_W-1:0] bitmap_arriving;
+  logic [KSC_WORD_W-1:0] raw_word;
+  ksc_final_info_t bitmap_info;
+  logic bitmap_enq;
+  ksc_cell_t bitmap_cell;
 
   always_comb begin
-    final_info = '0;
-    final_info.status = final_status_q;
-    final_info.count = (data_q && raw_q) ? desc_q.raw_count : (data_q ? total_q : '0);
-    final_info.distance = desc_q.distance;
-    final_info.reset = data_q && desc_q.reset;
+    bitmap_arriving = '0;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      bitmap_arriving = bitmap_arriving + KSC_COUNT_W'(decode_valid[i]);
+    end
   end
-
-  function automatic ksc_cell_t make_cell(input ksc_cell_kind_e kind, input logic last,
-                                          input logic [KSC_WORD_W-1:0] data);
-    ksc_cell_t made;
-    made.tag.kind = kind;
-    made.tag.last = last;
-    made.tag.link = KSC_LINK_W'(LINK);
-    made.tag.patch = desc_q.patch;
-    made.tag.slot = entry_q.slot;
-    made.tag.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
-    made.data = data;
-    return made;
-  endfunction
-
-  function automatic logic [KSC_WORD_W-1:0] defect_data(
-      input ksc_cell_record_t [Records-1:0] records, input logic [2:0] number, input logic last,
-      input ksc_final_info_t info);
-    ksc_defect_cell_t body;
-    body = '0;
-    body.records = number;
-    for (int i = 0; i < Records; i++) begin
-      if (3'(i) < number) begin
-        body.record[i] = records[i];
-      end
-    end
-    if (last) begin
-      body.final_info = info;
-    end
-    return body;
-  endfunction
-
-  logic [KSC_WORD_W-1:0] raw_word;
-  logic [KSC_WORD_W-1:0] final_data;
-  logic [KSC_BEAT_W-1:0] bitmap_words;
-
-  assign bitmap_words = ksc_beats(desc_q.distance);
-  assign final_data   = {final_info, {(KSC_WORD_W - $bits(ksc_final_info_t)) {1'b0}}};
 
   always_comb begin
     raw_word = seg_i.data;
@@ -361,97 +344,58 @@ module ksc_rx_recon
   end
 
   always_comb begin
-    enq = 1'b0;
-    enq_cell = '0;
-    segment_end = 1'b0;
+    bitmap_info = '0;
+    bitmap_info.status = desc_q.status;
+    bitmap_info.count = raw_q ? desc_q.raw_count : bitmap_total_q;
+    bitmap_info.distance = desc_q.distance;
+    bitmap_info.reset = desc_q.reset;
+  end
+
+  always_comb begin
+    bitmap_enq = 1'b0;
+    bitmap_cell = '0;
+    bitmap_cell.tag.link = KSC_LINK_W'(LINK);
+    bitmap_cell.tag.patch = desc_q.patch;
+    bitmap_cell.tag.slot = entry_q.slot;
+    bitmap_cell.tag.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
+    bitmap_cell.tag.kind = CELL_BITMAP;
     unique case (state_q)
-      RECON_STATUS: begin
-        enq = 1'b1;
-        enq_cell = make_cell(CELL_FINAL, 1'b1, final_data);
-      end
-      RECON_DECODE: begin
-        if (raw_q && bitmap_q) begin
-          if (take_word) begin
-            enq = 1'b1;
-            enq_cell = make_cell(CELL_BITMAP, 1'b0, raw_word);
-          end
-        end else if (!bitmap_q) begin
-          if (raw_complete) begin
-            enq = 1'b1;
-            enq_cell = make_cell(
-              CELL_DEFECT,
-              1'b1,
-              defect_data(
-                merged[Records-1:0], full ? 3'd4 : filled, 1'b1, final_info)
-            );
-          end else if (full && (raw_q || pending_valid_q)) begin
-            enq = 1'b1;
-            enq_cell = make_cell(
-              CELL_DEFECT,
-              1'b0,
-              defect_data(
-                raw_q ? merged[Records-1:0] : pending_q, 3'd4, 1'b0, final_info)
-            );
-          end
-        end
-      end
-      RECON_FLUSH: begin
-        if (bitmap_q) begin
-          enq = 1'b1;
-          enq_cell = make_cell(CELL_FINAL, 1'b1, final_data);
-          segment_end = 1'b1;
-        end else if (part_count_q != '0 && pending_valid_q && !flush_second_q) begin
-          enq = 1'b1;
-          enq_cell = make_cell(CELL_DEFECT, 1'b0, defect_data(pending_q, 3'd4, 1'b0, final_info));
-        end else if (part_count_q != '0) begin
-          enq = 1'b1;
-          enq_cell =
-              make_cell(CELL_DEFECT, 1'b1, defect_data(part_q, 3'(part_count_q), 1'b1, final_info));
-          segment_end = 1'b1;
-        end else if (pending_valid_q) begin
-          enq = 1'b1;
-          enq_cell = make_cell(CELL_DEFECT, 1'b1, defect_data(pending_q, 3'd4, 1'b1, final_info));
-          segment_end = 1'b1;
-        end else if (total_q == '0) begin
-          enq = 1'b1;
-          enq_cell = make_cell(CELL_FINAL, 1'b1, final_data);
-          segment_end = 1'b1;
-        end else begin
-          // RAW cells all went out during decoding
-          segment_end = 1'b1;
-        end
+      RECON_BITMAP: begin
+        bitmap_enq = raw_q && seg_valid_i && !words_done_q;
+        bitmap_cell.data = raw_word;
       end
       RECON_BITMAP_OUT: begin
-        enq = 1'b1;
-        enq_cell = make_cell(CELL_BITMAP, 1'b0, bitmap_bits_q[KSC_WORD_W-1:0]);
+        bitmap_enq = 1'b1;
+        bitmap_cell.data = bitmap_bits_q[KSC_WORD_W-1:0];
+      end
+      RECON_BITMAP_FINAL: begin
+        bitmap_enq = 1'b1;
+        bitmap_cell.tag.kind = CELL_FINAL;
+        bitmap_cell.tag.last = 1'b1;
+        bitmap_cell.data = {bitmap_info, {(KSC_WORD_W - $bits(ksc_final_info_t)) {1'b0}}};
       end
       default: begin
       end
     endcase
   end
 
-  assign enq_valid_o = enq;
-  assign enq_port_o  = entry_q.port;
-  assign enq_cell_o  = enq_cell;
+  assign enq_valid_o = pack_enq_valid || bitmap_enq;
+  assign enq_port_o  = bitmap_enq ? entry_q.port : pack_enq_port;
+  assign enq_cell_o  = bitmap_enq ? bitmap_cell : pack_enq_cell;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
 
-  logic release_valid_q;
-  logic [KSC_PORT_W-1:0] release_port_q;
-  logic [CellsW-1:0] release_cells_q;
-  logic [CellsW-1:0] written_after;
   logic head_take;
+  logic words_done_after;
 
-  assign head_take = seg_valid_i && seg_i.first &&
-      ((state_q == RECON_IDLE) || ((state_q == RECON_FLUSH) && segment_end));
-
-  assign written_after = written_q + CellsW'(enq);
+  assign head_take = (state_q == RECON_HEAD) && seg_valid_i;
+  assign words_done_after = words_done_q || last_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= RECON_IDLE;
+      state_q <= RECON_HEAD;
       desc_q <= '0;
       entry_q <= '0;
       enabled_q <= 1'b0;
@@ -459,148 +403,104 @@ module ksc_rx_recon
       bitmap_q <= 1'b0;
       raw_q <= 1'b0;
       defects_q <= '0;
-      cells_q <= '0;
-      written_q <= '0;
-      final_status_q <= REC_UNUSED;
-      half_q <= '0;
-      width_q <= '0;
-      reciprocal_q <= '0;
-      part_q <= '0;
-      part_count_q <= '0;
-      pending_q <= '0;
-      pending_valid_q <= 1'b0;
-      total_q <= '0;
+      layout_q <= '0;
+      words_done_q <= 1'b0;
+      decode_active_q <= 1'b0;
+      decode_bitmap_q <= 1'b0;
+      decode_layout_q <= '0;
+      status_pending_q <= '0;
       bitmap_bits_q <= '0;
       bitmap_word_q <= '0;
-      flush_second_q <= 1'b0;
-      finished_q <= 1'b0;
-      release_valid_q <= 1'b0;
-      release_port_q <= '0;
-      release_cells_q <= '0;
+      bitmap_total_q <= '0;
     end else begin
-      release_valid_q <= 1'b0;
-      written_q <= written_after;
+      words_done_q <= words_done_after;
 
       unique case (state_q)
-        RECON_IDLE: begin
+        RECON_HEAD: begin
+          if (head_take) begin
+            state_q <= RECON_RESERVE;
+          end
         end
         RECON_RESERVE: begin
-          cells_q <= reserve_cells;
           if (!enabled_q) begin
-            state_q <= RECON_DRAIN;
-          end else if (reserve_ok_i) begin
-            state_q <= data_q ? RECON_DECODE : RECON_STATUS;
-          end else begin
-            state_q <= RECON_OVERFLOW;
+            state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
+          end else if (reserve_go) begin
+            if (!reserve_ok_i) begin
+              state_q <= RECON_OVERFLOW;
+            end else if (!data_q) begin
+              state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
+            end else if (bitmap_q) begin
+              state_q <= RECON_BITMAP;
+            end else begin
+              state_q <= decode_start ? RECON_FEED : RECON_START;
+            end
           end
         end
         RECON_OVERFLOW: begin
-          if (reserve_ok_i) begin
-            cells_q <= CellsW'(1);
-            final_status_q <= REC_OVERFLOW;
-            data_q <= 1'b0;
-            state_q <= RECON_STATUS;
-          end else begin
-            state_q <= RECON_DRAIN;
+          state_q <= words_done_after ? RECON_HEAD : RECON_DRAIN;
+        end
+        RECON_START: begin
+          if (decode_start) begin
+            state_q <= RECON_FEED;
           end
         end
-        RECON_STATUS: begin
-          state_q <= RECON_DRAIN;
-        end
-        RECON_DRAIN: begin
-          if (take_word && word_last) begin
-            state_q <= RECON_IDLE;
+        RECON_FEED, RECON_DRAIN: begin
+          if (last_taken) begin
+            state_q <= RECON_HEAD;
           end
         end
-        RECON_DECODE: begin
-          if (raw_q && bitmap_q) begin
-            if (take_word && word_last) begin
-              state_q <= RECON_FLUSH;
-            end
-          end else begin
-            // Records in flight
-            if (!bitmap_q && (stage3_valid_q != '0)) begin
-              total_q <= total_after;
-              if (raw_complete) begin
-                part_count_q <= '0;
-              end else if (full) begin
-                part_q <= '0;
-                part_q[0] <= merged[Records];
-                part_count_q <= 2'(filled - 3'd4);
-                pending_q <= merged[Records-1:0];
-                pending_valid_q <= !raw_q;
-              end else begin
-                part_q <= merged[Records-1:0];
-                part_count_q <= 2'(filled);
-              end
-            end
-            if (bitmap_q) begin
-              total_q <= total_q + KSC_COUNT_W'(decode_valid[0]) + KSC_COUNT_W'(decode_valid[1]);
-              for (int i = 0; i < 2; i++) begin
-                if (decode_valid[i]) begin
-                  bitmap_bits_q[decode_index[i]] <= 1'b1;
-                end
-              end
-            end
-            if (decode_done) begin
-              finished_q <= 1'b1;
-            end
-            if (bitmap_q && decode_done) begin
-              state_q <= RECON_BITMAP_OUT;
-            end else if (finished_q && !mapper_busy) begin
-              state_q <= RECON_FLUSH;
-            end
+        RECON_BITMAP: begin
+          if (raw_q ? last_taken : decode_done) begin
+            state_q <= raw_q ? RECON_BITMAP_FINAL : RECON_BITMAP_OUT;
           end
-        end
-        RECON_FLUSH: begin
-          if (segment_end) begin
-            state_q <= RECON_IDLE;
-            release_valid_q <= (cells_q != written_after);
-            release_cells_q <= cells_q - written_after;
-            release_port_q <= entry_q.port;
-          end else begin
-            flush_second_q <= 1'b1;
+          bitmap_total_q <= bitmap_total_q + bitmap_arriving;
+          for (int i = 0; i < DecodeWidth; i++) begin
+            if (decode_valid[i] && !raw_q) begin
+              bitmap_bits_q[decode_index[i]] <= 1'b1;
+            end
           end
         end
         RECON_BITMAP_OUT: begin
           bitmap_bits_q <= bitmap_bits_q >> KSC_WORD_W;
           bitmap_word_q <= bitmap_word_q + 1'b1;
-          if (bitmap_word_q + 1'b1 == bitmap_words) begin
-            state_q <= RECON_FLUSH;
+          if (bitmap_word_q + 1'b1 == ksc_beats(desc_q.distance)) begin
+            state_q <= RECON_BITMAP_FINAL;
           end
         end
-        default: state_q <= RECON_IDLE;
+        RECON_BITMAP_FINAL: begin
+          state_q <= RECON_HEAD;
+        end
+        default: state_q <= RECON_HEAD;
       endcase
 
-      // A head waiting behind a flush is taken in the flush's last cycle
       if (head_take) begin
-        state_q <= RECON_RESERVE;
         desc_q <= head;
         entry_q <= head_entry;
         enabled_q <= head_enabled;
         data_q <= head_data;
-        bitmap_q <= head_data && head_bitmap;
+        bitmap_q <= head_data && head_entry.bitmap;
         raw_q <= head.coding == CODING_RAW;
         defects_q <= head_defects;
-        written_q <= '0;
-        final_status_q <= head.status;
-        half_q <= ksc_stabilizers(head.distance) >> 1;
-        width_q <= ksc_row_width(head.distance);
-        reciprocal_q <= row_reciprocal(head.distance);
-        part_count_q <= '0;
-        pending_valid_q <= 1'b0;
-        total_q <= '0;
+        layout_q.half <= ksc_stabilizers(head.distance) >> 1;
+        layout_q.width <= ksc_row_width(head.distance);
+        layout_q.reciprocal <= RowReciprocal[head.distance];
+        words_done_q <= 1'b0;
         bitmap_bits_q <= '0;
         bitmap_word_q <= '0;
-        flush_second_q <= 1'b0;
-        finished_q <= 1'b0;
+        bitmap_total_q <= '0;
       end
+
+      if (decode_start) begin
+        decode_active_q <= 1'b1;
+        decode_bitmap_q <= bitmap_q;
+        decode_layout_q <= layout_q;
+      end else if (decode_done) begin
+        decode_active_q <= 1'b0;
+      end
+
+      status_pending_q <= status_pending_q + PendingW'(status_push) - PendingW'(status_inject);
     end
   end
-
-  assign release_valid_o = release_valid_q;
-  assign release_port_o  = release_port_q;
-  assign release_cells_o = release_cells_q;
 
   logic unused;
 
@@ -610,11 +510,17 @@ module ksc_rx_recon
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})
   `KSC_ASSERT(HeldWhileWaiting, (seg_valid_i && !seg_ready_o) |=> seg_valid_i)
-  `KSC_ASSERT(WithinReservation, enq |-> (written_q < cells_q))
-  `KSC_ASSERT(NoWordWhenIdle, (state_q == RECON_IDLE) |-> !seg_ready_o)
-  `KSC_ASSERT(
-      RawCountMatches,
-      (state_q == RECON_FLUSH && raw_q && !bitmap_q && data_q) |-> (total_q == desc_q.raw_count))
+  `KSC_ASSERT(HeadFirst, head_take |-> seg_i.first)
+  `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
+  `KSC_ASSERT(DecoderFree, decode_start |-> !decode_active_q)
+  `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
+  `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
+  `KSC_ASSERT(
+      BitmapAlone,
+      (state_q inside {RECON_BITMAP, RECON_BITMAP_OUT, RECON_BITMAP_FINAL}) |-> (backend_idle && !decode_active_q || decode_bitmap_q))
+  `KSC_ASSERT(PendingBounded, !(status_pending_q == '1 && status_push))
+  `KSC_COVER(StatusBehindDecode, status_push && decode_active_q)
+  `KSC_COVER(HeadDuringDecode, head_take && decode_active_q)
 
 endmodule

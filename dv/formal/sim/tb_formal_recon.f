@@ -8,7 +8,9 @@ rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_emit.sv
 rtl/tx/ksc_tx_coder_pack.sv
 rtl/tx/ksc_tx_coder.sv
+rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_decode.sv
+rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon.sv
 dv/formal/recon/ksc_formal_recon.sv
 dv/formal/sim/tb_formal_recon.sv

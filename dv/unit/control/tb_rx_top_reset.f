@@ -12,7 +12,9 @@ rtl/rx/ksc_rx_segment_window.sv
 rtl/rx/ksc_rx_segbuf.sv
 rtl/rx/ksc_rx_segment.sv
 rtl/rx/ksc_rx_return_tx.sv
+rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_decode.sv
+rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon.sv
 rtl/rx/ksc_rx_voq.sv
 rtl/rx/ksc_rx_xbar.sv

@@ -192,8 +192,16 @@ module tb_ksc_rx_recon;
   // VOQ admission model: refuses a set share of reservations
   // ---------------------------------------------------------------------------
 
+  // One answer per reservation attempt, in segment order, so the answers do
+  // not depend on when the design asks
   int refuse_percent;
-  int refuse_next;
+  bit answers[$];
+  bit answer_next;
+
+  // Taken between clock edges, after this edge's attempt and new segment
+  always @(negedge clk) begin
+    answer_next = (answers.size() == 0) ? 1'b1 : answers[0];
+  end
   int reserved_open;
   int cells_in;
   int reservations;
@@ -207,7 +215,7 @@ module tb_ksc_rx_recon;
   always_comb begin
     reserve_ok = 1'b0;
     if (reserve_valid) begin
-      reserve_ok = (refuse_next == 0);
+      reserve_ok = answer_next;
     end
   end
 
@@ -230,8 +238,10 @@ module tb_ksc_rx_recon;
         end else begin
           refusals++;
         end
-        if (refuse_next > 0) begin
-          refuse_next <= refuse_next - 1;
+        if (answers.size() == 0) begin
+          fail("reservation attempt not expected");
+        end else begin
+          void'(answers.pop_front());
         end
       end
       if (enq_valid) begin
@@ -405,7 +415,10 @@ module tb_ksc_rx_recon;
     if (entry.enable && $urandom_range(99, 0) < refuse_percent) begin
       refused = 1'b1;
       final_refused = $urandom_range(1, 0);
-      refuse_next = final_refused ? 2 : 1;
+    end
+    if (entry.enable) begin
+      answers.push_back(!refused);
+      if (refused) answers.push_back(!final_refused);
     end
 
     refused_segments += int'(refused);
@@ -535,7 +548,7 @@ module tb_ksc_rx_recon;
     latency_max = 0;
     latency_sum = 0;
     latency_seen = 0;
-    refuse_next = 0;
+    answer_next = 1'b1;
     reserved_open = 0;
     seg_valid = 1'b0;
     seg = '0;
@@ -569,6 +582,7 @@ module tb_ksc_rx_recon;
     if (expected.size() != 0) fail($sformatf("%0d expected cells never came", expected.size()));
     if (expect_reserve.size() != 0) fail("expected reservations never came");
     if (expect_release.size() != 0) fail("expected releases never came");
+    if (answers.size() != 0) fail($sformatf("%0d reservation attempts never came", answers.size()));
     if (reserved_open != 0) fail($sformatf("%0d reserved cells left open", reserved_open));
     if (overflow_count != refused_segments) begin
       fail($sformatf(
