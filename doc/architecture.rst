@@ -57,6 +57,14 @@ The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, forw
 
 **Reconstruction** (``ksc_rx_recon``) looks the patch up in the map version of the segment's round, reserves its cells in the VOQ store, and decodes RAW, SPARSE or RICE into cells of four compact records, or into bitmap cells. The last defect cell carries the patch round's final information, so a separate final cell is needed only for a round with no defect cells. A reservation that fails turns into a single OVERFLOW final cell, so reconstruction never stalls on a full store.
 
+Reconstruction is a pipeline of a front end and a back end, so a segment's head, lookup and reservation overlap the previous segment's last codes, records and cells. The front end takes the head word in one cycle and reserves in the next, which is also the cycle in which it starts the decoder (``ksc_rx_recon_decode``) if the decoder has finished the previous segment. Otherwise the segment waits, reserved, until the cycle after the decoder's last one. The back end (``ksc_rx_recon_pack``) maps each index to (type, row, column) in three stages and packs four records per cell. Every stage carries the layout of its own segment, and the decoder's last cycle sends an end marker down the stages with its records. The tag, port and reservation of each segment wait in a queue of four segment contexts, filled by the front end in segment order. When an end marker leaves the mapper, the packer closes the oldest context: it writes the segment's last cell, or a FINAL cell for a round without defects, and returns the unused part of the reservation one cycle later.
+
+A full cell waits in the packer until the next record or the end marker shows whether it is the last, so the close of a segment can make two cells in one cycle. A four-entry cell queue in front of the enqueue port takes the second. The first cell of a cycle goes straight to the VOQ store when the queue is empty, so the queue adds no cycle unless cells are already waiting. The return of unused cells can then reach the store before the segment's last cell, which is harmless because the cells still queued stay reserved.
+
+A status segment (any status other than DATA and DATA_RESET), a disabled entry and a failed reservation cost the front end two cycles each, the head and the reservation, and the payload word is dropped in the second. A status segment or an OVERFLOW answer puts its context in the queue and an end marker without records into the mapper as soon as the decoder holds no earlier segment, so its FINAL cell follows the earlier segment's cells. A DATA segment behind it starts only once that marker is in. For example, with a RICE segment still decoding, an ERASURE segment and a SPARSE segment can both be looked up and reserved. The ERASURE marker enters the mapper one cycle behind the RICE segment's end marker, and the SPARSE segment starts in the next cycle, one cycle later than it would without the ERASURE segment.
+
+A bitmap segment runs alone. It waits until the back end is empty, then decodes into a 640-bit register and writes its bitmap cells and FINAL cell itself, since none of its cells can leave before the whole payload is decoded.
+
 The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is asked, from registered free and reserved counts, and gives back the unused part of a bound after the segment's last cell. The **crossbar** (``ksc_rx_xbar``) runs the SBRG scheduler every cycle: output o prefers input (o − t) mod N, an input with a cell for its preferred output asks only for that one, outputs fall back to the oldest requester by an age matrix, and inputs accept their preferred output or round robin. Occupancy drops only for the accepted match. The request logic reads registered empty and two-or-more flags, so the occupancy adders stay out of the request, grant and accept loop. A cell enqueued in cycle t can be matched at t + 1 and leaves the switch at t + 4. Every waiting pair is served within N cycles while its port has credit.
 
 The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed.

@@ -490,7 +490,7 @@ The worst case is a patch round of K cells on each of the 8 links, all mapped to
      - deskew and de-striping, CRC-32 and sequence window, hand-over of the head word to reconstruction
    * - reconstruction, to the first cell
      - 10
-     - map lookup and reservation (2), then eight records through the decoder and the record mapper, since a full cell of a compressed payload waits until the next record shows that it is not the last
+     - head and reservation (2), then eight records through the decoder and the record mapper, since a full cell of a compressed payload waits until the next record shows that it is not the last
    * - crossbar, first cell to last match
      - 8K
      - the first cell waits at most 8 cycles for its pair's slot, and each further cell 8 more
@@ -498,11 +498,14 @@ The worst case is a patch round of K cells on each of the 8 links, all mapped to
      - 3
      - from the match to the release unit's input
 
-The bound is 20 + 8K cycles. It holds while reconstruction enqueues the last cell at most 8K − 8 cycles after the first, which it does, because it emits one cell every 2 cycles. At the 4% design point a patch round averages about 26 defects, which fit in K = 7 cells, giving 76 cycles. The largest patch round in 2,000 rounds of the 4% density case had 52 defects (K = 13), giving 124 cycles.
+The bound is 20 + 8K cycles. It holds while reconstruction enqueues the last cell at most 8K − 8 cycles after the first, which it does, because it emits at least one cell every 2 cycles. At the 4% design point a patch round averages about 26 defects, which fit in K = 7 cells, giving 76 cycles. The largest patch round in 2,000 rounds of the 4% density case had 52 defects (K = 13), giving 124 cycles.
 
-The bound leaves out two waits that depend on the traffic rather than on the path. When the lanes are skewed and the segment's last byte travels on the leading lane, it waits in the deskew buffer for the other lane's word, up to 16 cycles. Reconstruction takes one segment at a time, so a segment also waits for the earlier segments of its link, and each cell of the same link already queued for the port adds 8 cycles.
+The bound assumes that the segment finds its link's reconstruction empty and its lanes aligned. Two waits that depend on the traffic come on top of it, and with them the delay is at most 20 + 8K + S + Q cycles:
 
-Reconstruction on each link sustains two SPARSE or RICE codes, or one RAW payload word, per cycle. On top of that it spends about 7 cycles on each segment for the reservation, the first word, the end of the code stream and the final cell, and these do not overlap with the next segment. Segments that arrive faster than that wait in the link's segment buffer.
+- S is the deskew wait. When the lanes are skewed and the segment's last byte travels on the leading lane, it waits in the deskew buffer for the other lane's word, so S is at most 16 cycles on two lanes and 0 on one.
+- Q is the wait behind the earlier segments of the same link. A segment's head is taken as soon as the previous segment's last word has gone into the decoder, and its decoding starts in the cycle after the decoder's last cycle of the previous segment. Q is therefore the decoder time still owed to the earlier segments when the segment arrives, plus up to two cycles for every status segment between the previous DATA segment and this one (its two front-end cycles, of which only the cycle of its end marker is left when the decoder is busy for longer). Each cell of the same link already queued for the port adds 8 cycles more at the crossbar.
+
+The decoder time of one DATA segment, from the cycle it starts to the cycle in which the next segment can start, is ceil(c/2) + 4 cycles for c SPARSE or RICE codes, and the sum of max(1, ceil(b/2)) over its words plus 2 for RAW, where b is the number of set bits in a word. A status segment, a disabled entry and a failed reservation take two cycles of the front end and no decoder time. Reconstruction on each link therefore sustains two SPARSE or RICE codes, or one RAW word with at most two set bits, per cycle, and loses 4 cycles (SPARSE, RICE) or 2 cycles (RAW) per DATA segment between one segment's last code and the next segment's first. The head, the reservation, the record mapper and the last cell of a segment overlap the next segment's decoding. A segment of a bitmap-mode patch is not overlapped: it starts once every earlier cell of its link has been enqueued, and the next segment waits for its ceil(n/64) + 1 cells. Segments that arrive faster than reconstruction takes them wait in the link's segment buffer. When the buffer is full, a new segment is discarded, counted and NAKed (see "Receive datapath rules"), so a patch round can be released MISSING or LATE but never with wrong data.
 
 Port beats
 ~~~~~~~~~~
