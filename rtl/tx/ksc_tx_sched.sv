@@ -2,9 +2,11 @@
 // replay index, follows each original onto the lanes to learn when it starts
 // and ends, takes NAKs, and decides which segment goes to the lanes next: NAK
 // replays, new segments (or their DROP notices), proactive copies, write
-// acknowledgements and status, in that order. Index entries are prefetched
-// from the index RAM into one register per source, so a decision needs no RAM
-// read of its own, and spare read cycles sweep the index for passed deadlines.
+// acknowledgements and status, in that order. Copies go out newest first, and
+// a NAK for a copy that has not started takes its place. Index entries are
+// prefetched from the index RAM into one register per source, so a decision
+// needs no RAM read of its own, and spare read cycles sweep the index for
+// passed deadlines.
 `include "ksc_assert.svh"
 
 module ksc_tx_sched
@@ -59,6 +61,10 @@ module ksc_tx_sched
   localparam int unsigned Entries = KSC_REPLAY_ENTRIES;
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+  // Room for the copies of a whole round of 16 patches
+  localparam int unsigned CopyDepth = 16;
+  localparam int unsigned CopyPtrW = $clog2(CopyDepth);
+  localparam int unsigned CopyCountW = $clog2(CopyDepth + 1);
   localparam int unsigned CounterW = 16;
   localparam int unsigned StoreBytes = KSC_TXBUF_WORDS * KSC_BYTES_PER_WORD;
   // A replay's protection stalls the writer, so the replay must leave room for
@@ -156,12 +162,10 @@ module ksc_tx_sched
   logic [KSC_SEQ_W-1:0] nak_head;
   logic [FifoCountW-1:0] nak_count;
   logic copy_push;
-  logic copy_push_ready;
   logic copy_pending;
   logic copy_pop;
   logic [KSC_SEQ_W-1:0] copy_seq;
   logic [KSC_SEQ_W-1:0] copy_head;
-  logic [FifoCountW-1:0] copy_count;
 
   ksc_fifo #(
       .WIDTH(KSC_SEQ_W),
@@ -179,30 +183,51 @@ module ksc_tx_sched
       .count_o     (nak_count)
   );
 
-  ksc_fifo #(
-      .WIDTH(KSC_SEQ_W),
-      .DEPTH(FifoDepth)
-  ) u_copy_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(copy_push),
-      .push_ready_o(copy_push_ready),
-      .push_data_i (copy_seq),
-      .pop_valid_o (copy_pending),
-      .pop_ready_i (copy_pop),
-      .pop_data_o  (copy_head),
-      .count_o     (copy_count)
-  );
+  // Copy stack. The newest booking is taken first, because the copies of a
+  // round's last segments are the ones no NAK can still save, while an older
+  // booking that runs out of time falls back on its NAK. A push onto a full
+  // stack overwrites the oldest booking, which then keeps only its NAK. The
+  // stack holds numbers only; the booked flags decide what is still wanted.
+  logic [CopyDepth-1:0][KSC_SEQ_W-1:0] copy_stack_q;
+  logic [CopyPtrW-1:0] copy_top_q;
+  logic [CopyCountW-1:0] copy_count_q;
+  logic [CopyPtrW-1:0] copy_head_ptr;
+  logic [Entries-1:0] copy_booked_q;
+
+  assign copy_head_ptr = copy_top_q - 1'b1;
+  assign copy_pending = copy_count_q != '0;
+  assign copy_head = copy_stack_q[copy_head_ptr];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_stack_q <= '0;
+      copy_top_q   <= '0;
+      copy_count_q <= '0;
+    end else if (copy_push && copy_pop) begin
+      copy_stack_q[copy_head_ptr] <= copy_seq;
+    end else if (copy_push) begin
+      copy_stack_q[copy_top_q] <= copy_seq;
+      copy_top_q <= copy_top_q + 1'b1;
+      if (copy_count_q != CopyCountW'(CopyDepth)) begin
+        copy_count_q <= copy_count_q + 1'b1;
+      end
+    end else if (copy_pop) begin
+      copy_top_q   <= copy_head_ptr;
+      copy_count_q <= copy_count_q - 1'b1;
+    end
+  end
 
   // NAK check
+  logic [KSC_SEQ_W-1:0] copy_entry_seq_q;
   logic [Entries-1:0] replayed_q;
   logic [Entries-1:0] live_q;
   logic [KSC_SEQ_W-1:0] nak_since_started;
   logic [KSC_SEQ_W-1:0] nak_since_built;
   logic nak_sent;
   logic nak_live;
+  logic nak_open;
   logic nak_reject;
+  logic copy_taking;
 
   // Sent means the first byte of the original has left for the lanes. The
   // window check on the built number covers the cycle before the retired
@@ -211,8 +236,11 @@ module ksc_tx_sched
   assign nak_since_built = built_seq_i - nak_seq_i;
   assign nak_sent = nak_since_started != '0 && nak_since_started <= SeqWindow;
   assign nak_live = live_q[nak_seq_i] && nak_since_built != '0 && nak_since_built <= SeqWindow;
-  assign nak_push = nak_valid_i && ret_locked_i && nak_live && nak_sent && !replayed_q[nak_seq_i] &&
-      nak_push_ready && !(copy_push && copy_seq == nak_seq_i);
+  // A booked copy that has not been decided yet gives way to the NAK
+  assign nak_open = !replayed_q[nak_seq_i] || copy_booked_q[nak_seq_i];
+  assign nak_push = nak_valid_i && ret_locked_i && nak_live && nak_sent && nak_open &&
+      nak_push_ready && !(copy_push && copy_seq == nak_seq_i) &&
+      !(copy_taking && copy_entry_seq_q == nak_seq_i);
   assign nak_reject = nak_valid_i && !nak_push;
 
   // Index prefetch
@@ -235,6 +263,7 @@ module ksc_tx_sched
 
   logic [KSC_SEQ_W-1:0] sweep_seq_q;
   logic [KSC_SEQ_W-1:0] sweep_read_seq_q;
+  logic [KSC_SEQ_W-1:0] read_seq_q;
 
   // The index is swept for passed deadlines in cycles that no source reads
   always_comb begin
@@ -267,11 +296,13 @@ module ksc_tx_sched
     if (!rst_ni) begin
       read_busy_q <= 1'b0;
       read_source_q <= SourceNak;
+      read_seq_q <= '0;
       entry_valid_q <= '0;
       entry_q <= '0;
     end else begin
       read_busy_q   <= index_re_o;
       read_source_q <= read_source;
+      read_seq_q    <= index_raddr_o;
       for (int s = 0; s < 3; s++) begin
         if (consume[s]) begin
           entry_valid_q[s] <= 1'b0;
@@ -290,6 +321,9 @@ module ksc_tx_sched
   logic [AheadW-1:0] queued;
   logic [2:0][KSC_TX_TIME_W-1:0] elapsed;
   logic [2:0] deadline_ok;
+  logic [KSC_TX_TIME_W-1:0] start_elapsed;
+  logic [AheadW-1:0] queued_cycles;
+  logic [2:0] start_ok;
   logic [2:0] intact;
 
   // A held job is taken in every cycle that decides, so its bytes count
@@ -310,11 +344,18 @@ module ksc_tx_sched
     assign deadline_ok[s] = elapsed[s] < send_deadline_i;
     assign age = write_ptr_i - entry_q[s].start;
     assign intact[s] = entry_q[s].desc.length == '0 || age <= IntactLimit;
+    assign start_ok[s] = start_elapsed - entry_q[s].desc.strobe_time < send_deadline_i;
   end
+
+  // A replay only has to start before its entry stops being live, which is
+  // when the deadline reference plus SEND_DEADLINE has passed. Its arrival
+  // after the cut-off costs lane time in a gap and never wrong data.
+  assign queued_cycles = two_lane ? AheadW'(({1'b0, queued} + 1'b1) >> 1) : queued;
+  assign start_elapsed = time_i + KSC_TX_TIME_W'(queued_cycles) +
+      KSC_TX_TIME_W'(PipeCycles + MarkerCycles);
 
   // Decision
   logic [KSC_SEQ_W-1:0] nak_entry_seq_q;
-  logic [KSC_SEQ_W-1:0] copy_entry_seq_q;
   logic [KSC_SEQ_W-1:0] nak_since;
   logic [KSC_SEQ_W-1:0] copy_since;
   logic nak_entry_live;
@@ -341,7 +382,10 @@ module ksc_tx_sched
   logic [PTR_W-1:0] start;
 
   // The NAK and copy entries belong to the queue heads; the sequence number is
-  // not in the entry, so we keep the head that was read beside it
+  // not in the entry, so we keep the number that was read beside it. A push
+  // onto the copy stack changes its head, which leaves a stale copy entry.
+  logic copy_fresh;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nak_entry_seq_q  <= '0;
@@ -351,10 +395,12 @@ module ksc_tx_sched
         nak_entry_seq_q <= nak_head;
       end
       if (read_busy_q && read_source_q == SourceCopy) begin
-        copy_entry_seq_q <= copy_head;
+        copy_entry_seq_q <= read_seq_q;
       end
     end
   end
+
+  assign copy_fresh = copy_entry_seq_q == copy_head;
 
   assign nak_since = built_seq_i - nak_entry_seq_q;
   assign copy_since = built_seq_i - copy_entry_seq_q;
@@ -382,7 +428,7 @@ module ksc_tx_sched
         if (entry_valid_q[SourceNak]) begin
           consume[SourceNak] = 1'b1;
           nak_pop = 1'b1;
-          if (nak_entry_live && intact[SourceNak] && deadline_ok[SourceNak]) begin
+          if (nak_entry_live && intact[SourceNak] && start_ok[SourceNak]) begin
             take_job = 1'b1;
             from_ram = entry_q[SourceNak].desc.length != '0;
             start = entry_q[SourceNak].start;
@@ -422,8 +468,9 @@ module ksc_tx_sched
       end else if (copy_pending) begin
         if (entry_valid_q[SourceCopy]) begin
           consume[SourceCopy] = 1'b1;
-          copy_pop = 1'b1;
-          if (copy_entry_live && intact[SourceCopy] && deadline_ok[SourceCopy]) begin
+          copy_pop = copy_fresh;
+          if (copy_fresh && copy_booked_q[copy_entry_seq_q] && copy_entry_live &&
+              intact[SourceCopy] && start_ok[SourceCopy]) begin
             take_job = 1'b1;
             from_ram = entry_q[SourceCopy].desc.length != '0;
             start = entry_q[SourceCopy].start;
@@ -587,7 +634,8 @@ module ksc_tx_sched
   assign end_elapsed = time_i - sending_entry_q.strobe_time;
   assign copy_seq = sending_entry_q.seq;
   assign copy_push = original_ended && !sending_entry_q.drop && end_elapsed > retry_horizon_i &&
-      live_q[copy_seq] && !replayed_q[copy_seq] && copy_push_ready;
+      live_q[copy_seq] && !replayed_q[copy_seq];
+  assign copy_taking = copy_pop;
 
   assign job_valid_o = job_valid_q;
   assign job_header_o = job_header_q;
@@ -619,6 +667,7 @@ module ksc_tx_sched
       decided_seq_q <= '0;
       new_ptr_q <= '0;
       replayed_q <= '0;
+      copy_booked_q <= '0;
       live_q <= '0;
       built_seen_q <= '0;
       drops_q <= '0;
@@ -634,14 +683,20 @@ module ksc_tx_sched
         new_ptr_q <= new_ptr_q + PTR_W'(entry_q[SourceNew].desc.length);
       end
 
-      // The next number to be built is far outside the window, so its flag
+      // The next number to be built is far outside the window, so its flags
       // can be cleared in every cycle before the entry is written again
       replayed_q[built_seq_i] <= 1'b0;
+      copy_booked_q[built_seq_i] <= 1'b0;
+      if (copy_pop) begin
+        copy_booked_q[copy_entry_seq_q] <= 1'b0;
+      end
       if (nak_push) begin
         replayed_q[nak_seq_i] <= 1'b1;
+        copy_booked_q[nak_seq_i] <= 1'b0;
       end
       if (copy_push) begin
         replayed_q[copy_seq] <= 1'b1;
+        copy_booked_q[copy_seq] <= 1'b1;
       end
 
       // Live flags. The flag of a newly assigned number is set last, so it
@@ -696,7 +751,15 @@ module ksc_tx_sched
   assign new_ptr_o  = new_ptr_q;
 
   logic unused;
-  assign unused = ^{nak_count, copy_count, intact[SourceNew], start_count, sending_entry_q.start};
+  assign unused = ^{
+    nak_count,
+    intact[SourceNew],
+    start_count,
+    sending_entry_q.start,
+    deadline_ok[SourceNak],
+    deadline_ok[SourceCopy],
+    start_ok[SourceNew]
+  };
 
   // Assertions
   `KSC_ASSERT_KNOWN(NakValidKnown, nak_valid_i)
@@ -711,7 +774,12 @@ module ksc_tx_sched
   `KSC_ASSERT(NakNeedsSentLive, nak_push |-> live_q[nak_seq_i] && nak_sent)
   `KSC_ASSERT(AckTakenOnlyWhenValid, ack_ready_o |-> ack_valid_i)
   `KSC_ASSERT(UnsentBelowWindow, unsent <= SeqWindow)
-  `KSC_ASSERT(OneReplayPerNak, nak_push |-> !replayed_q[nak_seq_i])
+  `KSC_ASSERT(OneReplayPerNak, nak_push |-> !replayed_q[nak_seq_i] || copy_booked_q[nak_seq_i])
+  `KSC_ASSERT(BookedIsReplayed, nak_valid_i && copy_booked_q[nak_seq_i] |-> replayed_q[nak_seq_i])
+  `KSC_ASSERT(CopyTakenOnlyBooked,
+              consume[SourceCopy] && take_job |-> copy_booked_q[copy_entry_seq_q])
+  `KSC_ASSERT(NakNotWithTakenCopy, !(nak_push && copy_taking && copy_entry_seq_q == nak_seq_i))
+  `KSC_ASSERT(CopyCountBound, copy_count_q <= CopyCountW'(CopyDepth))
   `KSC_ASSERT(NakCopyExclusive, !(nak_push && copy_push && nak_seq_i == copy_seq))
   `KSC_ASSERT(PrefetchMatchesHead,
               entry_valid_q[SourceNak] |-> nak_pending && nak_entry_seq_q == nak_head)
@@ -721,6 +789,9 @@ module ksc_tx_sched
   `KSC_COVER(NakReplay, consume[SourceNak] && take_job)
   `KSC_COVER(CopyBooked, copy_push)
   `KSC_COVER(CopySent, consume[SourceCopy] && take_job)
+  `KSC_COVER(NakTakesBookedCopy, nak_push && copy_booked_q[nak_seq_i])
+  `KSC_COVER(CopyStackFull, copy_push && !copy_pop && copy_count_q == CopyCountW'(CopyDepth))
+  `KSC_COVER(CopyEntryStale, consume[SourceCopy] && !copy_fresh)
   `KSC_COVER(ReplayWithdrawn, job_withdraw)
   `KSC_COVER(DeadlineSwept, sweep_expired && live_q[sweep_read_seq_q])
   `KSC_COVER(NakBeforeStart, nak_valid_i && live_q[nak_seq_i] && !nak_sent)

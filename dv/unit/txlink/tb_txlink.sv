@@ -790,6 +790,29 @@ module tb_txlink;
     repeat (300) @(posedge clk);
     expect_replays("NAK then copy", index, 1'b1);
 
+    // A NAK for a copy that still waits behind new segments takes its place
+    // and goes out ahead of them, and the copy is not sent as well
+    wait_drained();
+    build_directed(78, 3500, index);
+    fork
+      begin
+        for (int i = 0; i < 24; i++) build_directed(78, 0, first_index);
+      end
+      begin
+        wait_on_lanes(index, 1'b1);
+        repeat (20) @(posedge clk);
+        inject_nak(index, when);
+        repeat (200) @(posedge clk);
+        expect_replays("NAK takes the copy's place", index, 1'b1);
+        if (last_on_lanes.exists((index + 24) % 128)) begin
+          $error("NAK takes the copy's place: the new segments drained before the check");
+          errors++;
+        end
+      end
+    join
+    wait_drained();
+    repeat (300) @(posedge clk);
+
     write_register(KSC_TX_REG_RETRY_HORIZON, 32'h0000_FFFF);
     write_register(KSC_TX_REG_SEND_DEADLINE, KSC_SEND_DEADLINE_DEFAULT);
   endtask
