@@ -24,12 +24,14 @@ DATA, ERASURE and DROP segments are numbered in the order they are built, from 0
      - the first byte of the original has gone out on the lanes
    * - replayed
      - a retransmission or a proactive copy has been booked for this entry
+   * - copy booked
+     - a proactive copy has been booked and not yet taken for the lanes
    * - live
      - the entry can still be retransmitted. It stops being live when its deadline reference plus ``SEND_DEADLINE`` has passed, when it was sent as a DROP, or when 64 newer numbers have been assigned.
 
-A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live, sent and not yet replayed. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload. A booked retransmission or copy that has not started when its entry stops being live is dropped.
+A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live and sent, and either not yet replayed or replayed only by a copy that is still booked. In the second case the copy is withdrawn and the retransmission goes out in its place, at NAK priority. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload. A booked retransmission or copy that has not started when its entry stops being live is dropped, so a replay is taken for the lanes only if its first byte can leave before the deadline reference plus ``SEND_DEADLINE``.
 
-A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The entry is marked replayed when the original ends, so a NAK that arrives later is ignored, and the copy goes out in a cycle that nothing of higher priority needs. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
+A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
 
 Number n is assigned only once the segment with number n − 64 has started on the lanes, and assigning n retires entry n − 64. Together with the rule that only sent entries answer NAKs, this keeps every copy of a number that can still be on the link within the receiver's window.
 
@@ -163,7 +165,7 @@ The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay
      - unbounded
      - 2 in all
 
-Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case.
+Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case. A fourth, ``NAK_TAKES_COPY``, lets a NAK take the place of a booked copy that has not been sent. It is a rule of the protocol rather than a fix. Set to false, it gives the earlier rule, under which such a NAK is ignored.
 
 The pipeline model, ``ksc_checker_pipe.m``, checks the window update of the segment checker as a two-stage pipeline. Stage 1 reads E, the restart flag and the entry of s. Stage 2 makes the writes of the rules above using the values that stage 1 read. A reference takes the same segments in one step, and after every write the model compares the decision (delivered or not, the NAKed range), E, the restart flag and every entry inside the window. The input is any sequence of originals, replays, CRC failures, CONTROL segments and restart markers, one per cycle or with idle cycles between them. The RTL's pipeline had not been written when this was modelled, so this model states the requirement that the RTL must meet. Stage 1 must see everything stage 2 writes in the same cycle: E, the restart flag, the single entry, the range of a gap and the clearing of the window. ``BYPASS`` selects what stage 1 sees (``BYPASS_FULL``, ``BYPASS_SAME_NUMBER`` for case 5, ``BYPASS_NONE`` for case 4). Only the full bypass passes. Segments on the link end at least 4 cycles apart, so one segment per cycle is a stricter load than the link can present.
 
@@ -176,6 +178,7 @@ The rules leave some cases open. The models fix them as follows, and the RTL mus
 * A CONTROL segment that arrives while the restart flag is armed is handled by the CONTROL rule against the old E and leaves the flag armed.
 * A CONTROL segment whose CRC-32 fails changes nothing, because its sequence field is no segment number.
 * A proactive copy is booked, and its entry marked replayed, when the original ends. A DROP entry answers no NAK.
+* A NAK that finds a copy booked and not yet sent withdraws the copy and books a retransmission, so the number still goes out at most twice. The RTL withdraws the copy until the cycle in which the copy is taken for the lanes.
 * The first restart marker goes out before any segment of the new run. A second one may follow later segments.
 * Several booked retransmissions may go out in any order. The RTL may use a FIFO.
 * At power-up both ends start at the same number (5 in the first run of the message model, so that its numbers wrap).
@@ -183,7 +186,7 @@ The rules leave some cases open. The models fix them as follows, and the RTL mus
 What the reduced sizes leave out
 --------------------------------
 
-The message model explores 916,044 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 73 and 24 seconds. To stay that small, the message model leaves out the following.
+The message model explores 905,237 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 248 and 31 seconds while other jobs loaded it, close to the five-minute limit of each run, and the message model took 73 seconds on a quieter machine before a NAK could take the place of a copy. To stay that small, the message model leaves out the following.
 
 * Runs longer than 6 segments, more than one transmitter reset and more than 2 faults in one run. An outage of 4 or more numbers therefore happens only across a transmitter reset.
 * The builder's wait for the segment 64 numbers back. At most 2 built segments wait, which is fewer than the window, so the wait never applies.

@@ -19,6 +19,11 @@ const
   CRC_FAIL_KEEPS_NEXT: true;
   RETIRE_BEYOND_WINDOW: true;
 
+  -- A NAK for an entry whose proactive copy is booked but not yet sent
+  -- takes the copy's place. The copy is withdrawn, so the entry still
+  -- goes out at most twice.
+  NAK_TAKES_COPY: true;
+
 type
   seq_t: 0..SEQ_SPACE-1;
   distance_t: 0..SEQ_SPACE;
@@ -481,8 +486,8 @@ ruleset late: boolean do
       Send(DROP, s, tx_sent);
     else
       Send(ORIGINAL, s, tx_sent);
-      -- The copy is booked as the original ends, so a NAK that comes
-      -- later finds the entry replayed already.
+      -- The copy is booked as the original ends. A NAK that comes later
+      -- finds the entry replayed and may only take the copy's place.
       if late & !tx_entry[s].replayed then
         tx_entry[s].replayed := true;
         tx_entry[s].copy_due := true;
@@ -527,6 +532,9 @@ begin
   if IsLive(s) & (!NAK_NEEDS_SENT | IsSent(s)) then
     if !tx_entry[s].replayed then
       tx_entry[s].replayed := true;
+      tx_entry[s].nak_due := true;
+    elsif NAK_TAKES_COPY & tx_entry[s].copy_due then
+      tx_entry[s].copy_due := false;
       tx_entry[s].nak_due := true;
     end;
   end;
