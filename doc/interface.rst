@@ -391,7 +391,7 @@ DATA carries a patch round. ERASURE reports a round that can't be trusted, with 
      - content
    * - STATUS
      - 8
-     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored. Bytes 6 and 7: retransmissions sent. Counters are 16 bits and wrap.
+     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored, counting also each booked retransmission that was dropped before it started. Bytes 6 and 7: retransmissions sent. Counters are 16 bits and wrap.
    * - WRITE_ACK
      - 4
      - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused), byte 3: 0
