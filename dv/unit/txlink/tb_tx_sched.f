@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_crc_pkg.sv
+rtl/common/ksc_fifo.sv
+rtl/tx/ksc_tx_sched.sv
+dv/unit/txlink/tb_tx_sched.sv
