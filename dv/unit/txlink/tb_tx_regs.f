@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_fifo.sv
+rtl/tx/ksc_tx_regs.sv
+dv/unit/txlink/tb_tx_regs.sv

@@ -1,0 +1,152 @@
+// Transmit registers alone: writes that find the acknowledgement queue full
+// get no WRITE_ACK, and the same write sent again once the queue has room is
+// applied and acknowledged
+`timescale 1ns / 1ps
+
+module tb_tx_regs;
+  import ksc_pkg::*;
+
+  localparam int unsigned AckDepth = 4;
+  localparam int unsigned Extra = 3;
+  localparam realtime ClockPeriod = 2.78ns;
+
+  logic clk;
+  logic rst_n;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  logic wr_valid;
+  logic [KSC_TAG_W-1:0] wr_tag;
+  logic [KSC_TX_ADDR_W-1:0] wr_addr;
+  logic [31:0] wr_data;
+  ksc_tx_cfg_t cfg;
+  logic ack_valid;
+  logic ack_ready;
+  logic [KSC_TAG_W-1:0] ack_tag;
+  logic [KSC_TX_ADDR_W-1:0] ack_addr;
+  logic [7:0] ack_status;
+
+  ksc_tx_regs u_regs (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .wr_valid_i  (wr_valid),
+      .wr_tag_i    (wr_tag),
+      .wr_addr_i   (wr_addr),
+      .wr_data_i   (wr_data),
+      .cfg_o       (cfg),
+      .ack_valid_o (ack_valid),
+      .ack_ready_i (ack_ready),
+      .ack_tag_o   (ack_tag),
+      .ack_addr_o  (ack_addr),
+      .ack_status_o(ack_status)
+  );
+
+  // WRITE_ACKs as the framer takes them: tag, address and status
+  logic [23:0] acks[$];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && ack_valid && ack_ready) acks.push_back({ack_tag, ack_addr, ack_status});
+  end
+
+  task automatic write(input logic [KSC_TAG_W-1:0] tag, input logic [KSC_TX_ADDR_W-1:0] address,
+                       input logic [31:0] data);
+    @(negedge clk);
+    wr_valid = 1'b1;
+    wr_tag   = tag;
+    wr_addr  = address;
+    wr_data  = data;
+    @(negedge clk);
+    wr_valid = 1'b0;
+  endtask
+
+  task automatic expect_ack(input logic [KSC_TAG_W-1:0] tag,
+                            input logic [KSC_TX_ADDR_W-1:0] address, input logic [7:0] status);
+    if (acks.size() == 0) begin
+      check(1'b0, $sformatf("no WRITE_ACK for tag %h", tag));
+    end else begin
+      logic [23:0] ack;
+      ack = acks.pop_front();
+      check(ack == {tag, address, status}, $sformatf(
+            "WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status));
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    wr_valid = 1'b0;
+    wr_tag = '0;
+    wr_addr = '0;
+    wr_data = '0;
+    ack_ready = 1'b0;
+    rst_n = 1'b1;
+    #0.5ns rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // The framer takes no acknowledgement: four writes fill the queue, and
+    // the three after them find it full
+    for (int i = 0; i < AckDepth; i++) begin
+      write(KSC_TAG_W'(8'h20 + i), KSC_TX_REG_PATCH_BASE + KSC_TX_ADDR_W'(i), 32'(2 * i + 3));
+    end
+    write(8'h30, KSC_TX_REG_SEND_DEADLINE, 32'h0000_0321);
+    write(8'h31, KSC_TX_REG_RETRY_HORIZON, 32'h0000_0654);
+    write(8'h32, KSC_TX_REG_CTRL, 32'h0000_0001);
+    repeat (4) @(posedge clk);
+    check(acks.size() == 0, "WRITE_ACK taken while the framer was not ready");
+
+    // Only the four queued writes are acknowledged, in order
+    @(negedge clk);
+    ack_ready = 1'b1;
+    repeat (20) @(posedge clk);
+    check(acks.size() == AckDepth, $sformatf(
+          "%0d WRITE_ACKs for %0d queued writes", acks.size(), AckDepth));
+    for (int i = 0; i < AckDepth; i++) begin
+      expect_ack(KSC_TAG_W'(8'h20 + i), KSC_TX_REG_PATCH_BASE + KSC_TX_ADDR_W'(i), 8'd0);
+    end
+    check(acks.size() == 0, "a dropped write was acknowledged");
+
+    // Sent again with the same tags, as the receiver's retry does, the dropped
+    // writes are applied and acknowledged
+    write(8'h30, KSC_TX_REG_SEND_DEADLINE, 32'h0000_0321);
+    write(8'h31, KSC_TX_REG_RETRY_HORIZON, 32'h0000_0654);
+    write(8'h32, KSC_TX_REG_CTRL, 32'h0000_0001);
+    repeat (4) @(posedge clk);
+    expect_ack(8'h30, KSC_TX_REG_SEND_DEADLINE, 8'd0);
+    expect_ack(8'h31, KSC_TX_REG_RETRY_HORIZON, 8'd0);
+    expect_ack(8'h32, KSC_TX_REG_CTRL, 8'd0);
+    check(cfg.send_deadline == 16'h0321 && cfg.retry_horizon == 16'h0654 && cfg.enable, $sformatf(
+          "repeated writes not applied: %p", cfg));
+
+    // The queued patch writes took effect: a COMMIT makes them the new version
+    write(8'h33, KSC_TX_REG_COMMIT, 32'h0000_0007);
+    repeat (4) @(posedge clk);
+    expect_ack(8'h33, KSC_TX_REG_COMMIT, 8'd0);
+    for (int i = 0; i < AckDepth; i++) begin
+      check(8'(cfg.patch_new[i]) == 8'(2 * i + 3), $sformatf(
+            "patch %0d configuration %h", i, cfg.patch_new[i]));
+    end
+    check(cfg.switch_round == 16'd7 && cfg.switch_valid, "switch round not applied");
+    check(acks.size() == 0, "WRITE_ACKs left over");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #1ms;
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule
