@@ -336,9 +336,12 @@ module tb_rx_control;
   // ---------------------------------------------------------------------------
 
   bit fwd_ready_random;
+  bit fwd_hold;
 
   always @(negedge clk) begin
-    for (int l = 0; l < NUM_LINKS; l++) fwd_ready[l] = fwd_ready_random ? 1'($urandom) : 1'b1;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      fwd_ready[l] = fwd_hold ? 1'b0 : fwd_ready_random ? 1'($urandom) : 1'b1;
+    end
   end
 
   task automatic send_ack(input int unsigned link, input logic [7:0] tag, input logic [7:0] status);
@@ -693,6 +696,71 @@ module tb_rx_control;
     expect_reg(12'('h40C + 16 * link), 32'h4433_0011, '1);
   endtask
 
+  // A WRITE_ACK of the first send that arrives while the resend is offered
+  // and held by the return lane completes the write: the held offer is still
+  // taken once, and nothing is sent after it
+  task automatic test_ack_during_resend();
+    logic [31:0] value;
+    logic [7:0] tag;
+    int unsigned sends;
+    int unsigned link;
+    int unsigned guard;
+    link = 0;
+    write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
+    write_reg(KSC_REG_FWD_CFG, 32'h0002_0020, 1'b0);
+    write_reg(12'('h400 + 16 * link), 32'h0000_5A5A, 1'b0);
+    write_reg(12'('h404 + 16 * link), 32'h0000_0002, 1'b0);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    tag = value[15:8];
+    check(value[0] && value[19:16] == 1, $sformatf("status after the first send 0x%08h", value));
+
+    // The first send is taken; the resend after the time-out is held
+    guard = 0;
+    while (fwd_valid[link] && guard < 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(!fwd_valid[link], "the first send was not taken");
+    fwd_hold = 1;
+    guard = 0;
+    while (!fwd_valid[link] && guard < 200) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(fwd_valid[link] && fwd_tag[link] == tag, "no resend offered after the time-out");
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    check(value[0] && value[2:1] == 2'b00 && value[19:16] == 2, $sformatf(
+          "status while the resend is offered 0x%08h", value));
+
+    // The acknowledgement of the first send arrives
+    send_ack(link, tag, 8'd0);
+    idle(2);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    check(value[1] && !value[2] && !value[3] && value[15:8] == tag, $sformatf(
+          "status after the acknowledgement 0x%08h", value));
+
+    // The return lane takes the held offer; the queue is then free
+    sends = 0;
+    @(negedge clk);
+    fwd_hold = 0;
+    repeat (300) begin
+      @(posedge clk);
+      if (fwd_valid[link] && fwd_ready[link]) sends++;
+    end
+    check(sends == 1, $sformatf("%0d sends after the acknowledgement, expected 1", sends));
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    check(value == {12'd0, 4'd2, tag, 4'd0, 4'b0010}, $sformatf(
+          "status after the held resend 0x%08h", value));
+    check(!u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "an acknowledged write raised a failure");
+    write_reg(12'('h400 + 16 * link), 32'h0000_0001, 1'b0);
+    write_reg(12'('h404 + 16 * link), 32'h0000_0000, 1'b0);
+    read_reg(12'('h408 + 16 * link), value, 1'b0);
+    tag = value[15:8];
+    send_ack(link, tag, 8'd0);
+    idle(2);
+    expect_reg(12'('h408 + 16 * link), {12'd0, 4'd1, tag, 4'd0, 4'b0010}, '1);
+  endtask
+
   task automatic test_interrupts();
     logic [31:0] value;
     write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
@@ -775,6 +843,7 @@ module tb_rx_control;
     counters_random = 0;
     counter_density = 0;
     fwd_ready_random = 0;
+    fwd_hold = 0;
     for (int k = 0; k < NumCounters; k++) model_count[k] = 0;
 
     rst_n = 1'b0;
@@ -788,6 +857,7 @@ module tb_rx_control;
     test_cycle_and_round();
     test_commits();
     test_forwarding();
+    if ($test$plusargs("ack_during_resend")) test_ack_during_resend();
     test_interrupts();
     test_counters();
 
