@@ -313,6 +313,33 @@ def read_known_issues(root):
     return known
 
 
+def tree_state(root):
+    """The commit and the uncommitted changes of the tree, or None when git cannot tell."""
+    try:
+        commit = subprocess.run(["git", "rev-parse", "HEAD"], cwd=root, capture_output=True,
+                                text=True, check=True).stdout.strip()
+        changes = subprocess.run(["git", "status", "--porcelain"], cwd=root, capture_output=True,
+                                 text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    return commit, changes
+
+
+def write_outcomes(root, build_root, before, options, outcomes):
+    """Writes results.txt: the commit, whether the tree matched it, and one line per test.
+
+    The mutation run takes its clean-tree results from here instead of running the same tests
+    again, but only when the tree matched that commit exactly from the start of the run to its end.
+    """
+    after = tree_state(root)
+    clean = before is not None and before == after and not before[1]
+    lines = [f"commit {before[0] if before else 'unknown'}", f"clean {'yes' if clean else 'no'}",
+             f"options {options}"]
+    lines += [f"{status} {name}" for name, status in sorted(outcomes)]
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / "results.txt").write_text("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
@@ -323,7 +350,10 @@ def main():
     parser.add_argument("--case-args", default="",
                         help="compile arguments added to every top-level test, such as its size")
     parser.add_argument("--list", help="read the tests from this one file instead of dv/**/*.tests")
+    parser.add_argument("--label", default="test",
+                        help="word before the colon of every result line, such as coverage:test")
     arguments = parser.parse_args()
+    label = arguments.label
 
     root = Path(__file__).resolve().parent.parent
     templates = {}
@@ -332,27 +362,27 @@ def main():
                           ("random_init_run", "TEST_RANDOM_INIT_RUN")):
         templates[key] = os.environ.get(variable, "")
     if not templates["run"].strip():
-        print("FAIL test:setup (TEST_RUN_CMD is not set; run the tests through make test)")
-        print("test: 0 passed, 1 failed")
+        print(f"FAIL {label}:setup (TEST_RUN_CMD is not set; run the tests through make test)")
+        print(f"{label}: 0 passed, 1 failed")
         return 1
 
     if arguments.list and not (root / arguments.list).is_file():
-        print(f"FAIL test:setup (no test list {arguments.list})")
-        print("test: 0 passed, 1 failed")
+        print(f"FAIL {label}:setup (no test list {arguments.list})")
+        print(f"{label}: 0 passed, 1 failed")
         return 1
     fragments, tests, problems = read_tests(root, arguments.list)
     failed = 0
     for problem in problems:
-        print(f"FAIL test:parse ({problem})")
+        print(f"FAIL {label}:parse ({problem})")
         failed += 1
     if not fragments:
-        print("FAIL test:setup (no dv/**/*.tests files)")
+        print(f"FAIL {label}:setup (no dv/**/*.tests files)")
         failed += 1
     if arguments.only:
         globs = arguments.only.split()
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, glob) for glob in globs)]
         if not tests:
-            print(f"FAIL test:setup (no test matches {arguments.only})")
+            print(f"FAIL {label}:setup (no test matches {arguments.only})")
             failed += 1
 
     build_root = Path(arguments.build)
@@ -373,7 +403,7 @@ def main():
             built = built_sizes(test).get("num_links") if test.case else None
             needed = scenario_links(root, test) if built is not None else None
             if built is not None and needed is not None and needed > built:
-                print(f"NOTE test:{test.name} not run at this size (the scenario uses {needed} links, "
+                print(f"NOTE {label}:{test.name} not run at this size (the scenario uses {needed} links, "
                       f"this run builds {built}); make test runs it at full size", flush=True)
             else:
                 kept.append(test)
@@ -392,22 +422,26 @@ def main():
     groups.sort(key=lambda build: (-build.timeout, -len(build.tests)))
 
     known = read_known_issues(root)
+    tree_before = tree_state(root)
     passed = 0
     known_failed = 0
 
+    outcomes = []
+
     def report(test, reason, folder):
         nonlocal passed, failed, known_failed
+        outcomes.append((test.name, "PASS" if reason is None else "FAIL"))
         if reason is None:
-            print(f"PASS test:{test.name}", flush=True)
+            print(f"PASS {label}:{test.name}", flush=True)
             passed += 1
         elif test.name in known:
             log = os.path.relpath(folder, root)
-            print(f"KNOWN test:{test.name} ({reason}; logs in {log}; known issue: {known[test.name]})",
+            print(f"KNOWN {label}:{test.name} ({reason}; logs in {log}; known issue: {known[test.name]})",
                   flush=True)
             known_failed += 1
         else:
             log = os.path.relpath(folder, root)
-            print(f"FAIL test:{test.name} ({reason}; logs in {log})", flush=True)
+            print(f"FAIL {label}:{test.name} ({reason}; logs in {log})", flush=True)
             failed += 1
 
     # A test whose build is done goes ahead of the builds still waiting, so that results come in
@@ -442,7 +476,9 @@ def main():
                 else:
                     report(*result)
 
-    print(f"test: {passed} passed, {failed} failed, {known_failed} known issues failed as listed")
+    options = f"case-args={shlex.join(case_args)} timeout-scale={arguments.timeout_scale}"
+    write_outcomes(root, build_root, tree_before, options, outcomes)
+    print(f"{label}: {passed} passed, {failed} failed, {known_failed} known issues failed as listed")
     return 1 if failed else 0
 
 
