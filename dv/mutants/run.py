@@ -40,6 +40,30 @@ def run_tests(tree, globs, output, jobs, timeout):
     return results
 
 
+def reuse_baseline(path, commit, wanted):
+    """Results of a make test on this commit's exact tree, as run_tests writes them.
+
+    Returns name -> (status, reason) when the file covers every wanted test, else None.
+    """
+    if not path or not path.is_file():
+        return None
+    header = {}
+    results = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        if key in ("commit", "clean", "options"):
+            header[key] = value
+        elif key in ("PASS", "FAIL"):
+            results[value] = (key, "")
+    expected_options = "case-args= timeout-scale=1.0"
+    if header.get("commit") != commit or header.get("clean") != "yes" or \
+            header.get("options") != expected_options:
+        return None
+    if any(name not in results for name in wanted):
+        return None
+    return {name: results[name] for name in wanted}
+
+
 def find_line(lines, row):
     """Index of the row's old line: at its number, else the nearest exact copy."""
     number = int(row["line"]) - 1
@@ -108,6 +132,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     parser.add_argument("--record", action="store_true", help="write the results into mutants.tsv")
+    parser.add_argument("--baseline", help="results.txt of a make test run; used for the clean tree "
+                        "when it ran on the committed tree and holds every test the mutants need")
     arguments = parser.parse_args()
 
     work = Path(arguments.build)
@@ -133,13 +159,20 @@ def main():
         print(f"FAIL mutant:setup (cannot copy the tree: {error.stderr.decode().strip()})")
         return 1
     globs = " ".join(sorted({glob for row in selected for glob in row["tests"].split()}))
-    baseline = run_tests(clean, globs, work / "clean-out", arguments.jobs, arguments.timeout * 2)
+    full_commit = common.git("rev-parse", "HEAD").decode().strip()
+    wanted = common.matching_tests(common.read_tests(clean), globs)
+    baseline = reuse_baseline(Path(arguments.baseline) if arguments.baseline else None, full_commit,
+                              wanted)
+    source = f"results of make test in {arguments.baseline}"
+    if baseline is None:
+        baseline = run_tests(clean, globs, work / "clean-out", arguments.jobs, arguments.timeout * 2)
+        source = "its own run"
     if isinstance(baseline, str):
         print(f"FAIL mutant:setup (clean run: {baseline})")
         return 1
     passing = sorted(name for name, (status, _) in baseline.items() if status == "PASS")
-    commit = common.git("rev-parse", "--short=12", "HEAD").decode().strip()
-    print(f"clean tree at {commit}: {len(passing)} of {len(baseline)} tests pass", flush=True)
+    commit = full_commit[:12]
+    print(f"clean tree at {commit}: {len(passing)} of {len(baseline)} tests pass ({source})", flush=True)
 
     elaborated = {}
     failures = 0
