@@ -1,5 +1,6 @@
 # Line and branch coverage of the shipped RTL, merged over every test
 COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_JOBS ?= $(TEST_JOBS)
 
 # The back-to-back testbench is built at two links and two ports for coverage, and the
 # instrumented builds get three times the tests' own time limits
@@ -8,13 +9,20 @@ COVERAGE_TIMEOUT_SCALE = 3
 
 .PHONY: coverage
 
-# The test binaries are removed after the report because the top-level ones are large
+coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
+
+# Result lines are labelled coverage:test, so that they are not taken for those of make test.
+# The test binaries are removed after the report because the top-level ones are large.
 coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@status=0; started=$$(date +%s); \
-	$(MAKE) --no-print-directory test SIM=verilator VERILATOR_EXTRA='--coverage-line --coverage-user' \
-	  BUILD=$(COVERAGE_BUILD) CASE_ARGS='$(COVERAGE_CASE_ARGS)' \
-	  TIMEOUT_SCALE=$(COVERAGE_TIMEOUT_SCALE) || status=1; \
+	TEST_BUILD_CMD='$(TEST_verilator_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_verilator_RUN_CMD)' \
+	TEST_RANDOM_INIT_COMPILE='$(TEST_verilator_RANDOM_INIT_COMPILE)' \
+	TEST_RANDOM_INIT_RUN='$(TEST_verilator_RANDOM_INIT_RUN)' \
+	python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator --jobs $(COVERAGE_JOBS) \
+	  $(if $(TESTS),--only '$(TESTS)') --case-args '$(COVERAGE_CASE_ARGS)' \
+	  --timeout-scale $(COVERAGE_TIMEOUT_SCALE) --label coverage:test || status=1; \
 	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
 	rm -rf $(COVERAGE_BUILD)/test/verilator-builds; \
 	echo "coverage: $$(( $$(date +%s) - started )) s"; \

@@ -36,6 +36,50 @@ BRANCH_ARMS = {"if", "else", "elsif", "case"}
 COVER_CALL = re.compile(r"`KSC_COVER(?:_CLK)?\s*\(\s*(\w+)")
 
 
+def macro_argument(text, name, macro):
+    """The condition of `MACRO(NAME, condition), with blanks folded, or None."""
+    match = re.search(r"`" + macro + r"\s*\(\s*" + re.escape(name) + r"\s*,", text)
+    if not match:
+        return None
+    depth = 1
+    for index in range(match.end(), len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return " ".join(text[match.end():index].split())
+    return None
+
+
+def strip_parentheses(text):
+    text = text.strip()
+    while text.startswith("(") and text.endswith(")"):
+        depth = 0
+        for index, character in enumerate(text):
+            depth += character == "("
+            depth -= character == ")"
+            if depth == 0 and index < len(text) - 1:
+                return text
+        text = text[1:-1].strip()
+    return text
+
+
+def cover_is_negated_assertion(text, cover, assertion):
+    """True when cover is A && !B and the assertion is A |-> B in the same file.
+
+    Such a cover can never be hit in a run where the assertion holds, and every
+    test that builds the module runs the assertion.
+    """
+    cover_text = macro_argument(text, cover, "KSC_COVER")
+    assert_text = macro_argument(text, assertion, "KSC_ASSERT")
+    if cover_text is None or assert_text is None or "|->" not in assert_text:
+        return False
+    antecedent, consequent = (strip_parentheses(part) for part in assert_text.split("|->", 1))
+    wanted = {f"{antecedent} && !{consequent}", f"{antecedent} && !({consequent})"}
+    return strip_parentheses(cover_text) in wanted
+
+
 def unit_of(path):
     for unit, globs in UNITS:
         if any(fnmatch.fnmatch(path, pattern) for pattern in globs):
@@ -182,8 +226,11 @@ def function_lines(text, name):
     return lines
 
 
-def read_exclusions(path, sources, problems):
-    """Exclusion rules: PATH-GLOB SELECTOR REASON; returns a list of (rule text, {file: lines})."""
+def read_exclusions(path, sources, problems, unreachable):
+    """Exclusion rules: PATH-GLOB SELECTOR REASON; returns a list of (rule text, {file: lines}).
+
+    A cover:NAME/ASSERTION rule adds (file, NAME) -> (ASSERTION, rule) to unreachable instead.
+    """
     rules = []
     if not path.is_file():
         problems.append(f"exclusion file {path} missing")
@@ -203,6 +250,16 @@ def read_exclusions(path, sources, problems):
             problems.append(f"{where}: {pattern} names no shipped file")
             continue
         kind, _, argument = selector.partition(":")
+        if kind == "cover":
+            cover, _, assertion = argument.partition("/")
+            for source in matched:
+                body = (ROOT / source).read_text(errors="replace")
+                if not cover or not assertion or not cover_is_negated_assertion(body, cover, assertion):
+                    problems.append(f"{where}: {source} has no cover {cover} that is the negation of "
+                                    f"the assertion {assertion}")
+                    continue
+                unreachable[(source, cover)] = (assertion, where)
+            continue
         excluded = {}
         for source in matched:
             body = (ROOT / source).read_text(errors="replace")
@@ -287,7 +344,8 @@ def main():
         else:
             problems.append(f"test {folder.name} wrote no coverage.dat")
 
-    rules = read_exclusions(Path(arguments.exclusions), sources, problems)
+    unreachable = {}
+    rules = read_exclusions(Path(arguments.exclusions), sources, problems, unreachable)
     excluded = {}
     for where, by_file in rules:
         for source, lines in by_file.items():
@@ -369,15 +427,33 @@ def main():
                       f"{arms_hit:5}/{arms_total:<5} {percent(arms_hit, arms_total):6.1f}")
     report.append(f"{'overall':9} {overall[0]:6}/{overall[1]:<6} {percent(overall[0], overall[1]):6.1f} "
                   f"{overall[2]:5}/{overall[3]:<5} {percent(overall[2], overall[3]):6.1f}")
-    covers_hit = sum(1 for count in covers.values() if count)
+    # A cover that is the negation of an assertion of its module is reported as unreachable, and
+    # a count on it is a fault, because the assertion failed in that test
+    proved = {}
+    for (source, at_line) in covers:
+        name = cover_names.get((source, at_line))
+        if (source, name) in unreachable:
+            proved[(source, at_line)] = unreachable[(source, name)][0]
+    for (source, name), (_, where) in unreachable.items():
+        if (source, name) not in {(key[0], cover_names.get(key)) for key in covers}:
+            problems.append(f"{where}: cover {name} of {source} is not among the counted cover points")
+    covers_hit = sum(1 for key, count in covers.items() if count and key not in proved)
+    covers_reachable = len(covers) - len(proved)
     report.append("")
     report.append(f"{'cover point':44} {'unit':9} {'count':>10}")
     for (source, at_line), count in sorted(covers.items(), key=lambda item: (unit_of(item[0][0]), item[0])):
         name = f"{Path(source).stem}.{cover_names.get((source, at_line), '?')}"
-        shown = f"{count:10}" if count else f"{'MISSED':>10}"
+        if (source, at_line) in proved:
+            shown = f"{count:10} unreachable, negation of assertion {proved[(source, at_line)]}"
+            if count:
+                problems.append(f"{name}: hit {count} times although its assertion "
+                                f"{proved[(source, at_line)]} forbids it")
+        else:
+            shown = f"{count:10}" if count else f"{'MISSED':>10}"
         report.append(f"{name:44} {unit_of(source):9} {shown}")
     report.append("")
-    report.append(f"RTL cover properties hit: {covers_hit} of {len(covers)}")
+    report.append(f"RTL cover properties hit: {covers_hit} of {covers_reachable} "
+                  f"({len(proved)} more unreachable by an assertion)")
     report.append(f"tests read: {len(tests) - len(notes)} of {len(tests)}")
     (out / "report.txt").write_text("\n".join(report) + "\n")
 
@@ -402,7 +478,7 @@ def main():
                 if not count:
                     shown = text[at_line - 1].strip() if at_line <= len(text) else ""
                     listing.append(f"{source}:{at_line} arm {arm} never taken: {shown}")
-    missed_covers = sorted(key for key, count in covers.items() if not count)
+    missed_covers = sorted(key for key, count in covers.items() if not count and key not in proved)
     if missed_covers:
         listing.append(f"== cover properties: {len(missed_covers)} never hit")
         for source, at_line in missed_covers:
@@ -419,16 +495,24 @@ def main():
     for problem in problems:
         print(f"FAIL coverage:setup ({problem})")
         failed += 1
-    figures = [(unit, values) for unit, values in per_unit.items()] + [("overall", overall)]
+    figures = [(unit, per_unit.get(unit, [0, 0, 0, 0])) for unit, _ in UNITS]
+    figures += [(unit, values) for unit, values in per_unit.items() if unit not in dict(UNITS)]
+    figures += [("overall", overall)]
     for unit, (lines_hit, lines_total, arms_hit, arms_total) in figures:
         for name, hit, total in (("lines", lines_hit, lines_total), ("branches", arms_hit, arms_total)):
             value = percent(hit, total)
             verdict = "PASS" if total and value >= TARGET else "FAIL"
             failed += verdict == "FAIL"
+            if not total:
+                print(f"FAIL coverage:{name}:{unit} (no coverage point counted; target {TARGET:.0f}%)")
+                continue
             print(f"{verdict} coverage:{name}:{unit} {value:.1f}% ({hit} of {total}; target {TARGET:.0f}%)")
-    verdict = "PASS" if covers and covers_hit == len(covers) else "FAIL"
+    verdict = "PASS" if covers and covers_hit == covers_reachable else "FAIL"
     failed += verdict == "FAIL"
-    print(f"{verdict} coverage:cover_properties {covers_hit} of {len(covers)} hit (target all)")
+    shown = ", ".join(f"{Path(source).stem}.{cover_names.get((source, at_line))}"
+                      for source, at_line in sorted(proved))
+    print(f"{verdict} coverage:cover_properties {covers_hit} of {covers_reachable} hit (target all)"
+          + (f"; unreachable by an assertion: {shown}" if proved else ""))
     print(f"coverage: report in {out / 'report.txt'}, uncovered lines and arms in {out / 'uncovered.txt'}")
     return 1 if failed else 0
 
