@@ -12,7 +12,9 @@ COVERAGE_TIMEOUT_SCALE = 3
 coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
 
 # Result lines are labelled coverage:test, so that they are not taken for those of make test.
-# The test binaries are removed after the report because the top-level ones are large.
+# The builds' own make calls must not join the job server of a make -j that runs this target
+# beside another. The test binaries are removed after the report because the top-level ones
+# are large.
 coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@status=0; started=$$(date +%s); \
@@ -20,7 +22,7 @@ coverage:
 	TEST_RUN_CMD='$(TEST_verilator_RUN_CMD)' \
 	TEST_RANDOM_INIT_COMPILE='$(TEST_verilator_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_verilator_RANDOM_INIT_RUN)' \
-	python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator --jobs $(COVERAGE_JOBS) \
+	env -u MAKEFLAGS -u MFLAGS python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator --jobs $(COVERAGE_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') --case-args '$(COVERAGE_CASE_ARGS)' \
 	  --timeout-scale $(COVERAGE_TIMEOUT_SCALE) --label coverage:test || status=1; \
 	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
