@@ -78,7 +78,8 @@ module tb_rxlink;
     SendHeaderHit,
     SendPayloadHit,
     SendCut,
-    SendHeaderAlias
+    SendHeaderAlias,
+    SendLengthAlias
   } fate_e;
 
   class segment_c;
@@ -172,6 +173,13 @@ module tb_rxlink;
       byte unsigned shown[$];
       seg.header_bytes(shown, seg.shown_seq);
       for (int i = 0; i < 5; i++) bytes[i] = shown[i];
+    end
+    if (seg.fate == SendLengthAlias) begin
+      // The CRC-7 polynomial on the last header byte keeps the check passing and
+      // flips the lowest length bit, so the receiver frames the next header one
+      // byte off and counts a header-check failure there
+      bytes[4] = bytes[4] ^ 8'h89;
+      header_hits++;
     end
     foreach (bytes[i]) begin
       stream.push_back(bytes[i]);
@@ -276,6 +284,42 @@ module tb_rxlink;
     at = $urandom_range(0, length - 5);
     for (int i = 0; i < 5; i++) seg.payload[at+i] = fake[8*(4-i)+:8];
     false_planted++;
+  endfunction
+
+  // A false header with a good CRC-7 written into a payload at byte at
+  function automatic void put_false_header(segment_c seg, input int unsigned at,
+                                           input int unsigned number, input int unsigned length,
+                                           input bit replay);
+    logic [39:0] fake;
+    fake[39:38] = 2'd0;
+    fake[37:35] = 3'd1;
+    fake[34] = replay;
+    fake[33] = 1'b0;
+    fake[32:29] = 4'($urandom);
+    fake[28:25] = 4'd12;
+    fake[24:21] = 4'(seg.round_tag);
+    fake[20:14] = 7'(number);
+    fake[13:7] = 7'(length);
+    fake[6:0] = ref_crc7(fake[39:7]);
+    for (int i = 0; i < 5; i++) seg.payload[at+i] = fake[8*(4-i)+:8];
+  endfunction
+
+  // Idle up to byte offset of the next block, so that a marker falls where a case wants it
+  task automatic pad_to_block_offset(input int unsigned offset);
+    append_idle((2 * block_bytes + offset - (stream.size() % block_bytes)) % block_bytes);
+  endtask
+
+  // A SPARSE original at d = 25 with a payload of random bytes
+  function automatic segment_c sparse_original(input int unsigned seq, input int unsigned length);
+    segment_c seg;
+    seg = new_segment(0, seq);
+    seg.round_tag = round_now[3:0];
+    seg.coding = 1;
+    seg.distance = 12;
+    seg.payload.delete();
+    repeat (length) seg.payload.push_back(8'($urandom));
+    originals[seq] = seg;
+    return seg;
   endfunction
 
   // Test stream: originals in order with gaps, hits, replays, CONTROL and restarts
@@ -651,6 +695,90 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 6;
       want_naks = '{4, 5, 6, 7, 8, 9};
+    end else if (directed == "search_four_false") begin
+      // The header of 10 is hit and its payload holds four false candidates,
+      // each covering the real header of 11. A block starts inside 10.
+      send_originals(0, 9);
+      pad_to_block_offset(block_bytes - 30);
+      seg = sparse_original(10, 44);
+      for (int i = 0; i < 4; i++) put_false_header(seg, 1 + 7 * i, 12 + i, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = sparse_original(11, 6);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_inside_real") begin
+      // One false candidate covers the real header of 11, and a second one
+      // starts inside 11 itself
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      put_false_header(seg, 3, 13, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = sparse_original(11, 24);
+      put_false_header(seg, 4, 14, 78, 1'b0);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_length_long" || directed == "search_length_short") begin
+      // The header of 10 passes its check with a length one byte too long (or
+      // short), and 11 follows with no idle byte between them
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, (directed == "search_length_long") ? 20 : 21);
+      seg.fate = SendLengthAlias;
+      append_segment(seg);
+      seg = sparse_original(11, 12);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      // 16 originals, the record of 10 and its retransmission
+      want_deliveries = 18;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks = '{10};
+    end else if (directed == "search_replay_behind") begin
+      // 7 is lost. The header of 10 is hit, its payload holds a false replay
+      // of 7, and the real retransmission of 7 follows 10.
+      send_originals(0, 6);
+      seg = sparse_original(7, 8);
+      seg.fate = SendLost;
+      append_segment(seg);
+      send_originals(8, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      put_false_header(seg, 2, 7, 78, 1'b1);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = replay_of(originals[7]);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(11, 13);
+      send_copy(10, SendClean, 10);
+      send_originals(14, 15);
+      want_deliveries = 16;
+      want_duplicates = 0;
+      want_missing = 2;
+      want_naks = '{7, 10};
     end else begin
       $fatal(1, "unknown directed stream %s", directed);
     end
@@ -793,7 +921,7 @@ module tb_rxlink;
       seg = event_segment[e];
 
       // Header check good, CRC-32 fails: E never moves, no NAK of its own
-      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias}) begin
+      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias}) begin
         expect_count[LCNT_CRC_BAD]++;
         number = seg.shown_seq;
         if (seg.kind == 3 || restart_pending || !enabled) continue;
