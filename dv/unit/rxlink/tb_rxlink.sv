@@ -779,6 +779,39 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 2;
       want_naks = '{7, 10};
+    end else if (directed == "search_lane_loss" || directed == "search_lane_loss_clean") begin
+      // The lanes are lost while a search follows a false candidate in 10 (or,
+      // in the clean case, right after 10 arrived intact). The originals 11 to
+      // 30 are sent during the loss, and the data resumes with 31 in the first
+      // block after the relock, 21 numbers ahead of E.
+      int unsigned cut_at;
+      int unsigned resume_at;
+      outage = OutagePhy;
+      send_originals(0, 9);
+      outage_first = stream.size() / block_bytes + 2;
+      valid_block = outage_first + down_blocks;
+      outage_resume = valid_block + good_markers;
+      cut_at = outage_first * block_bytes;
+      resume_at = (valid_block + good_markers - 1) * block_bytes;
+      if (directed == "search_lane_loss") begin
+        seg = sparse_original(10, 40);
+        put_false_header(seg, 1, 12, 78, 1'b0);
+        seg.fate = SendHeaderHit;
+        append_idle(cut_at - 11 - stream.size());
+      end else begin
+        seg = sparse_original(10, 20);
+        append_idle(cut_at - 40 - stream.size());
+      end
+      append_segment(seg);
+      append_idle(resume_at - stream.size());
+      send_originals(31, 50);
+      want_deliveries = (directed == "search_lane_loss") ? 30 : 31;
+      want_duplicates = 0;
+      want_missing = (directed == "search_lane_loss") ? 21 : 20;
+      want_naks.delete();
+      for (int unsigned n = (directed == "search_lane_loss") ? 10 : 11; n <= 30; n++) begin
+        want_naks.push_back(n);
+      end
     end else begin
       $fatal(1, "unknown directed stream %s", directed);
     end
