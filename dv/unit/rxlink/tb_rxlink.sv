@@ -812,6 +812,21 @@ module tb_rxlink;
       for (int unsigned n = (directed == "search_lane_loss") ? 10 : 11; n <= 30; n++) begin
         want_naks.push_back(n);
       end
+    end else if (directed == "search_restart") begin
+      // The transmitter restarts at E = 40 and the header of its new 0 is hit.
+      // The new numbers lie behind the old E, so no candidate can show them.
+      send_originals(0, 39);
+      if (stream.size() < 10 * block_bytes) append_idle(10 * block_bytes - stream.size());
+      send_restart();
+      seg = sparse_original(0, 20);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(3);
+      send_originals(1, 20);
+      want_deliveries = 60;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks.delete();
     end else begin
       $fatal(1, "unknown directed stream %s", directed);
     end
