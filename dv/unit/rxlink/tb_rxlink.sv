@@ -812,6 +812,38 @@ module tb_rxlink;
       for (int unsigned n = (directed == "search_lane_loss") ? 10 : 11; n <= 30; n++) begin
         want_naks.push_back(n);
       end
+    end else if (directed == "search_same_cycle_even" || directed == "search_same_cycle_odd") begin
+      // Two false candidates are open when a corrupted idle byte 19 and the real
+      // header of 11 right behind it make two candidates at adjacent positions:
+      // 19 08 02 C2 C0 passes the CRC-7 and shows number 10 or 11. On two lanes
+      // the even case puts both positions in one cycle.
+      send_originals(0, 9);
+      pad_to_block_offset((directed == "search_same_cycle_even") ? 40 : 41);
+      seg = sparse_original(10, 30);
+      put_false_header(seg, 1, 12, 78, 1'b0);
+      put_false_header(seg, 8, 13, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      stream.push_back(8'h19);
+      boundary.push_back(1'b1);
+      seg = new_segment(0, 11);
+      seg.coding = 1;
+      seg.reset = 1'b0;
+      seg.patch = 0;
+      seg.distance = 1;
+      seg.round_tag = 6;
+      seg.payload.delete();
+      originals[11] = seg;
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
     end else if (directed == "search_restart") begin
       // The transmitter restarts at E = 40 and the header of its new 0 is hit.
       // The new numbers lie behind the old E, so no candidate can show them.
