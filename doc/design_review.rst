@@ -142,3 +142,74 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - medium
      - The segment checker reads and writes the window in the cycle a segment ends, and segment ends are at least 4 cycles apart. A pipelined window must bypass every stage-2 write.
      - protocol model (pipeline model, cases 4 and 5); the top-level checker fails a link whose NAKs of clean originals exceed its segment-buffer losses
+
+Later changes
+-------------
+
+Two changes to the architecture came after the plan was reviewed. The receive segment buffer grew from 256 bytes and 8 descriptors per link to 512 bytes and 32 descriptors, and the header search now follows two candidates at once, lets a third replace the older of the two, and also takes retransmissions whose number lies behind E. They got the same review, from a reader who had only the requirements, this page, the interface specification, the replay protocol and the architecture page, and who wrote tests through the existing testbenches without opening the RTL.
+
+The budgets use the reconstruction rate that the interface specification gives under *Receive path delay*: two SPARSE or RICE codes, or one RAW payload word, per cycle, one cell every 2 cycles, and about 7 cycles per segment that do not overlap the next one. Reconstruction was being reworked while this review was made, so rows L1 and L2 must be worked again with its new rate.
+
+At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload bytes (3 words). It takes 14.5 cycles on the lanes and 19.5 in reconstruction. The readout hands over a patch round every 10 cycles, so the lanes carry a round as one burst of about 232 cycles while reconstruction needs 312. The queue is longest at the end of the burst, with about 80 cycles of work waiting: 5 segments, 15 words and 5 descriptors. The worst round of 2,000 (3.5 standard deviations, 469 defects) takes 259 cycles on the lanes and 347 in reconstruction, which leaves 6 segments and about 22 words waiting, and reconstruction still ends inside the period. A search adds its two 10-word regions, 42 of 64 words in all, and a NAK retransmission inside the burst adds about 5 cycles of queue. A proactive copy of a segment that arrived is a duplicate and holds only its own region while it arrives. At 2% on one lane a segment takes 20.7 cycles on the lane and 13.3 in reconstruction, so at most one segment waits. With the earlier 6 free descriptors and 32 words the worst 4% round would have filled the buffer, so the change is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - One d = 25 patch full of defects (624, sent RAW) shares a link with 15 empty patches at P = 360. Reconstruction needs 7 + 312 cycles for it and 7 for each empty segment, 424 cycles per 360-cycle round, so the queue grows by about 64 cycles every round and no buffer size holds it. From round 9 on, clean segments of the empty patches are lost to the full buffer, and from round 12 the full patch is released late.
+     - high
+     - None in the buffer. Reconstruction must finish 16 such segments inside P, for example by decoding RAW at 2.6 defects per cycle or more, or by overlapping the per-segment cycles with the previous segment.
+     - ``top_one_patch_full_16`` (fails, known issue): in 24 rounds 177 segments lost to the buffer, 204 patch rounds MISSING and 12 LATE. The existing ``top_one_patch_full`` has 4 patches, 340 cycles per round
+   * - L2
+     - Lane 1 of a link at 4% is lost for 3,000 cycles. The transmitter falls behind on one lane, and when both lanes return it drains its backlog over two saturated lanes. Segments then arrive every 14.5 cycles and leave every 19.5, so the queue grows by a quarter of a segment per segment until the backlog is gone, and by the stated rate the 64 words fill once the transmitter is about 29 segments behind.
+     - low
+     - None. The lost segment is counted, NAKed and retransmitted like any other loss. The margin comes back with a faster reconstruction.
+     - ``top_failover_2l_040``: one clean segment lost to the buffer in 40 rounds. The model check passes, because the specification allows such a loss, so the figure is read from its summary
+   * - L3
+     - Segment 10 arrives with 0x89, the CRC-7 polynomial, on its last header byte, so its header passes the check and shows a length one byte too long. Segment 11 follows with no idle byte. The checker follows the false length, the CRC-32 fails, the next header is framed one byte late and fails its check, and the search starts behind the real header of 11, which is lost and NAKed although it arrived clean. The two-candidate rule never sees it, because a header that passed its check is followed outside the search.
+     - medium
+     - Open. Suggested: when the CRC-32 of a segment whose header passed fails, search again from the byte after that header's first byte, so that every parsed header is the first candidate and the second tracker runs beside it.
+     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` (both fail, known issues). A length one byte short is harmless (``rxlink_search_length_short`` passes)
+   * - L4
+     - On one lane, the lane is lost while the search follows a false candidate in segment 10, and the candidate is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs.
+     - medium
+     - Open. Suggested: a lane going down drops both candidates, and the checker waits for the next marker pointer as after any loss of place.
+     - ``rxlink_search_lane_loss`` (fails, known issue); the same loss right after a clean segment passes (``rxlink_search_lane_loss_clean``)
+   * - L5
+     - The first header after a transmitter restart is hit while E = 40 from the old run. No number of the new run lies 0 to 15 ahead of the old E, so the search passes over 9 clean segments until the next marker, and because the rebase sends no NAKs they end as erasures.
+     - low
+     - Open. Suggested: while the restart flag is armed, an original or DROP of any number is a candidate.
+     - ``rxlink_search_restart`` (fails, known issue)
+   * - L6
+     - Four false candidates, each covering the real header of 11, start inside the hit segment 10, and a block starts while they are open.
+     - holds
+     - The third and fourth replace the oldest, the real header replaces the next, and 11 is delivered once.
+     - ``rxlink_search_four_false``, ``rxlink_search_four_false_two_lane``
+   * - L7
+     - A false candidate covers the real header of 11, and a second one starts inside 11 itself.
+     - holds
+     - The second replaces the first, 11 ends first and is taken.
+     - ``rxlink_search_inside_real``, ``rxlink_search_inside_real_two_lane``
+   * - L8
+     - While 7 is missing, the hit segment 10 holds a false retransmission of 7, and the real retransmission of 7 follows 10.
+     - holds
+     - The real one is followed beside the false one, delivered once, and 10 is NAKed when 11 arrives.
+     - ``rxlink_search_replay_behind``, ``rxlink_search_replay_behind_two_lane``
+   * - L9
+     - Two false candidates are open when a corrupted idle byte and the real header of 11 make candidates at adjacent positions (``19 08 02 C2 C0`` passes the CRC-7), in one cycle or in consecutive cycles on two lanes.
+     - holds
+     - Both are followed, the real one is taken.
+     - ``rxlink_search_same_cycle``, ``rxlink_search_adjacent``
+   * - L10
+     - Budget of the 512-byte buffer at 4% on two lanes and at 2% on one lane, as worked out above.
+     - holds
+     - None needed.
+     - one-link runs of ``density_2lane_040`` and ``density_1lane_020`` over 2,000 rounds with strict timing: no segment lost to the buffer
+
+In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bound itself (two further candidates inside the real segment lose it), a search while the buffer has less than 20 free words, a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
