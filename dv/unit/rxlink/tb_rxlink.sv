@@ -45,6 +45,10 @@ module tb_rxlink;
   bit replay_idle_hits = 1'b0;
   int unsigned false_planted;
 
+  // Stream positions between which the reader takes nothing, so that the buffer fills
+  int unsigned reader_hold_from = 0;
+  int unsigned reader_hold_to = 0;
+
   logic clk;
   logic rst_n;
   int unsigned error_count;
@@ -97,6 +101,8 @@ module tb_rxlink;
     fate_e fate;
     // A replay of an original that never arrived
     bit of_lost;
+    // Passes both checks but finds no room in the segment buffer
+    bit buffer_lost;
 
     function automatic void header_bytes(ref byte unsigned bytes[$], input int unsigned number);
       logic [39:0] header;
@@ -844,6 +850,42 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 1;
       want_naks = '{10};
+    end else if (directed == "search_buffer_full") begin
+      // The reader stops while fill originals of 3 words each queue up, and a
+      // search then follows a false candidate of 78 bytes in the hit segment
+      // and the real header of the next one behind it
+      int fill;
+      int unsigned first;
+      fill = 16;
+      void'($value$plusargs("fill=%d", fill));
+      send_originals(0, 9);
+      pad_to_block_offset(20);
+      reader_hold_from = stream.size();
+      for (int unsigned n = 10; n < 10 + fill; n++) begin
+        seg = sparse_original(n, 24);
+        append_segment(seg);
+        append_idle(3);
+      end
+      first = 10 + fill;
+      seg   = sparse_original(first, 20);
+      put_false_header(seg, 1, first + 2, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = sparse_original(first + 1, 6);
+      // A second candidate needs 10 words more than its own payload, which 18
+      // fill segments no longer leave
+      seg.buffer_lost = (fill >= 18);
+      append_segment(seg);
+      append_idle(100);
+      reader_hold_to = stream.size();
+      send_originals(first + 2, first + 4);
+      send_copy(first, SendClean, first);
+      send_originals(first + 5, first + 6);
+      want_deliveries = (fill >= 18) ? fill + 16 : fill + 17;
+      want_duplicates = 0;
+      want_missing = (fill >= 18) ? 2 : 1;
+      want_naks = (fill >= 18) ? '{first, first + 1} : '{first};
     end else if (directed == "search_restart") begin
       // The transmitter restarts at E = 40 and the header of its new 0 is hit.
       // The new numbers lie behind the old E, so no candidate can show them.
@@ -1019,6 +1061,10 @@ module tb_rxlink;
 
       expect_count[LCNT_SEGMENTS]++;
       number = seg.seq;
+      if (seg.buffer_lost) begin
+        expect_count[LCNT_BUFFER]++;
+        continue;
+      end
 
       // Good CONTROL carrying N, against the old E while a restart is armed
       if (seg.kind == 3) begin
@@ -1244,6 +1290,7 @@ module tb_rxlink;
   // ---------------------------------------------------------------------------
 
   logic random_nak_ready;
+  logic reader_held;
   logic return_nak_ready;
   logic [7:0] ret_data;
   logic unused_fwd_ready;
@@ -1328,8 +1375,10 @@ module tb_rxlink;
     for (int r = 0; r < 4; r++) due[r] = budget_fail_slots[r] ? cycle : cycle + 24'd100000;
   end
 
+  assign reader_held = sent_bytes >= reader_hold_from && sent_bytes < reader_hold_to;
+
   always @(posedge clk) begin
-    seg_ready <= ($urandom_range(0, 99) < ready_percent);
+    seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
     random_nak_ready <= ($urandom_range(0, 99) < 90);
   end
 
