@@ -886,6 +886,24 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = (fill >= 18) ? 2 : 1;
       want_naks = (fill >= 18) ? '{first, first + 1} : '{first};
+    end else if (directed == "search_marker_pointer") begin
+      // A block starts inside the hit segment 10 before any candidate is open,
+      // so its pointer ends the search, and the false candidate further on in
+      // 10 is never followed
+      send_originals(0, 9);
+      pad_to_block_offset(block_bytes - 8);
+      seg = sparse_original(10, 30);
+      put_false_header(seg, 20, 12, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      send_originals(11, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
     end else if (directed == "search_restart") begin
       // The transmitter restarts at E = 40 and the header of its new 0 is hit.
       // The new numbers lie behind the old E, so no candidate can show them.
