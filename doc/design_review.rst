@@ -177,8 +177,8 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Open. Suggested: when the CRC-32 of a segment whose header passed fails, search again from the byte after that header's first byte, so that every parsed header is the first candidate and the second tracker runs beside it.
      - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` (both fail, known issues). A length one byte short is harmless (``rxlink_search_length_short`` passes)
    * - L4
-     - On one lane, the lane is lost while the search follows a false candidate in segment 10, and the candidate is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs.
-     - medium
+     - On one lane, PHY valid drops 5 bytes after the header of a false candidate in the hit segment 10. The 64 cycles before the lane is declared down do not use up the candidate's 82 bytes, so it is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs. On two lanes the same loss passes, because the candidate runs out during those 64 cycles.
+     - low
      - Open. Suggested: a lane going down drops both candidates, and the checker waits for the next marker pointer as after any loss of place.
      - ``rxlink_search_lane_loss`` (fails, known issue); the same loss right after a clean segment passes (``rxlink_search_lane_loss_clean``)
    * - L5
@@ -204,7 +204,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
    * - L9
      - Two false candidates are open when a corrupted idle byte and the real header of 11 make candidates at adjacent positions (``19 08 02 C2 C0`` passes the CRC-7), in one cycle or in consecutive cycles on two lanes.
      - holds
-     - Both are followed, the real one is taken.
+     - The real header is followed and taken, and 11 is delivered once.
      - ``rxlink_search_same_cycle``, ``rxlink_search_adjacent``
    * - L10
      - A block starts inside the hit segment 10 before any candidate is open, and a false candidate lies further on in 10.
@@ -225,6 +225,6 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Budget of the 512-byte buffer at 4% on two lanes and at 2% on one lane, as worked out above.
      - holds
      - None needed.
-     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand with ``dv/tb/run_case.py``, and ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds): no segment lost to the buffer
+     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), and ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds): no segment lost to the buffer
 
 In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bound itself (two further candidates inside the real segment lose it), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
