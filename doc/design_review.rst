@@ -177,7 +177,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Open. Suggested: when the CRC-32 of a segment whose header passed fails, search again from the byte after that header's first byte, so that every parsed header is the first candidate and the second tracker runs beside it.
      - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` (both fail, known issues). A length one byte short is harmless (``rxlink_search_length_short`` passes)
    * - L4
-     - On one lane, PHY valid drops 5 bytes after the header of a false candidate in the hit segment 10. The 64 cycles before the lane is declared down do not use up the candidate's 82 bytes, so it is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs. On two lanes the same loss passes, because the candidate runs out during those 64 cycles.
+     - On one lane, PHY valid drops right after the header of a false candidate in the hit segment 10. The 64 cycles before the lane is declared down do not use up the candidate's 82 bytes, so it is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs. On two lanes the same loss passes, because the candidate runs out during those 64 cycles.
      - low
      - Open. Suggested: a lane going down drops both candidates, and the checker waits for the next marker pointer as after any loss of place.
      - ``rxlink_search_lane_loss`` (fails, known issue); the same loss right after a clean segment passes (``rxlink_search_lane_loss_clean``)
