@@ -855,14 +855,17 @@ module tb_rxlink;
       // search then follows a false candidate of 78 bytes in the hit segment
       // and the real header of the next one behind it
       int fill;
+      int fill_bytes;
       int unsigned first;
       fill = 16;
+      fill_bytes = 24;
       void'($value$plusargs("fill=%d", fill));
+      void'($value$plusargs("fill_bytes=%d", fill_bytes));
       send_originals(0, 9);
       pad_to_block_offset(20);
       reader_hold_from = stream.size();
       for (int unsigned n = 10; n < 10 + fill; n++) begin
-        seg = sparse_original(n, 24);
+        seg = sparse_original(n, fill_bytes);
         append_segment(seg);
         append_idle(3);
       end
@@ -875,17 +878,17 @@ module tb_rxlink;
       seg = sparse_original(first + 1, 6);
       // A second candidate needs 10 words more than its own payload, which 18
       // fill segments no longer leave
-      seg.buffer_lost = (fill >= 18);
+      seg.buffer_lost = (fill_bytes == 24 && fill >= 18);
       append_segment(seg);
       append_idle(100);
       reader_hold_to = stream.size();
       send_originals(first + 2, first + 4);
       send_copy(first, SendClean, first);
       send_originals(first + 5, first + 6);
-      want_deliveries = (fill >= 18) ? fill + 16 : fill + 17;
+      want_deliveries = seg.buffer_lost ? fill + 16 : fill + 17;
       want_duplicates = 0;
-      want_missing = (fill >= 18) ? 2 : 1;
-      want_naks = (fill >= 18) ? '{first, first + 1} : '{first};
+      want_missing = seg.buffer_lost ? 2 : 1;
+      want_naks = seg.buffer_lost ? '{first, first + 1} : '{first};
     end else if (directed == "search_marker_pointer") begin
       // A block starts inside the hit segment 10 before any candidate is open,
       // so its pointer ends the search, and the false candidate further on in
