@@ -907,6 +907,24 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 1;
       want_naks = '{10};
+    end else if (directed == "search_status") begin
+      // A STATUS carrying N = 11 follows the hit segment 10, whose payload
+      // holds a false candidate covering it
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      put_false_header(seg, 2, 13, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      send_status(11);
+      send_originals(11, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
     end else if (directed == "search_restart") begin
       // The transmitter restarts at E = 40 and the header of its new 0 is hit.
       // The new numbers lie behind the old E, so no candidate can show them.
