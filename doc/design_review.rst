@@ -207,21 +207,26 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - The real header is followed and taken, and 11 is delivered once.
      - ``rxlink_search_same_cycle``, ``rxlink_search_adjacent``
    * - L10
+     - The hit segment 10 holds a false candidate that covers a STATUS carrying N = 11, which follows 10.
+     - holds
+     - The STATUS is taken beside the false candidate, 10 becomes missing and is NAKed, and 11 is delivered.
+     - ``rxlink_search_status``, ``rxlink_search_status_two_lane``
+   * - L11
      - A block starts inside the hit segment 10 before any candidate is open, and a false candidate lies further on in 10.
      - holds
      - The marker pointer ends the search, the false candidate is never followed, and 11 is parsed at its own header.
      - ``rxlink_search_marker_pointer``, ``rxlink_search_marker_pointer_two_lane``
-   * - L11
-     - The reader stops while 17 segments of 3 words queue up (51 of 64 words), and a search then follows a false 78-byte candidate and the real header of the next segment behind it.
+   * - L12
+     - The reader stops while 17 segments of 3 words (51 of 64 words), or 29 empty segments (one descriptor short of the 30 that queued segments may hold), queue up, and a search then follows a false 78-byte candidate and the real header of the next segment behind it.
      - holds
      - The real segment is written into the second region without touching the queued ones, and every payload leaves intact.
-     - ``rxlink_search_buffer_full``
-   * - L12
+     - ``rxlink_search_buffer_full``, ``rxlink_search_descriptors``
+   * - L13
      - The same with 18 segments queued (54 words). The 6-byte real segment, found beside the false candidate, needs 10 words more than its own payload for the second region, so it is dropped, counted in BUFFER and NAKed, although 10 words are free and it needs one.
      - low
      - None needed, this is the stated rule. It costs a retransmission only when the buffer is nearly full, which the budget above reaches only in the overloads of L1 and L2.
      - ``rxlink_search_region_room`` (expects the drop)
-   * - L13
+   * - L14
      - Budget of the 512-byte buffer at 4% on two lanes and at 2% on one lane, as worked out above.
      - holds
      - None needed.
