@@ -45,6 +45,10 @@ module tb_rxlink;
   bit replay_idle_hits = 1'b0;
   int unsigned false_planted;
 
+  // Stream positions between which the reader takes nothing, so that the buffer fills
+  int unsigned reader_hold_from = 0;
+  int unsigned reader_hold_to = 0;
+
   logic clk;
   logic rst_n;
   int unsigned error_count;
@@ -78,7 +82,8 @@ module tb_rxlink;
     SendHeaderHit,
     SendPayloadHit,
     SendCut,
-    SendHeaderAlias
+    SendHeaderAlias,
+    SendLengthAlias
   } fate_e;
 
   class segment_c;
@@ -96,6 +101,8 @@ module tb_rxlink;
     fate_e fate;
     // A replay of an original that never arrived
     bit of_lost;
+    // Passes both checks but finds no room in the segment buffer
+    bit buffer_lost;
 
     function automatic void header_bytes(ref byte unsigned bytes[$], input int unsigned number);
       logic [39:0] header;
@@ -172,6 +179,13 @@ module tb_rxlink;
       byte unsigned shown[$];
       seg.header_bytes(shown, seg.shown_seq);
       for (int i = 0; i < 5; i++) bytes[i] = shown[i];
+    end
+    if (seg.fate == SendLengthAlias) begin
+      // The CRC-7 polynomial on the last header byte keeps the check passing and
+      // flips the lowest length bit, so the receiver frames the next header one
+      // byte off and counts a header-check failure there
+      bytes[4] = bytes[4] ^ 8'h89;
+      header_hits++;
     end
     foreach (bytes[i]) begin
       stream.push_back(bytes[i]);
@@ -276,6 +290,42 @@ module tb_rxlink;
     at = $urandom_range(0, length - 5);
     for (int i = 0; i < 5; i++) seg.payload[at+i] = fake[8*(4-i)+:8];
     false_planted++;
+  endfunction
+
+  // A false header with a good CRC-7 written into a payload at byte at
+  function automatic void put_false_header(segment_c seg, input int unsigned at,
+                                           input int unsigned number, input int unsigned length,
+                                           input bit replay);
+    logic [39:0] fake;
+    fake[39:38] = 2'd0;
+    fake[37:35] = 3'd1;
+    fake[34] = replay;
+    fake[33] = 1'b0;
+    fake[32:29] = 4'($urandom);
+    fake[28:25] = 4'd12;
+    fake[24:21] = 4'(seg.round_tag);
+    fake[20:14] = 7'(number);
+    fake[13:7] = 7'(length);
+    fake[6:0] = ref_crc7(fake[39:7]);
+    for (int i = 0; i < 5; i++) seg.payload[at+i] = fake[8*(4-i)+:8];
+  endfunction
+
+  // Idle up to byte offset of the next block, so that a marker falls where a case wants it
+  task automatic pad_to_block_offset(input int unsigned offset);
+    append_idle((2 * block_bytes + offset - (stream.size() % block_bytes)) % block_bytes);
+  endtask
+
+  // A SPARSE original at d = 25 with a payload of random bytes
+  function automatic segment_c sparse_original(input int unsigned seq, input int unsigned length);
+    segment_c seg;
+    seg = new_segment(0, seq);
+    seg.round_tag = round_now[3:0];
+    seg.coding = 1;
+    seg.distance = 12;
+    seg.payload.delete();
+    repeat (length) seg.payload.push_back(8'($urandom));
+    originals[seq] = seg;
+    return seg;
   endfunction
 
   // Test stream: originals in order with gaps, hits, replays, CONTROL and restarts
@@ -651,6 +701,245 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 6;
       want_naks = '{4, 5, 6, 7, 8, 9};
+    end else if (directed == "search_four_false") begin
+      // The header of 10 is hit and its payload holds four false candidates,
+      // each covering the real header of 11. A block starts inside 10.
+      send_originals(0, 9);
+      pad_to_block_offset(block_bytes - 30);
+      seg = sparse_original(10, 44);
+      for (int i = 0; i < 4; i++) put_false_header(seg, 1 + 7 * i, 12 + i, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = sparse_original(11, 6);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_inside_real") begin
+      // One false candidate covers the real header of 11, and a second one
+      // starts inside 11 itself
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      put_false_header(seg, 3, 13, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = sparse_original(11, 24);
+      put_false_header(seg, 4, 14, 78, 1'b0);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_length_long" || directed == "search_length_short") begin
+      // The header of 10 passes its check with a length one byte too long (or
+      // short), and 11 follows with no idle byte between them
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, (directed == "search_length_long") ? 20 : 21);
+      seg.fate = SendLengthAlias;
+      append_segment(seg);
+      seg = sparse_original(11, 12);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      // 16 originals, the record of 10 and its retransmission
+      want_deliveries = 18;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks = '{10};
+    end else if (directed == "search_replay_behind") begin
+      // 7 is lost. The header of 10 is hit, its payload holds a false replay
+      // of 7, and the real retransmission of 7 follows 10.
+      send_originals(0, 6);
+      seg = sparse_original(7, 8);
+      seg.fate = SendLost;
+      append_segment(seg);
+      send_originals(8, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      put_false_header(seg, 2, 7, 78, 1'b1);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = replay_of(originals[7]);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(11, 13);
+      send_copy(10, SendClean, 10);
+      send_originals(14, 15);
+      want_deliveries = 16;
+      want_duplicates = 0;
+      want_missing = 2;
+      want_naks = '{7, 10};
+    end else if (directed == "search_lane_loss" || directed == "search_lane_loss_clean") begin
+      // The lanes are lost while a search follows a false candidate in 10 (or,
+      // in the clean case, right after 10 arrived intact). The originals 11 to
+      // 30 are sent during the loss, and the data resumes with 31 in the first
+      // block after the relock, 21 numbers ahead of E.
+      int unsigned cut_at;
+      int unsigned resume_at;
+      outage = OutagePhy;
+      send_originals(0, 9);
+      outage_first = stream.size() / block_bytes + 2;
+      valid_block = outage_first + down_blocks;
+      outage_resume = valid_block + good_markers;
+      cut_at = outage_first * block_bytes;
+      resume_at = (valid_block + good_markers - 1) * block_bytes;
+      if (directed == "search_lane_loss") begin
+        seg = sparse_original(10, 40);
+        put_false_header(seg, 1, 12, 78, 1'b0);
+        seg.fate = SendHeaderHit;
+        append_idle(cut_at - 11 - stream.size());
+      end else begin
+        seg = sparse_original(10, 20);
+        append_idle(cut_at - 40 - stream.size());
+      end
+      append_segment(seg);
+      append_idle(resume_at - stream.size());
+      send_originals(31, 50);
+      want_deliveries = (directed == "search_lane_loss") ? 30 : 31;
+      want_duplicates = 0;
+      want_missing = (directed == "search_lane_loss") ? 21 : 20;
+      want_naks.delete();
+      for (int unsigned n = (directed == "search_lane_loss") ? 10 : 11; n <= 30; n++) begin
+        want_naks.push_back(n);
+      end
+    end else if (directed == "search_same_cycle_even" || directed == "search_same_cycle_odd") begin
+      // Two false candidates are open when a corrupted idle byte 19 and the real
+      // header of 11 right behind it make two candidates at adjacent positions:
+      // 19 08 02 C2 C0 passes the CRC-7 and shows number 10 or 11. On two lanes
+      // the even case puts both positions in one cycle.
+      send_originals(0, 9);
+      pad_to_block_offset((directed == "search_same_cycle_even") ? 40 : 41);
+      seg = sparse_original(10, 30);
+      put_false_header(seg, 1, 12, 78, 1'b0);
+      put_false_header(seg, 8, 13, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      stream.push_back(8'h19);
+      boundary.push_back(1'b1);
+      seg = new_segment(0, 11);
+      seg.coding = 1;
+      seg.reset = 1'b0;
+      seg.patch = 0;
+      seg.distance = 1;
+      seg.round_tag = 6;
+      seg.payload.delete();
+      originals[11] = seg;
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_buffer_full") begin
+      // The reader stops while fill originals of 3 words each queue up, and a
+      // search then follows a false candidate of 78 bytes in the hit segment
+      // and the real header of the next one behind it
+      int fill;
+      int fill_bytes;
+      int unsigned first;
+      fill = 16;
+      fill_bytes = 24;
+      void'($value$plusargs("fill=%d", fill));
+      void'($value$plusargs("fill_bytes=%d", fill_bytes));
+      send_originals(0, 9);
+      pad_to_block_offset(20);
+      reader_hold_from = stream.size();
+      for (int unsigned n = 10; n < 10 + fill; n++) begin
+        seg = sparse_original(n, fill_bytes);
+        append_segment(seg);
+        append_idle(3);
+      end
+      first = 10 + fill;
+      seg   = sparse_original(first, 20);
+      put_false_header(seg, 1, first + 2, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      seg = sparse_original(first + 1, 6);
+      // A second candidate needs 10 words more than its own payload, which 18
+      // fill segments no longer leave
+      seg.buffer_lost = (fill_bytes == 24 && fill >= 18);
+      append_segment(seg);
+      append_idle(100);
+      reader_hold_to = stream.size();
+      send_originals(first + 2, first + 4);
+      send_copy(first, SendClean, first);
+      send_originals(first + 5, first + 6);
+      want_deliveries = seg.buffer_lost ? fill + 16 : fill + 17;
+      want_duplicates = 0;
+      want_missing = seg.buffer_lost ? 2 : 1;
+      want_naks = seg.buffer_lost ? '{first, first + 1} : '{first};
+    end else if (directed == "search_marker_pointer") begin
+      // A block starts inside the hit segment 10 before any candidate is open,
+      // so its pointer ends the search, and the false candidate further on in
+      // 10 is never followed
+      send_originals(0, 9);
+      pad_to_block_offset(block_bytes - 8);
+      seg = sparse_original(10, 30);
+      put_false_header(seg, 20, 12, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      send_originals(11, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_status") begin
+      // A STATUS carrying N = 11 follows the hit segment 10, whose payload
+      // holds a false candidate covering it
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      put_false_header(seg, 2, 13, 78, 1'b0);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(2);
+      send_status(11);
+      send_originals(11, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_restart") begin
+      // The transmitter restarts at E = 40 and the header of its new 0 is hit.
+      // The new numbers lie behind the old E, so no candidate can show them.
+      send_originals(0, 39);
+      if (stream.size() < 10 * block_bytes) append_idle(10 * block_bytes - stream.size());
+      send_restart();
+      seg = sparse_original(0, 20);
+      seg.fate = SendHeaderHit;
+      append_segment(seg);
+      append_idle(3);
+      send_originals(1, 20);
+      want_deliveries = 60;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks.delete();
     end else begin
       $fatal(1, "unknown directed stream %s", directed);
     end
@@ -793,7 +1082,7 @@ module tb_rxlink;
       seg = event_segment[e];
 
       // Header check good, CRC-32 fails: E never moves, no NAK of its own
-      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias}) begin
+      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias}) begin
         expect_count[LCNT_CRC_BAD]++;
         number = seg.shown_seq;
         if (seg.kind == 3 || restart_pending || !enabled) continue;
@@ -811,6 +1100,10 @@ module tb_rxlink;
 
       expect_count[LCNT_SEGMENTS]++;
       number = seg.seq;
+      if (seg.buffer_lost) begin
+        expect_count[LCNT_BUFFER]++;
+        continue;
+      end
 
       // Good CONTROL carrying N, against the old E while a restart is armed
       if (seg.kind == 3) begin
@@ -1036,6 +1329,7 @@ module tb_rxlink;
   // ---------------------------------------------------------------------------
 
   logic random_nak_ready;
+  logic reader_held;
   logic return_nak_ready;
   logic [7:0] ret_data;
   logic unused_fwd_ready;
@@ -1120,8 +1414,10 @@ module tb_rxlink;
     for (int r = 0; r < 4; r++) due[r] = budget_fail_slots[r] ? cycle : cycle + 24'd100000;
   end
 
+  assign reader_held = sent_bytes >= reader_hold_from && sent_bytes < reader_hold_to;
+
   always @(posedge clk) begin
-    seg_ready <= ($urandom_range(0, 99) < ready_percent);
+    seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
     random_nak_ready <= ($urandom_range(0, 99) < 90);
   end
 
