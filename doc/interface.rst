@@ -472,6 +472,8 @@ A segment's 4-bit round is extended to the latest round r at or below the curren
 
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
+A cell carries only the low two bits of its round, so the release unit counts it to the round that holds its round slot. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
+
 Receive path delay
 ~~~~~~~~~~~~~~~~~~
 

@@ -2,7 +2,8 @@
 // (round slot, patch slot) and the full round of each round slot. Cells that
 // arrive before their round's cut-off go to the cell store and update the
 // entry. Cells after the cut-off are freed at once, and the first one that
-// carries a patch round's final information raises one late beat.
+// carries a patch round's final information raises one late beat. A round
+// slot belongs to its new round from the cycle of that round's strobe on.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_table
@@ -32,10 +33,22 @@ module ksc_rx_release_table
   localparam int unsigned Lists = KSC_RELEASE_LISTS;
   localparam int unsigned ListW = KSC_RELEASE_LIST_W;
 
-  // Arrival stage
+  // Arrival stage. In the cycle of a strobe, closed_i still shows the cut-off
+  // of the round that is leaving the slot, so a cell for the opening slot is
+  // taken as on time for the new round.
+  logic [KSC_ROUND_SLOT_W-1:0] open_slot;
+  logic [Rounds-1:0] opening_slot;
+  logic [Rounds-1:0] cut_passed;
   logic cell_valid_q;
   ksc_cell_t cell_q;
   logic late_q;
+
+  assign open_slot = round_i[KSC_ROUND_SLOT_W-1:0];
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_cut_passed
+    assign opening_slot[s] = strobe_i && (open_slot == KSC_ROUND_SLOT_W'(s));
+    assign cut_passed[s]   = closed_i[s] && !opening_slot[s];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,7 +59,7 @@ module ksc_rx_release_table
       cell_valid_q <= cell_valid_i;
       if (cell_valid_i) begin
         cell_q <= cell_i;
-        late_q <= closed_i[cell_i.tag.round_slot];
+        late_q <= cut_passed[cell_i.tag.round_slot];
       end
     end
   end
@@ -71,9 +84,6 @@ module ksc_rx_release_table
 
   // Round of each round slot
   logic [Rounds-1:0][KSC_ROUND_W-1:0] round_q;
-  logic [KSC_ROUND_SLOT_W-1:0] open_slot;
-
-  assign open_slot = round_i[KSC_ROUND_SLOT_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,14 +106,14 @@ module ksc_rx_release_table
       (Lists'(1) << late_scan_list_q) : '0;
 
   for (genvar l = 0; l < Lists; l++) begin : gen_entry
-    localparam logic [KSC_ROUND_SLOT_W-1:0] RoundSlot = KSC_ROUND_SLOT_W'(l / KSC_SLOTS);
+    localparam int unsigned RoundSlot = l / KSC_SLOTS;
 
     logic opening;
     logic hit;
     ksc_release_entry_t entry_d;
     logic late_pending_d;
 
-    assign opening = strobe_i && (open_slot == RoundSlot);
+    assign opening = opening_slot[RoundSlot];
     assign hit = cell_valid_q && (list == ListW'(l));
 
     always_comb begin
@@ -220,5 +230,13 @@ module ksc_rx_release_table
                             )) |-> !(entry_q[list].final_seen && ksc_release_is_data(
                             entry_q[list].status)))
   `KSC_ASSERT(LateTakenWhileOffered, late_taken_i |-> late_valid_o)
+  `KSC_ASSERT(NoCellAfterLateBeat, on_time |-> !entry_q[list].late_sent)
+
+  // Cells of one round see its cut-off pass once: never late before it, never
+  // on time after it, until the slot opens for the next round
+  for (genvar s = 0; s < Rounds; s++) begin : gen_cut_checks
+    `KSC_ASSERT(CutPassesOnlyAtOpening, $fell(cut_passed[s]) |-> opening_slot[s])
+    `KSC_ASSERT(OpenedRoundBeforeCut, opening_slot[s] |=> !closed_i[s])
+  end
 
 endmodule

@@ -847,6 +847,28 @@ module tb_ksc_rx_release;
         end
         send_data(round_number, 1, $urandom_range(30, 0), 1'b0, ts + 70, 1);
       end
+      "opening": begin
+        longint next_ts;
+        int kind;
+        // One cell of the next round in the very cycle its slot opens, taking
+        // turns between a final cell, the first of three defect cells, an
+        // erasure and the first bitmap cell
+        next_ts = ts + period;
+        if (index + 1 < gen_rounds) begin
+          ts_of[round_number+1] = next_ts;
+          kind = (index + 1) % 4;
+          unique case (kind)
+            0: send_data(round_number + 1, 0, 0, 1'b0, next_ts, 1);
+            1: send_data(round_number + 1, 1, 9, 1'b0, next_ts, 1);
+            2: send_status(round_number + 1, 2, random_erasure(), next_ts);
+            default: send_data(round_number + 1, 3, $urandom_range(30, 1), 1'b0, next_ts, 1);
+          endcase
+        end
+        // Slot 4 starts on time and its final cell lands in the cycle before
+        // the next strobe
+        send_data(round_number, 4, 9, 1'b0, ts + 21, (period - 22) / 2);
+        send_data(round_number, 9, $urandom_range(20, 0), 1'b0, ts + 4 + $urandom_range(60, 0), 1);
+      end
       "stall": begin
         for (int slot = 0; slot < 6; slot++) begin
           send_data(round_number, slot, $urandom_range(40, 10), 1'b0, ts + 4 + 12 * slot, 1);
@@ -860,6 +882,16 @@ module tb_ksc_rx_release;
   always @(posedge clk) begin
     if (rst_n && strobe) begin
       generate_round(round_count, now);
+    end
+  end
+
+  // Cells that reached the port in the cycle their round slot opened
+  int opening_cells;
+
+  always @(posedge clk) begin
+    if (rst_n && strobe && cell_valid &&
+        drive_cell.tag.round_slot == round[KSC_ROUND_SLOT_W-1:0]) begin
+      opening_cells++;
     end
   end
 
@@ -954,6 +986,14 @@ module tb_ksc_rx_release;
         map_slot(5, 1, 7, 12, 1'b1);
         map_slot(8, 2, 0, 4, 1'b1);
       end
+      "opening": begin
+        map_slot(0, 0, 0, 2, 1'b0);
+        map_slot(1, 1, 4, 5, 1'b0);
+        map_slot(2, 2, 1, 3, 1'b0);
+        map_slot(3, 3, 9, 4, 1'b1);
+        map_slot(4, 4, 2, 6, 1'b0);
+        map_slot(9, 5, 7, 8, 1'b0);
+      end
       "stall": begin
         latency = 250;
         gen_rounds = 14;
@@ -986,6 +1026,7 @@ module tb_ksc_rx_release;
     prev_valid = 1'b0;
     prev_taken = 1'b0;
     min_free = int'(Depth);
+    opening_cells = 0;
     model_erasures = 0;
     model_budget = 0;
     model_groups = 0;
@@ -1061,6 +1102,10 @@ module tb_ksc_rx_release;
            model_groups
            ));
     end
+    if (scenario == "opening" && opening_cells != gen_rounds - 1) begin
+      fail($sformatf(
+           "%0d cells in a slot's opening cycle, %0d planned", opening_cells, gen_rounds - 1));
+    end
     if (!stall_allowed && counted[PCNT_STALL_DROPS] != 0) begin
       fail($sformatf("STALL_DROPS %0d without a stall", counted[PCNT_STALL_DROPS]));
     end
@@ -1083,6 +1128,8 @@ module tb_ksc_rx_release;
              ) ? records_seen[int'(REC_OVERFLOW)] : 0));
     $display("  data beats %0d, groups delivered %0d, cut by a release word %0d", data_beats,
              groups_delivered, groups_cut);
+    $display("  cells in their slot's opening cycle %0d, late beats %0d", opening_cells,
+             late_beats);
     $display(
         "  counters: FAULT_CYCLES %0d STALL_DROPS %0d LATE %0d ERASURES %0d DELIVERED %0d BUDGET %0d",
         counted[PCNT_FAULT_CYCLES], counted[PCNT_STALL_DROPS], counted[PCNT_LATE],
