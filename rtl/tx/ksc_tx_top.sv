@@ -173,7 +173,33 @@ module ksc_tx_top
   assign unused_discard = discard;
 
   // Assertions
+`ifndef SYNTHESIS
+  // A run from a random state whose synchronized reset starts low sees no
+  // falling reset edge, so the simulator keeps the flops random until the
+  // first clock edge, where silicon has already cleared them. The reset check
+  // therefore starts at the second edge.
+  logic first_edge;
+
+  initial begin
+    first_edge = 1'b1;
+  end
+
+  always @(posedge clk_i) begin
+    first_edge <= 1'b0;
+  end
+
+  // Idle lanes and no return-lane message taken
+  logic lanes_idle;
+  logic return_taken;
+
+  assign lanes_idle   = phy_tx_data_o == {KSC_NUM_LANES{KSC_IDLE_BYTE}};
+  assign return_taken = nak_valid || wr_valid || lane_valid;
+`endif
+
   `KSC_ASSERT_KNOWN_CLK(ReadyKnown, s_axis_tready_o, clk_i, rst_n)
   `KSC_ASSERT_KNOWN_CLK(PhyKnown, phy_tx_data_o, clk_i, rst_n)
+  `KSC_ASSERT_CLK(QuietInReset,
+                  !rst_n && !first_edge |-> !s_axis_tready_o && lanes_idle && !return_taken, clk_i,
+                  1'b1)
 
 endmodule
