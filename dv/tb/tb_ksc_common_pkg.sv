@@ -1,4 +1,5 @@
-// Shared testbench references: the link codes by long division and the APB requester's phases
+// Shared testbench references: the link codes by long division, the APB requester's phases and
+// the error count of a unit testbench
 package tb_ksc_common_pkg;
 
   // Header CRC-7, x^7 + x^3 + 1, over the 33 header bits
@@ -86,6 +87,31 @@ package tb_ksc_common_pkg;
     request = setup;
     request.enable = 1'b1;
     return request;
+  endfunction
+
+  // Wait limit of an access phase that waits for PREADY as long as it takes
+  localparam int unsigned TB_APB_NO_LIMIT = 32'hFFFF_FFFF;
+
+  // Checks of a unit testbench, the failed ones and its closing lines
+  int tb_checks = 0;
+  int tb_errors = 0;
+
+  function automatic void tb_check(input bit ok, input string what);
+    tb_checks++;
+    if (!ok) begin
+      tb_errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endfunction
+
+  function automatic void tb_finish();
+    $display("tb: %0d checks, %0d failed", tb_checks, tb_errors);
+    if (tb_errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", tb_errors);
+    end
+    $finish;
   endfunction
 
 endpackage

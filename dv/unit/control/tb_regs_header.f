@@ -1,4 +1,7 @@
 -f rtl/rx.f
 rtl/tx/ksc_tx_regs.sv
 dv/unit/control/regs_header_dpi.c
+dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
+dv/tb/tb_ksc_apb_if.sv
 dv/unit/control/tb_regs_header.sv

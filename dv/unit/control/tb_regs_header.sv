@@ -7,6 +7,7 @@ module tb_regs_header;
 
   import ksc_pkg::*;
   import ksc_rx_control_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   parameter int unsigned NUM_LINKS = 8;
   parameter int unsigned NUM_PORTS = 8;
@@ -31,15 +32,6 @@ module tb_regs_header;
   localparam int KindLaneShift = 7;
   localparam int KindTxPatch = 8;
 
-  int errors;
-
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $display("ERROR %0t: %s", $time, what);
-    end
-  endtask
-
   // ---------------------------------------------------------------------------
   // Header values by name
   // ---------------------------------------------------------------------------
@@ -54,13 +46,12 @@ module tb_regs_header;
   // Looks a name up in the header and compares it with the RTL's value
   task automatic expect_value(input string name, input longint value);
     if (!header.exists(name)) begin
-      errors++;
-      $display("ERROR: %s is missing from the header", name);
+      tb_check(1'b0, {name, " is missing from the header"});
       return;
     end
     compared[name] = 1'b1;
-    check(header[name] == value, $sformatf(
-          "%s is 0x%0h in the header and 0x%0h in the RTL", name, header[name], value));
+    tb_check(header[name] == value, $sformatf(
+             "%s is 0x%0h in the header and 0x%0h in the RTL", name, header[name], value));
   endtask
 
   // A field as SHIFT, WIDTH and MASK
@@ -91,7 +82,7 @@ module tb_regs_header;
     for (int i = 0; i < ksc_header_count(); i++) begin
       string name;
       name = ksc_header_name(i);
-      check(!header.exists(name), {"header name listed twice: ", name});
+      tb_check(!header.exists(name), {"header name listed twice: ", name});
       header[name] = ksc_header_value(i);
     end
 
@@ -194,8 +185,8 @@ module tb_regs_header;
           ) inside {"DROPS_SHIFT", "DROPS_WIDTH", "DROPS_MASK"})) begin
         compared[name] = 1'b1;
         if (name.substr(name.len() - 5, name.len() - 1) == "_MASK") begin
-          check((header[name] & ~field_mask(KSC_TX_STATUS_FLAGS_LSB, KSC_TX_STATUS_FLAGS_W)) == 0, {
-                name, " lies outside STATUS payload byte 0"});
+          tb_check((header[name] & ~field_mask(KSC_TX_STATUS_FLAGS_LSB, KSC_TX_STATUS_FLAGS_W
+                   )) == 0, {name, " lies outside STATUS payload byte 0"});
         end
       end
     end
@@ -297,7 +288,7 @@ module tb_regs_header;
 
     // Every name in the header has been compared
     foreach (header[name]) begin
-      check(compared.exists(name), {"header name not compared with the RTL: ", name});
+      tb_check(compared.exists(name), {"header name not compared with the RTL: ", name});
     end
     $display("tb: %0d header names compared", header.num());
   endtask
@@ -308,19 +299,18 @@ module tb_regs_header;
 
   logic clk;
   logic rst_n;
+
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
+
+  tb_ksc_apb_if apb (.clk_i(clk));
+
   logic round_strobe;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0][7:0] phy_rx_data;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0] phy_rx_valid;
   logic [NUM_LINKS-1:0][7:0] ret_tx_data;
-  logic [KSC_APB_ADDR_W-1:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
   logic [NUM_PORTS-1:0] tvalid;
   logic [NUM_PORTS-1:0][KSC_WORD_W-1:0] tdata;
   ksc_port_user_t [NUM_PORTS-1:0] tuser;
@@ -337,16 +327,16 @@ module tb_regs_header;
       .phy_rx_data_i  (phy_rx_data),
       .phy_rx_valid_i (phy_rx_valid),
       .ret_tx_data_o  (ret_tx_data),
-      .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (3'b000),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
+      .paddr_i        (apb.request.addr),
+      .psel_i         (apb.request.sel),
+      .penable_i      (apb.request.enable),
+      .pwrite_i       (apb.request.write),
+      .pwdata_i       (apb.request.wdata),
+      .pstrb_i        (apb.request.strb),
+      .pprot_i        (apb.request.prot),
+      .prdata_o       (apb.response.rdata),
+      .pready_o       (apb.response.ready),
+      .pslverr_o      (apb.response.slverr),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i('1),
       .m_axis_tdata_o (tdata),
@@ -355,58 +345,42 @@ module tb_regs_header;
       .irq_o          (irq)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1.389 clk = !clk;
-  end
-
   longint cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
 
-  task automatic apb(input bit write, input int unsigned address, input logic [31:0] data,
-                     output logic [31:0] rdata, output logic error);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = KSC_APB_ADDR_W'(address);
-    pwdata = data;
-    pstrb = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.1;
-    while (pready !== 1'b1) begin
-      @(negedge clk);
-      #0.1;
-    end
-    rdata = prdata;
-    error = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+  task automatic apb_transfer(input bit write, input int unsigned address, input logic [31:0] data,
+                              output logic [31:0] rdata, output logic error);
+    tb_apb_response_t answer;
+    int unsigned waits;
+    apb.setup(write, KSC_APB_ADDR_W'(address), data, 4'hF);
+    apb.access(TB_APB_NO_LIMIT, answer, waits);
+    rdata = answer.rdata;
+    error = answer.slverr;
+    apb.finish();
   endtask
 
   task automatic apb_write(input int unsigned address, input logic [31:0] data);
     logic [31:0] rdata;
     logic error;
-    apb(1'b1, address, data, rdata, error);
-    check(error === 1'b0, $sformatf("write of 0x%08h to 0x%03h refused", data, address));
+    apb_transfer(1'b1, address, data, rdata, error);
+    tb_check(error === 1'b0, $sformatf("write of 0x%08h to 0x%03h refused", data, address));
   endtask
 
   task automatic apb_read(input int unsigned address, output logic [31:0] rdata);
     logic error;
-    apb(1'b0, address, '0, rdata, error);
-    check(error === 1'b0, $sformatf("read of 0x%03h refused", address));
+    apb_transfer(1'b0, address, '0, rdata, error);
+    tb_check(error === 1'b0, $sformatf("read of 0x%03h refused", address));
   endtask
 
   task automatic expect_read(input int unsigned address, input longint value, input string what);
     logic [31:0] rdata;
     apb_read(address, rdata);
-    check(rdata === 32'(value), $sformatf(
-          "%s (0x%03h) reads 0x%08h, the header gives 0x%08h", what, address, rdata, 32'(value)));
+    tb_check(rdata === 32'(value), $sformatf(
+             "%s (0x%03h) reads 0x%08h, the header gives 0x%08h", what, address, rdata, 32'(value)
+             ));
   endtask
 
   function automatic longint h(input string name);
@@ -445,8 +419,9 @@ module tb_regs_header;
     // The cycle counter runs from 0 at the synchronized release, which comes
     // two or three edges after the reset input rises
     apb_read(h("KSC_RX_REG_CYCLE"), rdata);
-    check(rdata <= 32'(cycle - release_cycle) && rdata + 6 >= 32'(cycle - release_cycle), $sformatf(
-          "CYCLE reads %0d, %0d cycles after the release", rdata, cycle - release_cycle));
+    tb_check(rdata <= 32'(cycle - release_cycle) && rdata + 6 >= 32'(cycle - release_cycle),
+             $sformatf("CYCLE reads %0d, %0d cycles after the release", rdata, cycle - release_cycle
+             ));
 
     for (int link = 0; link < NUM_LINKS; link++) begin
       for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
@@ -475,19 +450,20 @@ module tb_regs_header;
 
     // The indexed addresses also agree with the RTL at every index
     for (int link = 0; link < NUM_LINKS; link++) begin
-      check(ksc_header_address(KindMap, link, 5) == KSC_REG_MAP_BASE + 4 * (16 * link + 5),
-            "map address");
-      check(ksc_header_address(KindLinkCnt, link, 3
-            ) == KSC_REG_LINK_CNT_BASE + KSC_LINK_CNT_STRIDE * link + 12, "link counter address");
-      check(ksc_header_address(KindLaneShift, link, 0) == KSC_NUM_LANES * link, "lane shift");
+      tb_check(ksc_header_address(KindMap, link, 5) == KSC_REG_MAP_BASE + 4 * (16 * link + 5),
+               "map address");
+      tb_check(ksc_header_address(KindLinkCnt, link, 3
+               ) == KSC_REG_LINK_CNT_BASE + KSC_LINK_CNT_STRIDE * link + 12,
+               "link counter address");
+      tb_check(ksc_header_address(KindLaneShift, link, 0) == KSC_NUM_LANES * link, "lane shift");
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      check(ksc_header_address(KindPortCnt, port, 2
-            ) == KSC_REG_PORT_CNT_BASE + KSC_PORT_CNT_STRIDE * port + 8, "port counter address");
+      tb_check(ksc_header_address(KindPortCnt, port, 2
+               ) == KSC_REG_PORT_CNT_BASE + KSC_PORT_CNT_STRIDE * port + 8, "port counter address");
     end
     for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
-      check(ksc_header_address(KindTxPatch, patch, 0) == KSC_TX_REG_PATCH_BASE + patch,
-            "transmit patch address");
+      tb_check(ksc_header_address(KindTxPatch, patch, 0) == KSC_TX_REG_PATCH_BASE + patch,
+               "transmit patch address");
     end
   endtask
 
@@ -524,24 +500,25 @@ module tb_regs_header;
     apb_write(h("KSC_RX_REG_LANE_CFG"), put("KSC_RX_LANE_CFG_BAD", 5) | put(
               "KSC_RX_LANE_CFG_GOOD", 10) | put("KSC_RX_LANE_CFG_INVALID", 8'h3C));
     @(negedge clk);
-    check(
+    tb_check(
         u_dut.u_control.cfg_o.bad_markers == 5 && u_dut.u_control.cfg_o.good_markers == 10 &&
               u_dut.u_control.cfg_o.invalid_cycles == 8'h3C,
         "LANE_CFG fields");
     apb_write(h("KSC_RX_REG_VOQ_CAP"), put("KSC_RX_VOQ_CAP_VALUE", 9'h15A));
     @(negedge clk);
-    check(u_dut.u_control.cfg_o.voq_cap == 9'h15A, "VOQ_CAP field");
+    tb_check(u_dut.u_control.cfg_o.voq_cap == 9'h15A, "VOQ_CAP field");
     apb_write(ksc_header_address(KindMap, 1, 6), put("KSC_RX_MAP_ENABLE", 1) | put(
               "KSC_RX_MAP_BITMAP", 0) | put("KSC_RX_MAP_SLOT", 4'hB) | put("KSC_RX_MAP_PORT", 3'h5
               ));
     @(negedge clk);
     entry = u_dut.u_control.u_map.staged_q[1][6];
-    check(entry.enable && !entry.bitmap && entry.slot == 4'hB && entry.port == 3'h5,
-          "map entry fields");
+    tb_check(entry.enable && !entry.bitmap && entry.slot == 4'hB && entry.port == 3'h5,
+             "map entry fields");
     apb_write(ksc_header_address(KindMap, 1, 6), put("KSC_RX_MAP_BITMAP", 1));
     @(negedge clk);
     entry = u_dut.u_control.u_map.staged_q[1][6];
-    check(!entry.enable && entry.bitmap && entry.slot == 0 && entry.port == 0, "map bitmap field");
+    tb_check(!entry.enable && entry.bitmap && entry.slot == 0 && entry.port == 0,
+             "map bitmap field");
     apb_write(ksc_header_address(KindMap, 1, 6), 0);
     apb_write(ksc_header_address(KindMap, NUM_LINKS - 1, 15), 0);
 
@@ -570,7 +547,7 @@ module tb_regs_header;
                 "KSC_RX_COMMIT_REFUSED_MASK"), "COMMIT after a refusal");
     expect_read(h("KSC_RX_REG_IRQ_STATUS"), 64'd1 << h("KSC_RX_IRQ_CONFIG_ERROR_SHIFT"),
                 "IRQ_STATUS after a refused commit");
-    check(irq === 1'b1, "irq_o with the configuration error enabled");
+    tb_check(irq === 1'b1, "irq_o with the configuration error enabled");
     apb_write(h("KSC_RX_REG_IRQ_STATUS"), 64'd1 << h("KSC_RX_IRQ_CONFIG_ERROR_SHIFT"));
     apb_write(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"));
     apb_write(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0051));
@@ -592,21 +569,21 @@ module tb_regs_header;
     apb_read(ksc_header_address(KindFwdStatus, 0, 0), rdata);
     value = put("KSC_RX_FWD_STATUS_BUSY", 1) | put("KSC_RX_FWD_STATUS_TAG", 1) |
         put("KSC_RX_FWD_STATUS_ATTEMPTS", 1);
-    check(rdata === 32'(value), $sformatf("FWD_STATUS of a write in flight reads 0x%08h", rdata));
+    tb_check(rdata === 32'(value), $sformatf("FWD_STATUS of a write in flight reads 0x%08h", rdata
+             ));
     repeat (200) @(negedge clk);
     apb_read(ksc_header_address(KindFwdStatus, 0, 0), rdata);
     value = put("KSC_RX_FWD_STATUS_FAILED", 1) | put("KSC_RX_FWD_STATUS_TAG", 1) |
         put("KSC_RX_FWD_STATUS_ATTEMPTS", 2);
-    check(rdata === 32'(value), $sformatf("FWD_STATUS of a failed write reads 0x%08h", rdata));
+    tb_check(rdata === 32'(value), $sformatf("FWD_STATUS of a failed write reads 0x%08h", rdata));
     apb_read(h("KSC_RX_REG_IRQ_STATUS"), rdata);
-    check(rdata[h("KSC_RX_IRQ_FWD_FAIL_SHIFT")] === 1'b1, "IRQ_STATUS after a failed write");
+    tb_check(rdata[h("KSC_RX_IRQ_FWD_FAIL_SHIFT")] === 1'b1, "IRQ_STATUS after a failed write");
   endtask
 
   // ---------------------------------------------------------------------------
   // Transmit register file through its write port
   // ---------------------------------------------------------------------------
 
-  logic tx_rst_n;
   logic tx_valid;
   logic [KSC_TAG_W-1:0] tx_tag;
   logic [KSC_TX_ADDR_W-1:0] tx_addr;
@@ -619,7 +596,7 @@ module tb_regs_header;
 
   ksc_tx_regs u_tx_regs (
       .clk_i       (clk),
-      .rst_ni      (tx_rst_n),
+      .rst_ni      (rst_n),
       .wr_valid_i  (tx_valid),
       .wr_tag_i    (tx_tag),
       .wr_addr_i   (tx_addr),
@@ -641,23 +618,23 @@ module tb_regs_header;
     @(negedge clk);
     tx_valid = 1'b0;
     while (ack_valid !== 1'b1) @(negedge clk);
-    check(ack_tag == tx_tag && ack_status == 8'(h(status)), $sformatf(
-          "write to transmit register 0x%02h answered %0d, the header gives %s",
-          address,
-          ack_status,
-          status
-          ));
+    tb_check(ack_tag == tx_tag && ack_status == 8'(h(status)), $sformatf(
+             "write to transmit register 0x%02h answered %0d, the header gives %s",
+             address,
+             ack_status,
+             status
+             ));
     @(negedge clk);
   endtask
 
   task automatic check_tx_view();
     longint patch_value;
 
-    check(tx_cfg.enable == h("KSC_TX_CTRL_RESET"), "transmit CTRL reset");
-    check(tx_cfg.send_deadline == h("KSC_TX_SEND_DEADLINE_RESET"), "SEND_DEADLINE reset");
-    check(tx_cfg.retry_horizon == h("KSC_TX_RETRY_HORIZON_RESET"), "RETRY_HORIZON reset");
-    check(tx_cfg.switch_round == h("KSC_TX_COMMIT_RESET"), "transmit COMMIT reset");
-    check(tx_cfg.patch_new == '0 && tx_cfg.patch_old == '0, "PATCH_CFG reset");
+    tb_check(tx_cfg.enable == h("KSC_TX_CTRL_RESET"), "transmit CTRL reset");
+    tb_check(tx_cfg.send_deadline == h("KSC_TX_SEND_DEADLINE_RESET"), "SEND_DEADLINE reset");
+    tb_check(tx_cfg.retry_horizon == h("KSC_TX_RETRY_HORIZON_RESET"), "RETRY_HORIZON reset");
+    tb_check(tx_cfg.switch_round == h("KSC_TX_COMMIT_RESET"), "transmit COMMIT reset");
+    tb_check(tx_cfg.patch_new == '0 && tx_cfg.patch_old == '0, "PATCH_CFG reset");
 
     tx_write(h("KSC_TX_REG_CTRL"), put("KSC_TX_CTRL_ENABLE", 1), "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_SEND_DEADLINE"), put("KSC_TX_SEND_DEADLINE_VALUE", 16'hA5C3),
@@ -668,13 +645,13 @@ module tb_regs_header;
         put("KSC_TX_PATCH_MODE", h("KSC_TX_MODE_SPARSE")) | put("KSC_TX_PATCH_HISTORY_RESET", 1);
     tx_write(ksc_header_address(KindTxPatch, 3, 0), patch_value, "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_COMMIT"), put("KSC_TX_COMMIT_ROUND", 16'h1234), "KSC_TX_ACK_DONE");
-    check(tx_cfg.enable && tx_cfg.send_deadline == 16'hA5C3 && tx_cfg.retry_horizon == 16'h3C5A,
-          "transmit CTRL, SEND_DEADLINE and RETRY_HORIZON fields");
-    check(
+    tb_check(tx_cfg.enable && tx_cfg.send_deadline == 16'hA5C3 && tx_cfg.retry_horizon == 16'h3C5A,
+             "transmit CTRL, SEND_DEADLINE and RETRY_HORIZON fields");
+    tb_check(
         tx_cfg.patch_new[3].enable && tx_cfg.patch_new[3].distance == 5 &&
               tx_cfg.patch_new[3].comp_mode == COMP_SPARSE && tx_cfg.patch_new[3].history_reset,
         "PATCH_CFG fields");
-    check(tx_cfg.switch_round == 16'h1234 && tx_cfg.switch_valid, "transmit COMMIT field");
+    tb_check(tx_cfg.switch_round == 16'h1234 && tx_cfg.switch_valid, "transmit COMMIT field");
 
     tx_write(8'h03, 0, "KSC_TX_ACK_UNKNOWN");
     tx_write(ksc_header_address(KindTxPatch, 4, 0), put("KSC_TX_PATCH_ENABLE", 1),
@@ -687,19 +664,10 @@ module tb_regs_header;
   // ---------------------------------------------------------------------------
 
   initial begin
-    errors = 0;
     cycle = 0;
-    rst_n = 1'b0;
-    tx_rst_n = 1'b0;
     round_strobe = 1'b0;
     phy_rx_data = '1;
     phy_rx_valid = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
     tx_valid = 1'b0;
     tx_tag = '0;
     tx_addr = '0;
@@ -708,20 +676,13 @@ module tb_regs_header;
 
     compare_names();
 
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    tx_rst_n = 1'b1;
+    u_clock.release_reset(4);
     release_cycle = cycle;
     check_tx_view();
     check_reset_values();
     check_fields();
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_finish();
   end
 
 endmodule

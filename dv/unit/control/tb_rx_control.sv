@@ -16,11 +16,14 @@ module tb_rx_control;
 
   logic clk;
   logic rst_n;
-  int errors;
+
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
 
   // APB
-  tb_apb_request_t apb_request;
-  tb_apb_response_t apb_response;
+  tb_ksc_apb_if apb (.clk_i(clk));
   logic irq;
 
   // Timebase
@@ -84,16 +87,16 @@ module tb_rx_control;
   ) u_control (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .paddr_i            (apb_request.addr),
-      .psel_i             (apb_request.sel),
-      .penable_i          (apb_request.enable),
-      .pwrite_i           (apb_request.write),
-      .pwdata_i           (apb_request.wdata),
-      .pstrb_i            (apb_request.strb),
-      .pprot_i            (apb_request.prot),
-      .prdata_o           (apb_response.rdata),
-      .pready_o           (apb_response.ready),
-      .pslverr_o          (apb_response.slverr),
+      .paddr_i            (apb.request.addr),
+      .psel_i             (apb.request.sel),
+      .penable_i          (apb.request.enable),
+      .pwrite_i           (apb.request.write),
+      .pwdata_i           (apb.request.wdata),
+      .pstrb_i            (apb.request.strb),
+      .pprot_i            (apb.request.prot),
+      .prdata_o           (apb.response.rdata),
+      .pready_o           (apb.response.ready),
+      .pslverr_o          (apb.response.slverr),
       .irq_o              (irq),
       .cycle_i            (cycle),
       .round_i            (round),
@@ -125,59 +128,47 @@ module tb_rx_control;
       .decoder_fault_i    (decoder_fault)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1.389 clk = !clk;
-  end
-
   // ---------------------------------------------------------------------------
   // Checks and APB transfers
   // ---------------------------------------------------------------------------
 
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $display("ERROR %0t: %s", $time, what);
-    end
-  endtask
-
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(negedge clk);
-    apb_request = apb_setup(write, addr, data, strb);
+  // Every transfer must complete without a wait state
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    tb_apb_response_t answer;
+    int unsigned waits;
+    apb.setup(write, addr, data, strb);
     snapshot_counters();
-    @(negedge clk);
-    apb_request = apb_access(apb_request);
-    #0.1;
-    check(apb_response.ready === 1'b1, "pready low in the access phase");
-    rdata = apb_response.rdata;
-    err   = apb_response.slverr;
+    apb.access(0, answer, waits);
+    tb_check(answer.ready === 1'b1, "pready low in the access phase");
+    rdata = answer.rdata;
+    err   = answer.slverr;
     @(posedge clk);
     #0.1;
-    apb_request = apb_idle();
+    apb.request = apb_idle();
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, input bit expect_err);
     logic [31:0] rdata;
     logic err;
-    apb(1'b1, addr, data, 4'hF, rdata, err);
-    check(err === expect_err, $sformatf(
-          "write 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
+    apb_transfer(1'b1, addr, data, 4'hF, rdata, err);
+    tb_check(err === expect_err, $sformatf(
+             "write 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] value, input bit expect_err);
     logic err;
-    apb(1'b0, addr, '0, 4'h0, value, err);
-    check(err === expect_err, $sformatf(
-          "read 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
+    apb_transfer(1'b0, addr, '0, 4'h0, value, err);
+    tb_check(err === expect_err, $sformatf(
+             "read 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
   endtask
 
   task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask);
     logic [31:0] value;
     read_reg(addr, value, 1'b0);
-    check((value & mask) === (expected & mask), $sformatf(
-          "read 0x%03h: 0x%08h, expected 0x%08h (mask 0x%08h)", addr, value, expected, mask));
+    tb_check((value & mask) === (expected & mask), $sformatf(
+             "read 0x%03h: 0x%08h, expected 0x%08h (mask 0x%08h)", addr, value, expected, mask));
   endtask
 
   logic [KSC_CYCLE_W-1:0] last_strobe_cycle;
@@ -239,8 +230,8 @@ module tb_rx_control;
     logic [NumCounters-1:0] inc;
     inc   = {port_count, link_count};
     clear = -1;
-    if (apb_request.sel && apb_request.enable && apb_request.write && apb_request.strb == 4'hF)
-      clear = counter_of_address(apb_request.addr);
+    if (apb.request.sel && apb.request.enable && apb.request.write && apb.request.strb == 4'hF)
+      clear = counter_of_address(apb.request.addr);
     for (int k = 0; k < NumCounters; k++) begin
       if (k == clear) begin
         model_count[k] = 0;
@@ -269,8 +260,9 @@ module tb_rx_control;
   task automatic check_counter(input int unsigned k);
     logic [31:0] value;
     read_reg(counter_address(k), value, 1'b0);
-    check(value === 32'(snapshot[k]), $sformatf(
-          "counter %0d at 0x%03h: %0d, expected %0d", k, counter_address(k), value, snapshot[k]));
+    tb_check(value === 32'(snapshot[k]), $sformatf(
+             "counter %0d at 0x%03h: %0d, expected %0d", k, counter_address(k), value, snapshot[k]
+             ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -378,10 +370,10 @@ module tb_rx_control;
       expect_reg(12'('h40C + 16 * l), 32'd0, '1);
     end
     for (int k = 0; k < NumCounters; k++) check_counter(k);
-    check(cfg.enable == 1'b0 && cfg.period == 13'd360 && cfg.latency == 14'd1024,
-          "cfg after reset");
-    check(version == '0 && slot_valid == '0, "no version after reset");
-    check(irq == 1'b0, "irq after reset");
+    tb_check(cfg.enable == 1'b0 && cfg.period == 13'd360 && cfg.latency == 14'd1024,
+             "cfg after reset");
+    tb_check(version == '0 && slot_valid == '0, "no version after reset");
+    tb_check(irq == 1'b0, "irq after reset");
   endtask
 
   task automatic test_access_rules();
@@ -389,7 +381,7 @@ module tb_rx_control;
     logic err;
     // Unmapped and misaligned reads
     read_reg(12'h03C, value, 1'b1);
-    check(value == 0, "unmapped read returns 0");
+    tb_check(value == 0, "unmapped read returns 0");
     read_reg(12'h0FC, value, 1'b1);
     read_reg(12'h006, value, 1'b1);
     read_reg(12'(32'h100 + 64 * NUM_LINKS), value, 1'b1);
@@ -408,33 +400,33 @@ module tb_rx_control;
     write_reg(12'h03C, 32'h1, 1'b1);
     expect_reg(KSC_REG_ID, 32'h4B53_4331, '1);
     // Partial strobes are refused and change nothing
-    apb(1'b1, KSC_REG_PERIOD, 32'd500, 4'h3, value, err);
-    check(err === 1'b1, "partial strobe write answered without pslverr");
+    apb_transfer(1'b1, KSC_REG_PERIOD, 32'd500, 4'h3, value, err);
+    tb_check(err === 1'b1, "partial strobe write answered without pslverr");
     expect_reg(KSC_REG_PERIOD, 32'd360, '1);
-    apb(1'b1, KSC_REG_CTRL, 32'd1, 4'h0, value, err);
-    check(err === 1'b1, "zero strobe write answered without pslverr");
+    apb_transfer(1'b1, KSC_REG_CTRL, 32'd1, 4'h0, value, err);
+    tb_check(err === 1'b1, "zero strobe write answered without pslverr");
     expect_reg(KSC_REG_CTRL, 32'd0, '1);
     // Read and write back of every RW field
     write_reg(KSC_REG_CTRL, 32'hFFFF_FFFF, 1'b0);
     expect_reg(KSC_REG_CTRL, 32'd1, '1);
-    check(cfg.enable, "cfg enable");
+    tb_check(cfg.enable, "cfg enable");
     write_reg(KSC_REG_PERIOD, 32'hFFFF_F123, 1'b0);
     expect_reg(KSC_REG_PERIOD, 32'h1123, '1);
     write_reg(KSC_REG_LATENCY, 32'hFFFF_F123, 1'b0);
     expect_reg(KSC_REG_LATENCY, 32'h3123, '1);
     write_reg(KSC_REG_RETRY_BUDGET, 32'hABCD_1234, 1'b0);
     expect_reg(KSC_REG_RETRY_BUDGET, 32'h1234, '1);
-    check(cfg.retry_budget == 16'h1234, "cfg retry budget");
+    tb_check(cfg.retry_budget == 16'h1234, "cfg retry budget");
     write_reg(KSC_REG_LANE_CFG, 32'hFFFF_A5C7, 1'b0);
     expect_reg(KSC_REG_LANE_CFG, 32'hA5C7, '1);
-    check(cfg.bad_markers == 4'h7 && cfg.good_markers == 4'hC && cfg.invalid_cycles == 8'hA5,
-          "cfg lane");
+    tb_check(cfg.bad_markers == 4'h7 && cfg.good_markers == 4'hC && cfg.invalid_cycles == 8'hA5,
+             "cfg lane");
     write_reg(KSC_REG_LANE_ALLOW, 32'h5555_5555, 1'b0);
     expect_reg(KSC_REG_LANE_ALLOW, 32'((64'h5555_5555) & ((64'd1 << (2 * NUM_LINKS)) - 1)), '1);
-    check(lane_allow[0] == 2'b01, "lane allow out");
+    tb_check(lane_allow[0] == 2'b01, "lane allow out");
     write_reg(KSC_REG_VOQ_CAP, 32'hFFFF_FE10, 1'b0);
     expect_reg(KSC_REG_VOQ_CAP, 32'h010, '1);
-    check(cfg.voq_cap == 9'h010, "cfg voq cap");
+    tb_check(cfg.voq_cap == 9'h010, "cfg voq cap");
     write_reg(KSC_REG_FWD_CFG, 32'hFFF2_0040, 1'b0);
     expect_reg(KSC_REG_FWD_CFG, 32'h0002_0040, '1);
     // Back to the values the later tests use
@@ -450,11 +442,11 @@ module tb_rx_control;
     idle(10);
     read_reg(KSC_REG_CYCLE, second, 1'b0);
     // A read takes two cycles, and ten idle cycles lie between the reads
-    check(second - first == 12, $sformatf("cycle counter moved %0d", second - first));
-    check(round_valid == 1'b0, "round valid before a strobe");
+    tb_check(second - first == 12, $sformatf("cycle counter moved %0d", second - first));
+    tb_check(round_valid == 1'b0, "round valid before a strobe");
     // The first strobe starts round 0
     strobe_round();
-    check(round == 16'd0 && round_valid, "first strobe gives round 0");
+    tb_check(round == 16'd0 && round_valid, "first strobe gives round 0");
     expect_reg(KSC_REG_ROUND, 32'd0, '1);
     strobe_round();
     expect_reg(KSC_REG_ROUND, 32'd1, '1);
@@ -466,20 +458,18 @@ module tb_rx_control;
     strobe_round();
     expect_reg(KSC_REG_ROUND, 32'h0000_0101, '1);
     // A set and a strobe in one cycle: the strobe counts on, the set waits
+    apb.setup(1'b1, KSC_REG_ROUND, 32'h0000_0200, 4'hF);
     @(negedge clk);
-    apb_request = apb_setup(1'b1, KSC_REG_ROUND, 32'h0000_0200, 4'hF);
-    @(negedge clk);
-    apb_request = apb_access(apb_request);
+    apb.request  = apb_access(apb.request);
     round_strobe = 1'b1;
-    @(negedge clk);
-    apb_request = apb_idle();
+    apb.finish();
     round_strobe = 1'b0;
     expect_reg(KSC_REG_ROUND, 32'h0001_0102, '1);
     strobe_round();
     expect_reg(KSC_REG_ROUND, 32'h0000_0200, '1);
     // Strobe cycle of the current round
-    check(ts[round[1:0]] == last_strobe_cycle, "strobe cycle recorded");
-    check(slot_valid == '0, "no slot valid before the first commit");
+    tb_check(ts[round[1:0]] == last_strobe_cycle, "strobe cycle recorded");
+    tb_check(slot_valid == '0, "no slot valid before the first commit");
   endtask
 
   task automatic wait_commit_decided(input int unsigned limit);
@@ -490,7 +480,7 @@ module tb_rx_control;
       read_reg(KSC_REG_COMMIT, value, 1'b0);
       waited++;
     end while (value[16] && waited < limit);
-    check(!value[16], "commit still pending");
+    tb_check(!value[16], "commit still pending");
   endtask
 
   task automatic test_commits();
@@ -507,7 +497,7 @@ module tb_rx_control;
       expect_reg(map_address(l, p), 32'(staged[16*l+p]), '1);
     end
     clash = slots_of(used);
-    check(!clash, "clean map has no clash");
+    tb_check(!clash, "clean map has no clash");
 
     // First commit: no wait, applies after the scan
     first_round = round + 3;
@@ -517,26 +507,26 @@ module tb_rx_control;
     write_reg(KSC_REG_COMMIT, 32'(first_round + 1), 1'b1);
     wait_commit_decided(ScanCycles);
     expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | first_round, '1);
-    check(version.new_valid && !version.old_valid, "first version active");
-    check(version.switch_round == 16'(first_round), "switch round");
-    check(version.timing_new.period == 13'd360 && version.timing_new.latency == 14'd1024,
-          "new timing");
-    check(slots_new == used, "used slots of the new version");
+    tb_check(version.new_valid && !version.old_valid, "first version active");
+    tb_check(version.switch_round == 16'(first_round), "switch round");
+    tb_check(version.timing_new.period == 13'd360 && version.timing_new.latency == 14'd1024,
+             "new timing");
+    tb_check(slots_new == used, "used slots of the new version");
     for (int l = 0; l < NUM_LINKS; l++) begin
       for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
-        check(map_new[l][p] == entry_of(staged[16*l+p]), $sformatf(
-              "map_new link %0d patch %0d", l, p));
+        tb_check(map_new[l][p] == entry_of(staged[16*l+p]), $sformatf(
+                 "map_new link %0d patch %0d", l, p));
       end
     end
     first_map = map_new;
-    check(irq == 0 && !u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "no configuration error");
+    tb_check(irq == 0 && !u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "no configuration error");
 
     // Rounds before the switch round are invalid, rounds from it on valid
     while (round != 16'(first_round)) strobe_round();
     idle(2);
-    check(slot_valid[first_round%4] == 1'b1, "switch round slot valid");
-    check(due[first_round%4] == ts[first_round%4] + 24'd1024, "due cycle of the switch round");
-    check(slot_valid[(first_round+3)%4] == 1'b0, "round before the switch is not valid");
+    tb_check(slot_valid[first_round%4] == 1'b1, "switch round slot valid");
+    tb_check(due[first_round%4] == ts[first_round%4] + 24'd1024, "due cycle of the switch round");
+    tb_check(slot_valid[(first_round+3)%4] == 1'b0, "round before the switch is not valid");
 
     // Second commit, new timing and a changed map, is held four rounds
     staged[0] = {3'd0, 4'd15, 1'b0, 1'b1};
@@ -554,7 +544,7 @@ module tb_rx_control;
       end
     end
     clash = slots_of(used);
-    check(!clash, "changed map has no clash");
+    tb_check(!clash, "changed map has no clash");
     write_reg(KSC_REG_LATENCY, 32'd1000, 1'b0);
     write_reg(KSC_REG_PERIOD, 32'd400, 1'b0);
     write_reg(KSC_REG_COMMIT, 32'(first_round + 6), 1'b0);
@@ -565,18 +555,18 @@ module tb_rx_control;
     strobe_round();
     idle(4);
     expect_reg(KSC_REG_COMMIT, 32'h0005_0000 | (first_round + 6), '1);
-    check(map_new == first_map, "held commit left the new map alone");
+    tb_check(map_new == first_map, "held commit left the new map alone");
     strobe_round();
     idle(4);
     expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | (first_round + 6), '1);
-    check(version.old_valid && version.new_valid, "two versions active");
-    check(version.timing_old.latency == 14'd1024 && version.timing_new.latency == 14'd1000,
-          "timing versions");
-    check(map_old == first_map, "old map is the first map");
-    check(map_new[0][0] == entry_of(staged[0]), "new map entry");
-    check(slots_new == used && slots_new[0][15], "new used slots");
-    check(slot_valid[round[1:0]] && due[round[1:0]] == ts[round[1:0]] + 24'd1024,
-          "open round keeps its latency");
+    tb_check(version.old_valid && version.new_valid, "two versions active");
+    tb_check(version.timing_old.latency == 14'd1024 && version.timing_new.latency == 14'd1000,
+             "timing versions");
+    tb_check(map_old == first_map, "old map is the first map");
+    tb_check(map_new[0][0] == entry_of(staged[0]), "new map entry");
+    tb_check(slots_new == used && slots_new[0][15], "new used slots");
+    tb_check(slot_valid[round[1:0]] && due[round[1:0]] == ts[round[1:0]] + 24'd1024,
+             "open round keeps its latency");
 
     // Refusals, each once the previous switch round has settled
     repeat (6) strobe_round();
@@ -586,8 +576,8 @@ module tb_rx_control;
     write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
     wait_commit_decided(ScanCycles);
     expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
-    check(u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "clash raises the configuration error");
-    check(version.switch_round == 16'(first_round + 6), "refused commit left the version");
+    tb_check(u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "clash raises the configuration error");
+    tb_check(version.switch_round == 16'(first_round + 6), "refused commit left the version");
     staged[1] = '0;
     write_reg(map_address(0, 1), 32'(staged[1]), 1'b0);
     // L > 3P
@@ -601,7 +591,7 @@ module tb_rx_control;
     write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
     wait_commit_decided(ScanCycles);
     expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | (round + 5), '1);
-    check(version.timing_new.latency == 14'd1080, "L = 3P applied");
+    tb_check(version.timing_new.latency == 14'd1080, "L = 3P applied");
     repeat (10) strobe_round();
     // L below 64
     write_reg(KSC_REG_LATENCY, 32'd63, 1'b0);
@@ -637,10 +627,10 @@ module tb_rx_control;
     write_reg(12'('h404 + 16 * link), 32'h0000_0104, 1'b0);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
     tag = value[15:8];
-    check(value[0] && value[19:16] == 1 && tag == 8'd1, $sformatf(
-          "status after the first send 0x%08h", value));
-    check(fwd_addr[link] == 8'h04 && fwd_data[link] == 32'hDEAD_BEEF && fwd_tag[link] == tag,
-          "write fields");
+    tb_check(value[0] && value[19:16] == 1 && tag == 8'd1, $sformatf(
+             "status after the first send 0x%08h", value));
+    tb_check(fwd_addr[link] == 8'h04 && fwd_data[link] == 32'hDEAD_BEEF && fwd_tag[link] == tag,
+             "write fields");
     expect_reg(12'('h404 + 16 * link), 32'h04, '1);
     expect_reg(12'('h400 + 16 * link), 32'hDEAD_BEEF, '1);
     // Busy queue refuses both registers
@@ -666,23 +656,24 @@ module tb_rx_control;
       end
     join
     read_reg(12'('h408 + 16 * link), value, 1'b0);
-    check(sends == 2, $sformatf("%0d resends seen, expected 2", sends));
-    check(value == {12'd0, 4'd3, tag, 4'd0, 4'b0100}, $sformatf("failed status 0x%08h", value));
-    check(u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "failure raises its interrupt");
+    tb_check(sends == 2, $sformatf("%0d resends seen, expected 2", sends));
+    tb_check(value == {12'd0, 4'd3, tag, 4'd0, 4'b0100}, $sformatf("failed status 0x%08h", value));
+    tb_check(u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "failure raises its interrupt");
     // Acknowledgement with a refusal, under a stalling return lane
     fwd_ready_random = 1;
     write_reg(12'('h404 + 16 * link), 32'h0000_0004, 1'b0);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
     tag = value[15:8];
-    check(tag == 8'd2, "tags count up");
+    tb_check(tag == 8'd2, "tags count up");
     send_ack(link, tag + 8'd1, 8'd0);
     idle(2);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
-    check(value[0], "ack with another tag ignored");
+    tb_check(value[0], "ack with another tag ignored");
     send_ack(link, tag, 8'd2);
     idle(20);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
-    check(value[3:0] == 4'b1010 && value[15:8] == tag, $sformatf("refused status 0x%08h", value));
+    tb_check(value[3:0] == 4'b1010 && value[15:8] == tag, $sformatf("refused status 0x%08h", value
+             ));
     fwd_ready_random = 0;
     // STATUS capture
     @(negedge clk);
@@ -709,27 +700,25 @@ module tb_rx_control;
     decoder_fault = '0;
     expect_reg(KSC_REG_IRQ_STATUS, 32'h4D, '1);
     expect_reg(KSC_REG_LANE_STATUS, 32'h1, '1);
-    check(irq == 1'b0, "irq masked");
+    tb_check(irq == 1'b0, "irq masked");
     write_reg(KSC_REG_IRQ_ENABLE, 32'h08, 1'b0);
-    check(irq == 1'b1, "irq enabled");
+    tb_check(irq == 1'b1, "irq enabled");
     lane_up[0] = 2'b00;
     idle(2);
     expect_reg(KSC_REG_IRQ_STATUS, 32'h4F, '1);
     // W1C clears only the written bits
     write_reg(KSC_REG_IRQ_STATUS, 32'h08, 1'b0);
     expect_reg(KSC_REG_IRQ_STATUS, 32'h47, '1);
-    check(irq == 1'b0, "irq follows the cleared bit");
+    tb_check(irq == 1'b0, "irq follows the cleared bit");
     // A clear and a new event on one bit in one cycle: the bit stays set
+    apb.setup(1'b1, KSC_REG_IRQ_STATUS, 32'h7F, 4'hF);
     @(negedge clk);
-    apb_request = apb_setup(1'b1, KSC_REG_IRQ_STATUS, 32'h7F, 4'hF);
-    @(negedge clk);
-    apb_request = apb_access(apb_request);
+    apb.request = apb_access(apb.request);
     decoder_fault[0] = 1'b1;
-    @(negedge clk);
-    apb_request = apb_idle();
+    apb.finish();
     decoder_fault = '0;
     expect_reg(KSC_REG_IRQ_STATUS, 32'h08, '1);
-    check(irq == 1'b1, "irq after set-wins");
+    tb_check(irq == 1'b1, "irq after set-wins");
     write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
     write_reg(KSC_REG_IRQ_ENABLE, 32'h0, 1'b0);
   endtask
@@ -758,8 +747,6 @@ module tb_rx_control;
   endtask
 
   initial begin
-    errors = 0;
-    apb_request = apb_idle();
     round_strobe = 0;
     ack_valid = '0;
     ack_tag = '0;
@@ -777,11 +764,9 @@ module tb_rx_control;
     fwd_ready_random = 0;
     for (int k = 0; k < NumCounters; k++) model_count[k] = 0;
 
-    rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    check(apb_response.ready === 1'b0, "pready high in reset");
-    @(negedge clk);
-    rst_n = 1'b1;
+    tb_check(apb.response.ready === 1'b0, "pready high in reset");
+    u_clock.release_reset(1);
 
     test_reset_values();
     test_access_rules();
@@ -791,12 +776,7 @@ module tb_rx_control;
     test_interrupts();
     test_counters();
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_finish();
   end
 
   initial begin

@@ -4,6 +4,8 @@
 
 module tb_rx_counters;
 
+  import tb_ksc_common_pkg::*;
+
   parameter int unsigned NUM_COUNTERS = 7;
   parameter int unsigned CYCLES = 40000;
 
@@ -11,6 +13,12 @@ module tb_rx_counters;
 
   logic clk;
   logic rst_n;
+
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
+
   logic [NUM_COUNTERS-1:0] inc;
   logic clear_valid;
   logic [IndexW-1:0] clear_index;
@@ -31,12 +39,6 @@ module tb_rx_counters;
       .read_data_o  (read_data)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1.389 clk = !clk;
-  end
-
-  int errors;
   longint unsigned model[NUM_COUNTERS];
 
   // Cases the test must reach
@@ -45,13 +47,6 @@ module tb_rx_counters;
   int unsigned stale_flight_reads;
   int unsigned take_clears;
   int unsigned flight_clears;
-
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $display("ERROR %0t: %s", $time, what);
-    end
-  endtask
 
   function automatic logic [IndexW-1:0] any_counter();
     return IndexW'($urandom % NUM_COUNTERS);
@@ -64,13 +59,11 @@ module tb_rx_counters;
     int unsigned density;
     int unsigned target;
 
-    errors = 0;
     reads = 0;
     flight_reads = 0;
     stale_flight_reads = 0;
     take_clears = 0;
     flight_clears = 0;
-    rst_n = 1'b0;
     inc = '0;
     clear_valid = 1'b0;
     clear_index = '0;
@@ -81,16 +74,15 @@ module tb_rx_counters;
     read_expect = 0;
     for (int k = 0; k < NUM_COUNTERS; k++) model[k] = 0;
 
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.release_reset(3);
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
 
       // Answer of the read set up in the previous cycle
       if (read_open) begin
-        check(read_data == 32'(read_expect), $sformatf(
-              "counter %0d reads %0d, expected %0d", read_counter, read_data, read_expect));
+        tb_check(read_data == 32'(read_expect), $sformatf(
+                 "counter %0d reads %0d, expected %0d", read_counter, read_data, read_expect));
       end
 
       // Stimulus of this cycle. The density changes every 2,000 cycles, so
@@ -148,7 +140,7 @@ module tb_rx_counters;
       flying = u_dut.fetch_valid_q;
       flight = u_dut.fetch_index_q;
       for (int k = 0; k < NUM_COUNTERS; k++) begin
-        check(u_dut.stale_q[k] == 1'b0 && u_dut.acc_q[k] == '0, "counter not settled");
+        tb_check(u_dut.stale_q[k] == 1'b0 && u_dut.acc_q[k] == '0, "counter not settled");
         model[k] = 64'hFFFF_FF00 + longint'($urandom % 200);
         u_dut.u_ram.gen_array.words_q[k] = 32'(model[k]);
       end
@@ -170,30 +162,25 @@ module tb_rx_counters;
       end
       @(negedge clk);
       if (read_open) begin
-        check(read_data == 32'(read_expect), $sformatf(
-              "counter %0d reads 0x%08h near the top, expected 0x%08h",
-              read_counter,
-              read_data,
-              read_expect
-              ));
+        tb_check(read_data == 32'(read_expect), $sformatf(
+                 "counter %0d reads 0x%08h near the top, expected 0x%08h",
+                 read_counter,
+                 read_data,
+                 read_expect
+                 ));
       end
     end
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      check(model[k] == 64'hFFFF_FFFF, "a counter did not reach the top");
+      tb_check(model[k] == 64'hFFFF_FFFF, "a counter did not reach the top");
     end
 
     $display(
         "tb: %0d reads, %0d of a counter in flight (%0d of them stale), %0d clears of a counter being taken, %0d of a counter in flight",
         reads, flight_reads, stale_flight_reads, take_clears, flight_clears);
-    check(flight_reads > 0 && stale_flight_reads > 0 && take_clears > 0 && flight_clears > 0,
-          "a case of the write back was never reached");
+    tb_check(flight_reads > 0 && stale_flight_reads > 0 && take_clears > 0 && flight_clears > 0,
+             "a case of the write back was never reached");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_finish();
   end
 
 endmodule

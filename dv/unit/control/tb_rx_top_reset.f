@@ -22,4 +22,6 @@ rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
 rtl/rx/ksc_rx_top.sv
 dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
+dv/tb/tb_ksc_apb_if.sv
 dv/unit/control/tb_rx_top_reset.sv

@@ -11,14 +11,18 @@ module tb_rx_top_reset;
 
   logic clk;
   logic rst_n;
-  int errors;
+
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
+
+  tb_ksc_apb_if apb (.clk_i(clk));
 
   logic round_strobe;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0][7:0] phy_rx_data;
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0] phy_rx_valid;
   logic [NUM_LINKS-1:0][7:0] ret_tx_data;
-  tb_apb_request_t apb_request;
-  tb_apb_response_t apb_response;
   logic [NUM_PORTS-1:0] tvalid;
   logic [NUM_PORTS-1:0][KSC_WORD_W-1:0] tdata;
   ksc_port_user_t [NUM_PORTS-1:0] tuser;
@@ -35,16 +39,16 @@ module tb_rx_top_reset;
       .phy_rx_data_i  (phy_rx_data),
       .phy_rx_valid_i (phy_rx_valid),
       .ret_tx_data_o  (ret_tx_data),
-      .paddr_i        (apb_request.addr),
-      .psel_i         (apb_request.sel),
-      .penable_i      (apb_request.enable),
-      .pwrite_i       (apb_request.write),
-      .pwdata_i       (apb_request.wdata),
-      .pstrb_i        (apb_request.strb),
-      .pprot_i        (apb_request.prot),
-      .prdata_o       (apb_response.rdata),
-      .pready_o       (apb_response.ready),
-      .pslverr_o      (apb_response.slverr),
+      .paddr_i        (apb.request.addr),
+      .psel_i         (apb.request.sel),
+      .penable_i      (apb.request.enable),
+      .pwrite_i       (apb.request.write),
+      .pwdata_i       (apb.request.wdata),
+      .pstrb_i        (apb.request.strb),
+      .pprot_i        (apb.request.prot),
+      .prdata_o       (apb.response.rdata),
+      .pready_o       (apb.response.ready),
+      .pslverr_o      (apb.response.slverr),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i('1),
       .m_axis_tdata_o (tdata),
@@ -53,31 +57,19 @@ module tb_rx_top_reset;
       .irq_o          (irq)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1.389 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $display("ERROR %0t: %s", $time, what);
-    end
-  endtask
-
   // Ports that must be quiet while the build is in reset
   task automatic check_quiet(input string when);
-    check(apb_response.ready === 1'b0, {"pready high ", when});
-    check(tvalid === '0, {"tvalid high ", when});
+    tb_check(apb.response.ready === 1'b0, {"pready high ", when});
+    tb_check(tvalid === '0, {"tvalid high ", when});
     for (int l = 0; l < NUM_LINKS; l++) begin
-      check(ret_tx_data[l] === KSC_IDLE_BYTE, $sformatf(
-            "return lane %0d carries 0x%02h %s", l, ret_tx_data[l], when));
+      tb_check(ret_tx_data[l] === KSC_IDLE_BYTE, $sformatf(
+               "return lane %0d carries 0x%02h %s", l, ret_tx_data[l], when));
     end
   endtask
 
   task automatic reset_build();
     @(negedge clk);
-    rst_n = 1'b0;
+    u_clock.hold_reset();
     #0.1;
     check_quiet("at reset assertion");
     repeat (4) begin
@@ -92,57 +84,39 @@ module tb_rx_top_reset;
   task automatic release_and_access(input int unsigned setup_cycle, input bit write,
                                     input logic [11:0] address, input logic [31:0] data,
                                     output int unsigned waits, output tb_apb_response_t answer);
-    rst_n = 1'b1;
+    u_clock.release_reset(0);
     for (int unsigned c = 1; c < setup_cycle; c++) begin
       if (c <= 2) check_quiet($sformatf("in synchronizer cycle %0d", c));
       @(negedge clk);
     end
     if (setup_cycle <= 2) check_quiet($sformatf("in synchronizer cycle %0d", setup_cycle));
-    apb_request = apb_setup(write, address, data, 4'hF);
-    @(negedge clk);
-    apb_request = apb_access(apb_request);
-    #0.1;
-    waits = 0;
-    while (apb_response.ready !== 1'b1 && waits < 10) begin
-      waits++;
-      @(negedge clk);
-      #0.1;
-    end
-    answer = apb_response;
-    @(negedge clk);
-    apb_request = apb_idle();
+    apb.request = apb_setup(write, address, data, 4'hF);
+    apb.access(10, answer, waits);
+    apb.finish();
   endtask
 
   task automatic release_and_read(input int unsigned setup_cycle, output int unsigned waits);
     tb_apb_response_t answer;
     release_and_access(setup_cycle, 1'b0, KSC_REG_ID, '0, waits, answer);
-    check(answer.rdata === KSC_RX_ID && answer.slverr === 1'b0, $sformatf(
-          "ID read 0x%08h", answer.rdata));
+    tb_check(answer.rdata === KSC_RX_ID && answer.slverr === 1'b0, $sformatf(
+             "ID read 0x%08h", answer.rdata));
   endtask
 
   // A transfer while the build runs
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
                          output tb_apb_response_t answer);
-    @(negedge clk);
-    apb_request = apb_setup(write, address, data, 4'hF);
-    @(negedge clk);
-    apb_request = apb_access(apb_request);
-    #0.1;
-    while (apb_response.ready !== 1'b1) begin
-      @(negedge clk);
-      #0.1;
-    end
-    answer = apb_response;
-    @(negedge clk);
-    apb_request = apb_idle();
+    int unsigned waits;
+    apb.setup(write, address, data, 4'hF);
+    apb.access(TB_APB_NO_LIMIT, answer, waits);
+    apb.finish();
   endtask
 
   task automatic expect_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                                input logic [31:0] expected, input string what);
     tb_apb_response_t answer;
     access (write, address, data, answer);
-    check(answer.slverr === 1'b0 && (write || answer.rdata === expected), $sformatf(
-          "%s: 0x%08h with pslverr %b", what, answer.rdata, answer.slverr));
+    tb_check(answer.slverr === 1'b0 && (write || answer.rdata === expected), $sformatf(
+             "%s: 0x%08h with pslverr %b", what, answer.rdata, answer.slverr));
   endtask
 
   // Traffic of the control block: a commit, strobes, a forwarded write that
@@ -160,15 +134,13 @@ module tb_rx_top_reset;
     expect_access(1'b1, 12'h400, 32'h0000_00A5, '0, "FWD_DATA write");
     expect_access(1'b1, 12'h404, 32'h0000_0001, '0, "FWD_ADDR write");
     expect_access(1'b0, 12'h408, '0, 32'h0001_0101, "FWD_STATUS of a write in flight");
+    apb.setup(1'b1, KSC_REG_PERIOD, 32'd999, 4'hF);
     @(negedge clk);
-    apb_request = apb_setup(1'b1, KSC_REG_PERIOD, 32'd999, 4'hF);
-    @(negedge clk);
-    apb_request = apb_access(apb_request);
-    rst_n = 1'b0;
+    apb.request = apb_access(apb.request);
+    u_clock.hold_reset();
     #0.1;
     check_quiet("at a reset in an access phase");
-    @(negedge clk);
-    apb_request = apb_idle();
+    apb.finish();
     repeat (4) begin
       @(negedge clk);
       check_quiet("in reset");
@@ -177,23 +149,20 @@ module tb_rx_top_reset;
 
   initial begin
     int unsigned waits;
-    errors = 0;
-    rst_n = 1'b0;
     round_strobe = 1'b0;
-    phy_rx_data = '1;
+    phy_rx_data  = '1;
     phy_rx_valid = '0;
-    apb_request = apb_idle();
 
     // A transfer offered in the first cycle after the synchronized release
     // is taken at once
     reset_build();
     release_and_read(3, waits);
-    check(waits == 0, $sformatf("%0d wait states in the first cycle after release", waits));
+    tb_check(waits == 0, $sformatf("%0d wait states in the first cycle after release", waits));
 
     // A setup phase in the synchronizer's cycles is taken when it ends
     reset_build();
     release_and_read(2, waits);
-    check(waits == 1, $sformatf("%0d wait states for a setup in the synchronizer", waits));
+    tb_check(waits == 1, $sformatf("%0d wait states for a setup in the synchronizer", waits));
 
     // Reset in mid-traffic, then a write in the first cycle after the
     // release: taken at once, and the registers behind it are reset
@@ -202,8 +171,8 @@ module tb_rx_top_reset;
 
       traffic_then_reset();
       release_and_access(3, 1'b1, KSC_REG_PERIOD, 32'd400, waits, answer);
-      check(waits == 0 && answer.slverr === 1'b0, $sformatf(
-            "first-cycle write: %0d wait states, pslverr %b", waits, answer.slverr));
+      tb_check(waits == 0 && answer.slverr === 1'b0, $sformatf(
+               "first-cycle write: %0d wait states, pslverr %b", waits, answer.slverr));
       expect_access(1'b0, KSC_REG_PERIOD, '0, 32'd400, "PERIOD after a first-cycle write");
       expect_access(1'b0, KSC_REG_CTRL, '0, 32'd0, "CTRL after the reset");
       expect_access(1'b0, KSC_REG_COMMIT, '0, 32'd0, "COMMIT after the reset");
@@ -212,20 +181,20 @@ module tb_rx_top_reset;
       // A forwarding write in the first cycle finds the queue idle
       traffic_then_reset();
       release_and_access(3, 1'b1, 12'h400, 32'h0000_005A, waits, answer);
-      check(waits == 0 && answer.slverr === 1'b0, $sformatf(
-            "first-cycle FWD_DATA write: %0d wait states, pslverr %b", waits, answer.slverr));
+      tb_check(waits == 0 && answer.slverr === 1'b0, $sformatf(
+               "first-cycle FWD_DATA write: %0d wait states, pslverr %b", waits, answer.slverr));
       expect_access(1'b0, 12'h400, '0, 32'h0000_005A, "FWD_DATA after a first-cycle write");
       expect_access(1'b0, KSC_REG_PERIOD, '0, 32'd360, "PERIOD after the reset");
 
       // A counter read in the first cycle, through the counter RAM
       traffic_then_reset();
       release_and_access(3, 1'b0, KSC_REG_LINK_CNT_BASE, '0, waits, answer);
-      check(waits == 0 && answer.slverr === 1'b0 && answer.rdata === 32'd0, $sformatf(
-            "first-cycle counter read: 0x%08h, %0d wait states, pslverr %b",
-            answer.rdata,
-            waits,
-            answer.slverr
-            ));
+      tb_check(waits == 0 && answer.slverr === 1'b0 && answer.rdata === 32'd0, $sformatf(
+               "first-cycle counter read: 0x%08h, %0d wait states, pslverr %b",
+               answer.rdata,
+               waits,
+               answer.slverr
+               ));
     end
 
     // Strobes and idle lanes leave the decoder ports quiet before a commit
@@ -236,17 +205,12 @@ module tb_rx_top_reset;
       round_strobe = 1'b0;
       repeat (400) begin
         @(negedge clk);
-        check(tvalid === '0, "tvalid before the first commit");
+        tb_check(tvalid === '0, "tvalid before the first commit");
       end
     end
-    check(irq === 1'b0, "irq after reset");
+    tb_check(irq === 1'b0, "irq after reset");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_finish();
   end
 
 endmodule
