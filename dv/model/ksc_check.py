@@ -594,6 +594,25 @@ class Checker:
             reason += ", link disturbed"
         return allowed, reason
 
+    def admission(self, port, seg, bitmap, allowed, reason):
+        """VOQ admission: a reservation above the cap always fails, and a port named in
+        voq_full_ports may find its queue or the link's store full at any time."""
+        if seg is None:
+            return allowed, reason
+        if seg.kind == kf.KIND_DATA:
+            # Exact for RAW and bitmap mode, and a lower bound on the length's bound otherwise
+            cells = kf.beats(seg.code) + 1 if bitmap else max(1, -(-len(seg.defects) // 4))
+            if cells > self.sc["voq_cap"] and allowed & {kf.REC_DATA, kf.REC_DATA_RESET}:
+                self.stats["over_cap"] += 1
+                allowed = (allowed - {kf.REC_DATA, kf.REC_DATA_RESET}) | {kf.REC_OVERFLOW, kf.REC_MISSING}
+                reason += f", needs {cells} cells against a VOQ cap of {self.sc['voq_cap']}"
+        if port in self.sc["checks"]["voq_full_ports"]:
+            allowed = allowed | {kf.REC_MISSING}
+            if seg.kind == kf.KIND_DATA:
+                allowed |= {kf.REC_OVERFLOW}
+            reason += ", port's queue may be full"
+        return allowed, reason
+
     def stall_hit(self, port, start, end):
         return intervals_hit(self.stalls[port], start, end)
 
@@ -651,9 +670,9 @@ class Checker:
                 self.stats["releases"] += 1
 
                 # Data beats up to the next release word of this port
+                # A round's data ends at the next release word presented, whichever round it is for
                 start = bisect.bisect_right(order, word[1])
-                stop_cycle = release_at[expected_rounds[index + 1][0]][1] if (
-                    index + 1 < len(expected_rounds) and expected_rounds[index + 1][0] in release_at) else None
+                stop_cycle = next((b[1] for b in releases if b[1] > word[1]), None)
                 stop = bisect.bisect_left(order, stop_cycle) if stop_cycle is not None else len(beats)
                 data_beats = [b for b in beats[start:stop] if b[2] in (kf.BEAT_PATCH, kf.BEAT_DEFECT, kf.BEAT_BITMAP)]
                 late_beats = [b for b in beats[start:stop] if b[2] == kf.BEAT_LATE]
@@ -694,6 +713,7 @@ class Checker:
             seg = self.expected.get((link, patch, r))
             self.in_window = False
             allowed, reason = self.allowed_records(link, seg, T, ts, bitmap)
+            allowed, reason = self.admission(port, seg, bitmap, allowed, reason)
             name = kf.REC_NAMES[rec] if rec < len(kf.REC_NAMES) else str(rec)
             if rec >= len(kf.REC_NAMES) or rec == kf.REC_UNUSED:
                 self.error(f"port {port} round {r} slot {slot}: record {name} is not a used-slot record")
@@ -721,7 +741,8 @@ class Checker:
                 continue
             # An OVERFLOW slot adds no beats, so a smaller later slot may still fit
             if rec == kf.REC_OVERFLOW:
-                justified = seg is not None and seg.kind == kf.KIND_DATA and used + nbeats > budget
+                justified = seg is not None and seg.kind == kf.KIND_DATA and (
+                    used + nbeats > budget or kf.REC_OVERFLOW in allowed)
                 if not justified and not self.sc["checks"]["allow_overflow"]:
                     self.error(f"port {port} round {r} slot {slot}: OVERFLOW with {used} + {nbeats} beats of "
                                f"{budget} ({reason})")
@@ -806,6 +827,7 @@ class Checker:
                            f"before them on an undisturbed link, but BUFFER counts only {lost} lost "
                            f"segments; first NAK of {seq} at cycle {cycle} (original sent at {start}, "
                            f"arrived by {end})")
+            self.check_disabled(link, values, lost)
             naks = values.get(ks.reg_link_counter(link, 5))
             if naks is not None and naks != self.naks.get(link, 0):
                 self.error(f"link {link}: NAK_SENT counter {naks}, the return lane carried {self.naks.get(link, 0)} NAKs")
@@ -816,6 +838,34 @@ class Checker:
             elif restart not in (len(self.tx_resets[link]), len(self.tx_resets[link]) + 1):
                 self.error(f"link {link}: RESTART counter {restart}, the run had {len(self.tx_resets[link])} "
                            f"transmitter resets")
+
+    def check_disabled(self, link, values, lost):
+        """DISABLED counts every segment that passed both checks for a disabled map entry, which a
+        clean link makes exact: one per segment with a clean copy (a DROP notice may count too)."""
+        patches = {p["patch"] for p in self.sc["patches"] if p["link"] == link and p["enable"]
+                   and not p["rx_enable"]}
+        if not patches:
+            return
+        versions = {r: version for r, _ts, version in self.rounds}
+        low = high = 0
+        for (seg_link, patch, tag), seg in self.expected.items():
+            version = versions.get(tag)
+            if seg_link != link or version is None or version[0].get((link, patch), 0) & 1:
+                continue
+            if any(c.clean for c in seg.copies):
+                high += 1
+                low += 0 if seg.dropped else 1
+        counted = values.get(ks.reg_link_counter(link, 13))
+        self.stats["disabled_counted"] += counted or 0
+        self.stats["disabled_expected"] += low
+        quiet = not any(l == link and items for (l, _d, _lane), items in
+                        list(self.flips.items()) + list(self.losses.items())) \
+            and not self.tx_resets[link] and not lost
+        if counted is None:
+            self.error(f"link {link}: DISABLED counter was not read")
+        elif quiet and not low <= counted <= high:
+            self.error(f"link {link}: DISABLED counter {counted}, the model counts {low} clean segments "
+                       f"of disabled map entries" + (f" ({high - low} more DROP notices)" if high > low else ""))
 
     def summary(self):
         s = self.stats
@@ -861,6 +911,9 @@ class Checker:
                 lines += ksc_perf.delivery_lines(self)
             if self.sc["checks"]["latency_target"] is not None:
                 lines += ksc_perf.latency_lines(self)
+        if self.sc["checks"]["rx_delay_bound"]:
+            import ksc_perf
+            lines += ksc_perf.delay_bound_lines(self)
         aimed = self.sc["checks"]["aimed"]
         if aimed is not None:
             seg = self.expected.get((aimed["link"], aimed["patch"], ks.tag_of_round(self, aimed["round"])))
@@ -871,6 +924,19 @@ class Checker:
             if arrival != aimed["arrival"]:
                 self.error(f"the aimed retransmission arrives by {arrival}, not by {aimed['arrival']} as in "
                            f"the probe run, so the case no longer hits its corner")
+        codings = defaultdict(int)
+        for seg in sorted(self.expected.values(), key=lambda seg: seg.coding):
+            if seg.kind == kf.KIND_DATA:
+                codings[kf.CODING_NAMES.get(seg.coding, seg.coding)] += 1
+        lines.append("DATA segments built   " + (", ".join(f"{name} {count}" for name, count in codings.items())
+                                                  or "none"))
+        if s["over_cap"] or self.sc["checks"]["voq_full_ports"]:
+            counted = sum(self.counters.get(ks.reg_link_counter(l, 9)) or 0 for l in range(self.links))
+            lines.append(f"VOQ admission         {s['over_cap']} patch rounds over the cap, OVERFLOW counted "
+                         f"{counted}, ports that may fill {self.sc['checks']['voq_full_ports']}")
+        if s["disabled_expected"] or s["disabled_counted"]:
+            lines.append(f"disabled map entries  {s['disabled_expected']} clean segments, DISABLED counted "
+                         f"{s['disabled_counted']}")
         if s["beats_skipped"]:
             lines.append(f"beats skipped         {s['beats_skipped']}")
         return lines

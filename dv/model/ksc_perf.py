@@ -121,9 +121,9 @@ def read_exits(checker):
     return exits, cells
 
 
-def latency_lines(checker):
-    """Latency from a patch round's last beat into the encoder to its last cell out of the crossbar,
-    channel delay excluded, for every patch round released as DATA."""
+def exit_samples(checker):
+    """Every patch round released as DATA, matched to the first cell ending it out of the crossbar
+    after its last ingest beat: (latency, link, patch, tag, parts, last beat, exit, segment)."""
     exits, cells = read_exits(checker)
     used = defaultdict(int)
     samples = []
@@ -146,11 +146,63 @@ def latency_lines(checker):
         parts = None
         if copy is not None:
             parts = (copy.start - seg.last_cycle, copy.end - copy.start + 1, leave - copy.rx_end)
-        samples.append((leave - seg.last_cycle - delay, link, patch, tag, parts, seg.last_cycle, leave))
-    lines = [f"crossbar cells dumped {cells}, patch rounds measured {len(samples)}"]
+        samples.append((leave - seg.last_cycle - delay, link, patch, tag, parts, seg.last_cycle, leave, seg))
     if unmatched:
         checker.error(f"{len(unmatched)} delivered patch rounds have no last cell out of the crossbar, "
                       f"first {unmatched[0]}")
+    return samples, cells
+
+
+def delay_bound_lines(checker):
+    """Receive path delay of every delivered patch round, from its clean copy's last byte at the
+    pins to its last cell out of the crossbar, against the specification's bound for its cells."""
+    samples, cells = exit_samples(checker)
+    bitmap = {}
+    for p in checker.sc["patches"]:
+        bitmap[(p["link"], p["patch"])] = p["bitmap"]
+    over = []
+    worst = None
+    for sample in samples:
+        _value, link, patch, tag, parts, _entered, leave, seg = sample
+        if parts is None:
+            continue
+        delay = parts[2]
+        bound = checker.window(link, seg, bitmap.get((link, patch), False))
+        if worst is None or delay - bound > worst[0] - worst[1]:
+            worst = (delay, bound, link, patch, tag)
+        if delay > bound:
+            over.append((delay, bound, link, patch, tag))
+    lines = [f"receive path delay    {len(samples)} patch rounds, {len(over)} over the bound"]
+    # A backlog in the receiver shows as a delay that grows over the segments of a link's round
+    rounds = defaultdict(list)
+    for sample in samples:
+        if sample[4] is not None:
+            rounds[(sample[1], sample[3])].append((sample[5], sample[4][2]))
+    growth = [sorted(delays)[-1][1] - sorted(delays)[0][1] for delays in rounds.values() if len(delays) > 1]
+    if growth:
+        lines.append(f"  last segment of a link's round against its first: mean {sum(growth) / len(growth):+.1f}, "
+                     f"worst {max(growth):+d} cycles")
+    if worst is not None:
+        lines.append(f"  closest to the bound: {worst[0]} cycles against {worst[1]} (link {worst[2]} "
+                     f"patch {worst[3]} round {worst[4]})")
+    if not samples:
+        checker.error("no patch round was measured against the receive path bound")
+    if over and checker.sc["checks"]["rx_delay_bound"] == "report":
+        lines.append("  reported only: this case does not hold the receiver to the bound")
+    elif over:
+        first = max(over, key=lambda o: o[0] - o[1])
+        checker.error(f"{len(over)} patch rounds took longer than the receive path bound from the pins to "
+                      f"the crossbar exit, worst {first[0]} cycles against {first[1]} (link {first[2]} "
+                      f"patch {first[3]} round {first[4]})")
+    return lines
+
+
+def latency_lines(checker):
+    """Latency from a patch round's last beat into the encoder to its last cell out of the crossbar,
+    channel delay excluded, for every patch round released as DATA."""
+    samples, cells = exit_samples(checker)
+    samples = [s[:7] for s in samples]
+    lines = [f"crossbar cells dumped {cells}, patch rounds measured {len(samples)}"]
     if not samples:
         checker.error("no patch round was measured")
         return lines

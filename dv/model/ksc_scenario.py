@@ -45,14 +45,14 @@ TOP_DEFAULTS = {
     "initial_results": "zero", "layout": None, "aim": None,
 }
 PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto", "density": None,
-                  "port": 0, "slot": None, "bitmap": False, "enable": True}
+                  "port": 0, "slot": None, "bitmap": False, "enable": True, "rx_enable": None}
 CHANNEL_DEFAULTS = {"link": None, "fwd_delay": 40, "ret_delay": 40, "fwd_skew": 0,
                     "word_error_rate": 0.0, "ret_error_rate": 0.0, "error_lanes": [0, 1]}
 CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_target": None,
                   "allow_overflow": False, "rx_pipeline": "bound", "aimed": None}
 LAYOUT_DEFAULTS = {"ports": "spread", "distances": "mixed", "hot_density": None, "hot_distance": 25}
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
-CHECK_DEFAULTS.update({"all_delivered": False, "coding": None})
+CHECK_DEFAULTS.update({"all_delivered": False, "coding": None, "voq_full_ports": [], "rx_delay_bound": False})
 TOP_DEFAULTS.update({"write_cycles": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
@@ -68,7 +68,9 @@ EVENT_KEYS = {
     "config": {"switch_after", "patches", "period", "latency"},
 }
 CONFIG_PATCH_KEYS = {"link", "patch", "distance", "mode", "port", "slot", "bitmap", "enable",
-                     "history_reset"}
+                     "rx_enable", "history_reset"}
+# Events that act on one patch round, or on every patch of the link in that round with "all"
+ROUND_EVENTS = ("missing", "readout", "incomplete")
 
 RESET_CYCLES = 20
 # Receive allowance in the default SEND_DEADLINE, unchanged from the earlier fixed window
@@ -180,6 +182,8 @@ def normalize(raw):
             p["slot"] = p["patch"]
         if p["density"] is None:
             p["density"] = sc["density"]
+        if p["rx_enable"] is None:
+            p["rx_enable"] = p["enable"]
         if p["mode"] not in kf.MODE_NAMES:
             raise ScenarioError(f"patch entry: mode {p['mode']}")
         kf.distance_code(p["distance"])
@@ -207,6 +211,8 @@ def normalize(raw):
                 bad = set(change) - CONFIG_PATCH_KEYS
                 if bad:
                     raise ScenarioError(f"config event: unknown patch keys {sorted(bad)}")
+        if kind in ROUND_EVENTS and event.get("patch") != "all" and not 0 <= event.get("patch", -1) < 16:
+            raise ScenarioError(f"{kind} event: patch must be 0 to 15 or \"all\"")
         events.append(dict(event))
     sc["events"] = events
     return sc
@@ -283,7 +289,9 @@ def tx_patch_value(entry):
 
 
 def map_value(entry):
-    if not entry["enable"]:
+    # A patch can be enabled at the transmitter alone, so its segments reach a disabled map entry
+    receive = entry.get("rx_enable")
+    if not entry["enable"] or receive is False:
         return 0
     return 1 | ((1 if entry["bitmap"] else 0) << 1) | (entry["slot"] << 2) | (entry["port"] << 6)
 
@@ -397,8 +405,10 @@ def generate(sc, outdir):
         k = event["round"]
         kind = event["type"]
         base = strobe_cycle(sc, k)
-        if kind in ("missing", "readout", "incomplete"):
-            directed[(k, event["link"], event["patch"])] = (kind, event.get("shape"))
+        if kind in ROUND_EVENTS:
+            patches = range(16) if event["patch"] == "all" else [event["patch"]]
+            for patch in patches:
+                directed[(k, event["link"], patch)] = (kind, event.get("shape"))
         elif kind == "flip":
             direction = 1 if event.get("dir", "fwd") == "ret" else 0
             channel_events.append((base + event.get("offset", 0), 0, event["link"], direction,

@@ -149,3 +149,16 @@ def test_channel_errors_end_as_erasures():
     assert not checker.errors, checker.errors[:5]
     assert checker.hit_copies > 0 and checker.cause_counts["CORRUPTED"] > 0
     assert checker.corrupted_delivered == 0
+
+
+def test_data_over_the_voq_cap_fails():
+    # Patch 5's bitmap round needs 4 cells, so with a cap of 3 its reservation can never succeed
+    scenario = dict(SCENARIO, voq_cap=3)
+    folder = tempfile.mkdtemp(prefix="ksc_selftest_")
+    sc = ksc_scenario.normalize(dict(scenario))
+    ksc_scenario.generate(sc, folder)
+    loopback.run(sc, folder)
+    checker = ksc_check.Checker(ksc_scenario.normalize(dict(scenario)), folder)
+    checker.run()
+    assert checker.stats["over_cap"] > 0
+    assert any("VOQ cap of 3" in e for e in checker.errors), checker.errors[:3]
