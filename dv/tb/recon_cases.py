@@ -40,6 +40,9 @@ PACE_PATCHES = 16
 def case(name, seed, rounds, description, patches, **keys):
     scenario = {"name": name, "description": f"{description}. {NOTE}", "seed": seed, "rounds": rounds}
     scenario.update(keys)
+    # Every case prints its receive path delay against the bound, and the pace case below holds to it
+    checks = scenario.setdefault("checks", {})
+    checks.setdefault("rx_delay_bound", "report")
     scenario["patches"] = patches
     return scenario
 
