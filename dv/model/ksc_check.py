@@ -92,6 +92,8 @@ class Checker:
         self.window_counts = defaultdict(int)
         self.window_sizes = []
         self.in_window = False
+        self.queue_wait = {}
+        self.max_queue_wait = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -545,6 +547,43 @@ class Checker:
         windows += [(a, b + relock + 8 * self.period) for a, b in self.rx_resets]
         return intervals_hit(windows, start, end)
 
+    def queue_waits(self):
+        """Q of the receive path bound for every segment: the decoder time still owed to the earlier
+        segments of its link when its head reaches reconstruction, and two cycles for each status
+        segment since the link's previous DATA segment. Each segment's first clean copy is taken
+        as the one that reached reconstruction."""
+        versions = {r: version for r, _ts, version in self.rounds}
+        self.queue_wait = {}
+        for link in range(self.links):
+            arrivals = []
+            for (seg_link, patch, tag), seg in self.expected.items():
+                clean = [c.rx_end for c in seg.copies if c.clean]
+                if seg_link == link and clean:
+                    arrivals.append((min(clean), seg))
+            arrivals.sort(key=lambda item: item[0])
+            free = None
+            status = 0
+            for rx_end, seg in arrivals:
+                ready = rx_end + kf.RX_HEAD_CYCLES + kf.RX_FRONT_CYCLES
+                version = versions.get(seg.tag)
+                entry = version[0].get((link, seg.patch), 0) if version else 0
+                bitmap = bool(entry & 2)
+                cells = kf.beats(seg.code) + 1 if bitmap else max(1, -(-len(seg.defects) // 4))
+                decoded = (seg.kind == kf.KIND_DATA and not seg.dropped and entry & 1
+                           and cells <= self.sc["voq_cap"])
+                if not decoded:
+                    self.queue_wait[id(seg)] = max(0, (free or 0) - ready) + kf.STATUS_CYCLES * status
+                    status += 1
+                    continue
+                # A bitmap segment also waits until the cells of the segments before it are out
+                owed = free if free is not None else ready
+                if bitmap and free is not None:
+                    owed += kf.BITMAP_DRAIN_CYCLES
+                start = max(ready, owed) + kf.STATUS_CYCLES * status
+                self.queue_wait[id(seg)] = start - ready
+                status = 0
+                free = start + (cells if bitmap else kf.decode_cycles(seg.coding, seg.code, seg.defects))
+
     def window(self, link, seg, bitmap):
         """Receive path bound from the pins to the final cell in the release store."""
         pipe = self.sc["checks"]["rx_pipeline"]
@@ -556,7 +595,9 @@ class Checker:
             cells = kf.beats(seg.code) + 1
         else:
             cells = max(1, -(-len(seg.defects) // 4))
-        return kf.RX_BOUND_BASE + kf.RX_BOUND_PER_CELL * cells + self.fwd_skew[link]
+        wait = self.queue_wait.get(id(seg), 0)
+        self.max_queue_wait = max(self.max_queue_wait, wait)
+        return kf.RX_BOUND_BASE + kf.RX_BOUND_PER_CELL * cells + self.fwd_skew[link] + wait
 
     def allowed_records(self, link, seg, T, ts, bitmap=False):
         if seg is None:
@@ -889,8 +930,8 @@ class Checker:
                   f"NAKs for clean copies {s['naks_for_clean']} (segment-buffer losses {s['buffer_losses']})"]
         window = self.sc["checks"]["rx_pipeline"]
         if window == "bound" and self.window_sizes:
-            window = (f"{kf.RX_BOUND_BASE} + {kf.RX_BOUND_PER_CELL} x cells + skew, "
-                      f"{min(self.window_sizes)} to {max(self.window_sizes)}")
+            window = (f"{kf.RX_BOUND_BASE} + {kf.RX_BOUND_PER_CELL} x cells + skew + queue wait "
+                      f"(up to {self.max_queue_wait}), {min(self.window_sizes)} to {max(self.window_sizes)}")
         released = ", ".join(f"{name} {count}" for name, count in sorted(self.window_counts.items()))
         lines.append(f"receive window        {window} cycles, {sum(self.window_counts.values())} patch rounds "
                      f"with their first clean copy inside it" + (f" ({released})" if released else ""))
@@ -948,6 +989,7 @@ class Checker:
         self.run_tx()
         self.check_lanes()
         self.run_rx_timeline()
+        self.queue_waits()
         self.check_ports()
         self.check_counters()
         return self.summary()

@@ -42,6 +42,18 @@ CUTOFF = 32
 RX_BOUND_BASE = 20
 RX_BOUND_PER_CELL = 8
 
+# Wait behind earlier segments of the link (Receive path delay): the head reaches reconstruction
+# 7 cycles after the last byte, and decoding can start 2 cycles later (head and reservation)
+RX_HEAD_CYCLES = 7
+RX_FRONT_CYCLES = 2
+DECODE_PER_CYCLE = 2
+DECODE_CODED_CYCLES = 4
+DECODE_RAW_CYCLES = 2
+STATUS_CYCLES = 2
+# Not stated: cycles from the decoder's last cycle to the last cell enqueued, which a bitmap
+# segment waits for (the decoder and record mapper part of the 10 cycles to the first cell)
+BITMAP_DRAIN_CYCLES = 8
+
 MSG_NAK, MSG_WRITE, MSG_LANE = 0x01, 0x02, 0x03
 MSG_BYTES = {MSG_NAK: 3, MSG_WRITE: 8, MSG_LANE: 3}
 
@@ -371,3 +383,13 @@ def unpack_late_beat(value):
 def round_after(a, b):
     """True when round a is at or after round b, modulo 2^16."""
     return ((a - b) & 0xFFFF) < 0x8000
+
+
+def decode_cycles(coding, code, defects):
+    """Decoder time of one DATA segment in reconstruction, from its start to the next start."""
+    if coding == CODING_RAW:
+        counts = [0] * beats(code)
+        for index in defects:
+            counts[index // 64] += 1
+        return sum(max(1, -(-b // DECODE_PER_CYCLE)) for b in counts) + DECODE_RAW_CYCLES
+    return -(-len(defects) // DECODE_PER_CYCLE) + DECODE_CODED_CYCLES
