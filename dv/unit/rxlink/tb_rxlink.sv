@@ -851,14 +851,17 @@ module tb_rxlink;
       want_missing = 1;
       want_naks = '{10};
     end else if (directed == "search_buffer_full") begin
-      // The reader stops while fill originals of 3 words each queue up, and a
-      // search then follows a false candidate of 78 bytes in the hit segment
-      // and the real header of the next one behind it
+      // The reader stops while fill originals of 3 words each (or none) queue
+      // up, and a search then follows a false candidate of 78 bytes in the hit
+      // segment and the real header of the next one behind it. With +plain
+      // nothing is hit and both segments are parsed at their own headers.
       int fill;
       int fill_bytes;
+      bit plain;
       int unsigned first;
       fill = 16;
       fill_bytes = 24;
+      plain = $test$plusargs("plain");
       void'($value$plusargs("fill=%d", fill));
       void'($value$plusargs("fill_bytes=%d", fill_bytes));
       send_originals(0, 9);
@@ -871,14 +874,16 @@ module tb_rxlink;
       end
       first = 10 + fill;
       seg   = sparse_original(first, 20);
-      put_false_header(seg, 1, first + 2, 78, 1'b0);
-      seg.fate = SendHeaderHit;
+      if (!plain) begin
+        put_false_header(seg, 1, first + 2, 78, 1'b0);
+        seg.fate = SendHeaderHit;
+      end
       append_segment(seg);
       append_idle(2);
       seg = sparse_original(first + 1, 6);
       // A second candidate needs 10 words more than its own payload, which 18
       // fill segments no longer leave
-      seg.buffer_lost = (fill_bytes == 24 && fill >= 18);
+      seg.buffer_lost = !plain && fill_bytes == 24 && fill >= 18;
       append_segment(seg);
       append_idle(100);
       reader_hold_to = stream.size();
@@ -886,9 +891,10 @@ module tb_rxlink;
       send_copy(first, SendClean, first);
       send_originals(first + 5, first + 6);
       want_deliveries = seg.buffer_lost ? fill + 16 : fill + 17;
-      want_duplicates = 0;
-      want_missing = seg.buffer_lost ? 2 : 1;
-      want_naks = seg.buffer_lost ? '{first, first + 1} : '{first};
+      want_duplicates = plain ? 1 : 0;
+      want_missing = seg.buffer_lost ? 2 : plain ? 0 : 1;
+      if (plain) want_naks.delete();
+      else want_naks = seg.buffer_lost ? '{first, first + 1} : '{first};
     end else if (directed == "search_marker_pointer") begin
       // A block starts inside the hit segment 10 before any candidate is open,
       // so its pointer ends the search, and the false candidate further on in
