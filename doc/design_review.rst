@@ -230,6 +230,6 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Budget of the 512-byte buffer at 4% on two lanes and at 2% on one lane, as worked out above.
      - holds
      - None needed.
-     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), and ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds): no segment lost to the buffer
+     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds) and ``top_copies_1l_020`` (2% on one lane, 449 in 300 rounds): no segment lost to the buffer. Outside a search a segment needs only its own words, and queued segments fill all 64 (``rxlink_buffer_last_word``)
 
 In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bound itself (two further candidates inside the real segment lose it), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
