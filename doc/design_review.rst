@@ -148,7 +148,7 @@ Later changes
 
 Two changes to the architecture came after the plan was reviewed. The receive segment buffer grew from 256 bytes and 8 descriptors per link to 512 bytes and 32 descriptors, and the header search now follows two candidates at once, lets a third replace the older of the two, and also takes retransmissions whose number lies behind E. They got the same review, from a reader who had only the requirements, this page, the interface specification, the replay protocol and the architecture page, and who wrote tests through the existing testbenches without opening the RTL.
 
-The budgets use the reconstruction rate that the interface specification gives under *Receive path delay*: two SPARSE or RICE codes, or one RAW payload word, per cycle, one cell every 2 cycles, and about 7 cycles per segment that do not overlap the next one. Reconstruction was being reworked while this review was made, so rows L1 and L2 must be worked again with its new rate.
+The budgets use the reconstruction rate that the interface specification gives under *Receive path delay*: two SPARSE or RICE codes, or one RAW payload word, per cycle, one cell every 2 cycles, and about 7 cycles per segment that do not overlap the next one. Rows L1 and L2 depend on that rate and must be worked again whenever reconstruction changes.
 
 At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload bytes (3 words). It takes 14.5 cycles on the lanes and 19.5 in reconstruction. The readout hands over a patch round every 10 cycles, so the lanes carry a round as one burst of about 232 cycles while reconstruction needs 312. The queue is longest at the end of the burst, with about 80 cycles of work waiting: 5 segments, 15 words and 5 descriptors. The worst round of 2,000 (3.5 standard deviations, 469 defects) takes 259 cycles on the lanes and 347 in reconstruction, which leaves 6 segments and about 22 words waiting, and reconstruction still ends inside the period. A search adds its two 10-word regions, 42 of 64 words in all, and a NAK retransmission inside the burst adds about 5 cycles of queue. A proactive copy of a segment that arrived is a duplicate and holds only its own region while it arrives. At 2% on one lane a segment takes 20.7 cycles on the lane and 13.3 in reconstruction, so at most one segment waits. With the earlier 6 free descriptors and 32 words the worst 4% round would have filled the buffer, so the change is needed.
 
