@@ -165,7 +165,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - One d = 25 patch full of defects (624, sent RAW) shares a link with 15 empty patches at P = 360. Reconstruction needs 7 + 312 cycles for it and 7 for each empty segment, 424 cycles per 360-cycle round, so the queue grows by about 64 cycles every round and no buffer size holds it. From round 9 on, clean segments of the empty patches are lost to the full buffer, and from round 12 the full patch is released late.
      - high
      - None in the buffer. Reconstruction must finish 16 such segments inside P, for example by decoding RAW at 2.6 defects per cycle or more, or by overlapping the per-segment cycles with the previous segment.
-     - ``top_one_patch_full_16`` (fails, known issue): in 24 rounds 177 segments lost to the buffer, 204 patch rounds MISSING and 12 LATE. The existing ``top_one_patch_full`` has 4 patches, 340 cycles per round
+     - ``top_one_patch_full_16`` (fails, known issue): in 24 rounds 177 segments lost to the buffer, 204 patch rounds MISSING and 12 LATE. The existing ``top_one_patch_full`` has 4 patches, 340 cycles per round. Copies of the case run by hand for 40 rounds agree with the rate: 6 patches (354 cycles) pass, and 10 (382 cycles) release clean patch rounds MISSING from round 35
    * - L2
      - Lane 1 of a link at 4% is lost for 3,000 cycles. The transmitter falls behind on one lane, and when both lanes return it drains its backlog over two saturated lanes. Segments then arrive every 14.5 cycles and leave every 19.5, so the queue grows by a quarter of a segment per segment until the backlog is gone, and by the stated rate the 64 words fill once the transmitter is about 29 segments behind.
      - low
