@@ -1,60 +1,52 @@
 // Defect decoder of one DATA segment: turns RAW, SPARSE or RICE k payload
-// words into ascending stabilizer indices, up to two per cycle. RAW scans the
-// set bits of each word. SPARSE and RICE cut two codes a cycle from a 128-bit
-// bit buffer, topped up by one word at 64 bits or fewer, and turn them into
-// indices a cycle later. After a stop rule fires, the rest is drained.
+// words into ascending stabilizer indices, up to IndexPerCycle per cycle. RAW
+// takes the lowest set bits of each word by a prefix count. SPARSE and RICE
+// cut up to IndexPerCycle codes a cycle from a 128-bit bit buffer, topped up by
+// one word at 64 bits or fewer, and turn them into indices a cycle later.
+// After a stop rule fires, the rest is drained.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_decode
   import ksc_pkg::*;
-(
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  start_i,
-    input  logic [           2:0]                 coding_i,
-    input  logic [KSC_DIST_W-1:0]                 code_i,
-    input  logic                                  word_valid_i,
-    output logic                                  word_ready_o,
-    input  logic [KSC_WORD_W-1:0]                 word_i,
-    input  logic [           3:0]                 word_bytes_i,
-    input  logic                                  word_last_i,
-    output logic [           1:0]                 index_valid_o,
-    output logic [           1:0][KSC_STAB_W-1:0] index_o,
-    output logic                                  done_o
+#(
+    parameter int unsigned IndexPerCycle = 2
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     start_i,
+    input  logic [              2:0]                 coding_i,
+    input  logic [   KSC_DIST_W-1:0]                 code_i,
+    input  logic                                     word_valid_i,
+    output logic                                     word_ready_o,
+    input  logic [   KSC_WORD_W-1:0]                 word_i,
+    input  logic [              3:0]                 word_bytes_i,
+    input  logic                                     word_last_i,
+    output logic [IndexPerCycle-1:0]                 index_valid_o,
+    output logic [IndexPerCycle-1:0][KSC_STAB_W-1:0] index_o,
+    output logic                                     done_o
 );
 
+  localparam int unsigned Lanes = IndexPerCycle;
   localparam int unsigned BufW = 2 * KSC_WORD_W;
   localparam int unsigned BitsW = $clog2(BufW + 1);
   localparam int unsigned ShiftW = $clog2(KSC_WORD_W);
+  localparam int unsigned PosW = ShiftW + 1;
   localparam int unsigned RunW = KSC_STAB_W;
+  localparam int unsigned ScanLevels = $clog2(KSC_WORD_W);
+  localparam int unsigned KMin = 2;
+  localparam int unsigned KMax = 6;
+  localparam int unsigned GapW = RunW + 1 + KMax;
+  localparam int unsigned SumW = KSC_STAB_W + 3;
 
-  // Lowest set bit of a word
-  function automatic logic [ShiftW-1:0] lowest_set(input logic [KSC_WORD_W-1:0] value);
-    logic [ShiftW-1:0] result;
-    result = '0;
-    for (int b = KSC_WORD_W - 1; b >= 0; b--) begin
-      if (value[b]) begin
-        result = ShiftW'(b);
-      end
-    end
-    return result;
-  endfunction
+  // Codes after the first go through a chain that only sees codes of at most
+  // ShortW bits, so that a chain step is a narrow AND-OR. A longer code ends
+  // the cycle's chain, and the next cycle takes it as its first code.
+  localparam int unsigned ShortW = KSC_WORD_W / Lanes;
+  localparam int unsigned ShortOnesW = $clog2(ShortW);
 
-  // At most two set bits, by a tree of counts that stop at three
-  function automatic logic at_most_two(input logic [KSC_WORD_W-1:0] value);
-    logic [KSC_WORD_W-1:0][1:0] count;
-    logic [2:0] sum;
-    for (int b = 0; b < KSC_WORD_W; b++) begin
-      count[b] = {1'b0, value[b]};
-    end
-    for (int width = KSC_WORD_W; width > 1; width = width / 2) begin
-      for (int b = 0; b < width / 2; b++) begin
-        sum = 3'(count[2*b]) + 3'(count[2*b+1]);
-        count[b] = (sum > 3'd3) ? 2'd3 : sum[1:0];
-      end
-    end
-    return count[0] <= 2'd2;
-  endfunction
+  // RAW counts saturate one above two cycles' worth of indices
+  localparam int unsigned RawLimit = 2 * Lanes + 1;
+  localparam int unsigned CountW = $clog2(RawLimit + 1);
 
   function automatic logic [KSC_WORD_W-1:0] byte_mask(input logic [3:0] bytes);
     logic [KSC_WORD_W-1:0] mask;
@@ -67,17 +59,51 @@ module ksc_rx_recon_decode
     return mask;
   endfunction
 
+  function automatic logic [CountW-1:0] count_add(input logic [CountW-1:0] a,
+                                                  input logic [CountW-1:0] b);
+    logic [CountW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > (CountW + 1)'(RawLimit)) ? CountW'(RawLimit) : sum[CountW-1:0];
+  endfunction
+
+  // At most Lanes set bits, by a tree of saturating counts
+  function automatic logic at_most_lanes(input logic [KSC_WORD_W-1:0] value);
+    logic [KSC_WORD_W-1:0][CountW-1:0] count;
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      count[b] = CountW'(value[b]);
+    end
+    for (int width = KSC_WORD_W; width > 1; width = width / 2) begin
+      for (int b = 0; b < width / 2; b++) begin
+        count[b] = count_add(count[2*b], count[2*b+1]);
+      end
+    end
+    return count[0] <= CountW'(Lanes);
+  endfunction
+
+  // Position of the one set bit of a one-hot vector
+  function automatic logic [PosW-1:0] hot_position(input logic [KSC_WORD_W:0] hot);
+    logic [PosW-1:0] result;
+    result = '0;
+    for (int b = 0; b <= KSC_WORD_W; b++) begin
+      if (hot[b]) begin
+        result = result | PosW'(b);
+      end
+    end
+    return result;
+  endfunction
+
   // Segment context
   logic raw_q;
   logic sparse_q;
   logic [3:0] rice_k_q;
+  logic [KMax:KMin] rice_k_hot_q;
   logic [3:0] width_q;
+  logic [Lanes-1:0][BitsW-1:0] field_at_q;
   logic [KSC_STAB_W-1:0] stabilizers_q;
   logic busy_q;
   logic all_in_q;
   logic stopped_q;
-  logic first_q;
-  logic [KSC_STAB_W-1:0] prev_q;
+  logic [KSC_STAB_W-1:0] next_q;
 
   logic take_word;
   logic [KSC_WORD_W-1:0] word_masked;
@@ -85,29 +111,60 @@ module ksc_rx_recon_decode
   assign word_masked = word_i & byte_mask(word_bytes_i);
 
   // ---------------------------------------------------------------------------
-  // RAW: two lowest set bits per cycle
+  // RAW: the lowest Lanes set bits per cycle
   // ---------------------------------------------------------------------------
 
   logic [KSC_WORD_W-1:0] raw_bits_q;
   logic raw_loaded_q;
-  // Whether raw_left is empty, kept in a register so that the word ready
-  // does not wait for the two lowest bits to be cleared
+  // Whether at most Lanes bits are left, kept in a register so that the word
+  // ready does not wait for the prefix count
   logic raw_few_q;
-  logic [KSC_STAB_W-1:0] raw_base_q;
-  logic [ShiftW-1:0] raw_first_bit;
-  logic [ShiftW-1:0] raw_second_bit;
-  logic [KSC_WORD_W-1:0] raw_after_one;
-  logic [KSC_WORD_W-1:0] raw_after_two;
-  logic [KSC_WORD_W-1:0] raw_left;
-  logic [1:0] raw_valid;
+  logic [KSC_STAB_W-ShiftW-1:0] raw_word_q;
 
-  assign raw_first_bit = lowest_set(raw_bits_q);
-  assign raw_after_one = raw_bits_q & (raw_bits_q - 1'b1);
-  assign raw_second_bit = lowest_set(raw_after_one);
-  assign raw_after_two = raw_after_one & (raw_after_one - 1'b1);
-  assign raw_valid[0] = raw_loaded_q && (raw_bits_q != '0);
-  assign raw_valid[1] = raw_loaded_q && (raw_after_one != '0);
-  assign raw_left = raw_loaded_q ? raw_after_two : '0;
+  logic [ScanLevels:0][KSC_WORD_W-1:0][CountW-1:0] raw_scan;
+  logic [KSC_WORD_W-1:0][CountW-1:0] raw_below;
+  logic [CountW-1:0] raw_total;
+  logic [Lanes-1:0][KSC_WORD_W-1:0] raw_hot;
+  logic [Lanes-1:0][ShiftW-1:0] raw_bit;
+  logic [Lanes-1:0] raw_valid;
+  logic [KSC_WORD_W-1:0] raw_left;
+
+  // Set bits at or below each bit, in log depth
+  for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_raw_leaf
+    assign raw_scan[0][b] = CountW'(raw_bits_q[b]);
+  end
+
+  for (genvar level = 0; level < ScanLevels; level++) begin : gen_raw_level
+    for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_raw_bit
+      if (b >= (1 << level)) begin : gen_pair
+        assign raw_scan[level+1][b] = count_add(raw_scan[level][b], raw_scan[level][b-(1<<level)]);
+      end else begin : gen_low
+        assign raw_scan[level+1][b] = raw_scan[level][b];
+      end
+    end
+  end
+
+  always_comb begin
+    raw_below[0] = '0;
+    for (int b = 1; b < KSC_WORD_W; b++) begin
+      raw_below[b] = raw_scan[ScanLevels][b-1];
+    end
+  end
+
+  assign raw_total = raw_scan[ScanLevels][KSC_WORD_W-1];
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int b = 0; b < KSC_WORD_W; b++) begin
+        raw_hot[lane][b] = raw_bits_q[b] && (raw_below[b] == CountW'(lane));
+      end
+      raw_bit[lane]   = ShiftW'(hot_position((KSC_WORD_W + 1)'(raw_hot[lane])));
+      raw_valid[lane] = raw_loaded_q && (raw_hot[lane] != '0);
+    end
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      raw_left[b] = raw_loaded_q && raw_bits_q[b] && (raw_below[b] >= CountW'(Lanes));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // SPARSE and RICE, first stage: bit buffer
@@ -120,153 +177,245 @@ module ksc_rx_recon_decode
   logic [BufW-1:0] buffer_q;
   logic [BitsW-1:0] bits_q;
   logic [KSC_WORD_W-1:0] window;
-  logic [KSC_WORD_W-1:0] avail_mask;
+  logic [KSC_WORD_W:0] end_avail;
   logic scan;
 
   assign window = buffer_q[KSC_WORD_W-1:0];
   assign scan   = busy_q && !raw_q && !stopped_q;
 
+  // A code may end at bit q when all bits below q are in the buffer
   always_comb begin
-    for (int b = 0; b < KSC_WORD_W; b++) begin
-      avail_mask[b] = (bits_q > BitsW'(b));
+    for (int q = 0; q <= KSC_WORD_W; q++) begin
+      end_avail[q] = (bits_q >= BitsW'(q));
     end
   end
 
   // SPARSE fields
   logic [KSC_STAB_W-1:0] field_mask;
-  logic [1:0][KSC_STAB_W-1:0] sparse_field;
-  logic [1:0] sparse_codes;
+  logic [Lanes-1:0][KSC_STAB_W-1:0] sparse_field;
+  logic [Lanes-1:0] sparse_codes;
   logic sparse_end;
   logic [BitsW-1:0] sparse_used;
 
   assign field_mask = KSC_STAB_W'((11'd1 << width_q) - 11'd1);
-  assign sparse_field[0] = KSC_STAB_W'(window) & field_mask;
-  assign sparse_field[1] = KSC_STAB_W'(window >> width_q) & field_mask;
-  assign sparse_codes[0] = (bits_q >= BitsW'(width_q));
-  assign sparse_codes[1] = (bits_q >= BitsW'({width_q, 1'b0}));
-  assign sparse_end = !sparse_codes[0] && all_in_q;
-  assign sparse_used = sparse_codes[1] ? BitsW'({width_q, 1'b0}) :
-      (sparse_codes[0] ? BitsW'(width_q) : '0);
 
-  // RICE codes: ones, a zero, then k low bits. The first zero at or above
-  // every bit of the window is found in one scan, with whether a code ending
-  // there fits, so the second code's zero is a lookup at z1 + k + 1 rather
-  // than a second search behind the first.
-  typedef struct packed {
-    logic              found;
-    logic              fits;
-    logic              avail;
-    logic [ShiftW-1:0] at;
-  } zero_t;
+  always_comb begin
+    sparse_used = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      sparse_field[lane] = KSC_STAB_W'(window >> field_at_q[lane]) & field_mask;
+      sparse_codes[lane] = (bits_q >= field_at_q[lane] + BitsW'(width_q));
+      if (sparse_codes[lane]) begin
+        sparse_used = field_at_q[lane] + BitsW'(width_q);
+      end
+    end
+  end
 
+  // The stream also ends with the cycle's fields when no whole field is left
+  assign sparse_end = all_in_q && (bits_q < sparse_used + BitsW'(width_q));
+
+  // RICE codes: ones, a zero, then k low bits. The first code is found by a
+  // scan for the first zero of the window, so it may be as long as the
+  // window. The later ones come from a chain of one-hot code starts, where a
+  // step looks up the speculative code length at every bit.
   logic [KSC_STAB_W-1:0] rice_low;
-  logic [KSC_WORD_W-1:0] code_fits;
-  zero_t [KSC_WORD_W-1:0] next_zero;
-  zero_t [KSC_WORD_W-1:0] after_first;
-  zero_t zero_one;
-  zero_t zero_two;
-  logic [ShiftW:0] ones_one;
-  logic [ShiftW:0] ones_two;
-  logic [ShiftW:0] zero_two_at;
-  logic [ShiftW+1:0] length_one;
-  logic [ShiftW+1:0] length_both;
-  logic [1:0][KSC_STAB_W-1:0] rice_field;
+  logic [ShiftW-1:0] zero_at;
+  logic zero_found;
+  logic zero_fits;
+  logic [PosW-1:0] ones_one;
+  logic [PosW:0] length_one;
   logic run_to_end;
-  logic [1:0] rice_codes;
   logic rice_run;
   logic rice_end;
-  logic [BitsW-1:0] rice_used;
 
   assign rice_low = (KSC_STAB_W'(1) << rice_k_q) - 1'b1;
 
-  // A code whose zero is at b ends at b + k, which must lie in the window and
-  // under the bit count. Both depend on registers only.
-  always_comb begin
-    for (int b = 0; b < KSC_WORD_W; b++) begin
-      code_fits[b] = (b + int'(rice_k_q) < KSC_WORD_W) && (bits_q > BitsW'(b + int'(rice_k_q)));
+  // First zero of the window, in log depth
+  logic [ScanLevels:0][KSC_WORD_W-1:0] zero_scan_found;
+  logic [ScanLevels:0][KSC_WORD_W-1:0][ShiftW-1:0] zero_scan_at;
+
+  for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_zero_leaf
+    assign zero_scan_found[0][b] = !window[b];
+    assign zero_scan_at[0][b] = ShiftW'(b);
+  end
+
+  for (genvar level = 0; level < ScanLevels; level++) begin : gen_zero_level
+    for (genvar b = 0; b < (KSC_WORD_W >> (level + 1)); b++) begin : gen_zero_pair
+      assign zero_scan_found[level+1][b] = zero_scan_found[level][2*b] || zero_scan_found[level][2*b+1];
+      assign zero_scan_at[level+1][b] = zero_scan_found[level][2*b] ? zero_scan_at[level][2*b] : zero_scan_at[level][2*b+1];
+    end
+    for (genvar b = (KSC_WORD_W >> (level + 1)); b < KSC_WORD_W; b++) begin : gen_zero_unused
+      assign zero_scan_found[level+1][b] = 1'b0;
+      assign zero_scan_at[level+1][b] = '0;
     end
   end
 
-  // First zero at or above each bit, in log depth
-  localparam int unsigned ScanLevels = $clog2(KSC_WORD_W);
+  assign zero_found = zero_scan_found[ScanLevels][0];
+  assign zero_at = zero_scan_at[ScanLevels][0];
+  assign ones_one = zero_found ? PosW'(zero_at) : PosW'(KSC_WORD_W);
+  assign length_one = (PosW + 1)'(ones_one) + (PosW + 1)'(rice_k_q) + 1'b1;
 
-  zero_t [ScanLevels:0][KSC_WORD_W-1:0] zero_scan;
+  // The code ends inside the window and under the bit count
+  assign zero_fits = zero_found && (length_one <= (PosW + 1)'(KSC_WORD_W)) &&
+      (length_one <= (PosW + 1)'(bits_q));
 
-  for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_scan_leaf
-    assign zero_scan[0][b] = '{
-            found: !window[b],
-            fits: code_fits[b],
-            avail: avail_mask[b],
-            at: ShiftW'(b)
-        };
-  end
+  // The data may end inside the run only when the window holds all of it
+  assign run_to_end = zero_found ? (BitsW'(zero_at) >= bits_q) : (bits_q <= BitsW'(KSC_WORD_W));
 
-  for (genvar level = 0; level < ScanLevels; level++) begin : gen_scan_level
-    for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_scan_bit
-      if (b + (1 << level) < KSC_WORD_W) begin : gen_pair
-        assign zero_scan[level+1][b] = zero_scan[level][b].found ? zero_scan[level][b] : zero_scan[level][b+(1<<level)];
-      end else begin : gen_top
-        assign zero_scan[level+1][b] = zero_scan[level][b];
-      end
-    end
-  end
-
-  assign next_zero = zero_scan[ScanLevels];
-
-  // The second code starts k + 1 bits above the first code's zero
-  always_comb begin
-    for (int b = 0; b < KSC_WORD_W; b++) begin
-      after_first[b] = '0;
-      if (b + int'(rice_k_q) + 1 < KSC_WORD_W) begin
-        after_first[b] = next_zero[b+int'(rice_k_q)+1];
-      end
-    end
-  end
-
-  assign zero_one = next_zero[0];
-  assign zero_two = zero_one.found ? after_first[zero_one.at] : '0;
-
-  assign ones_one = zero_one.found ? (ShiftW + 1)'(zero_one.at) : (ShiftW + 1)'(KSC_WORD_W);
-  assign zero_two_at = zero_two.found ? (ShiftW + 1)'(zero_two.at) : '0;
-  assign length_one = (ShiftW + 2)'(ones_one) + (ShiftW + 2)'(rice_k_q) + 1'b1;
-  assign length_both = (ShiftW + 2)'(zero_two_at) + (ShiftW + 2)'(rice_k_q) + 1'b1;
-  assign ones_two = (ShiftW + 1)'(zero_two_at - length_one);
-  assign rice_field[0] = KSC_STAB_W'(window >> (ones_one + 1'b1)) & rice_low;
-  assign rice_field[1] = KSC_STAB_W'(window >> (zero_two_at + 1'b1)) & rice_low;
-
-  // A code fits when its last bit lies under the bit count
-  assign run_to_end = !(zero_one.found && zero_one.avail);
-  assign rice_codes[0] = zero_one.found && zero_one.fits;
-  assign rice_codes[1] = rice_codes[0] && zero_two.found && zero_two.fits;
-
-  // Only the first code's zero is checked against the bit count alone
-  logic unused_avail;
-
-  assign unused_avail = zero_two.avail;
-
+  // A first code that does not fit either ends the stream, when the data ends
+  // inside its run or its low bits, or gives up its ones to the run counter
   always_comb begin
     rice_run = 1'b0;
     rice_end = 1'b0;
-    if (run_to_end) begin
-      // A run that reaches the end of the data ends the stream
-      if (all_in_q) begin
+    if (!zero_fits) begin
+      if (all_in_q && (run_to_end || (length_one > (PosW + 1)'(bits_q)))) begin
         rice_end = 1'b1;
-      end else if (bits_q != '0) begin
-        rice_run = 1'b1;
-      end
-    end else if (!rice_codes[0]) begin
-      if (all_in_q) begin
-        rice_end = 1'b1;
-      end else if (ones_one != '0) begin
+      end else if (ones_one != '0 && bits_q != '0) begin
         rice_run = 1'b1;
       end
     end
   end
 
+  // Short codes at every bit: first_zero[p][o] when bits p to p + o - 1 are
+  // ones and bit p + o is zero, and code_end[p][q] when the code starting at p
+  // ends just below q with every bit in the buffer
+  logic [KSC_WORD_W-1:0][ShortW-1:0] first_zero;
+  logic [KSC_WORD_W-1:0][KSC_WORD_W:0] code_end;
+  logic [KSC_WORD_W-1:0][ShortOnesW-1:0] short_ones;
+  logic [KSC_WORD_W:0][KSC_STAB_W-1:0] field_below;
+
   always_comb begin
-    if (rice_codes[1]) begin
-      rice_used = BitsW'(length_both);
-    end else if (rice_codes[0]) begin
+    for (int p = 0; p < KSC_WORD_W; p++) begin
+      first_zero[p] = '0;
+      for (int o = 0; o < ShortW; o++) begin
+        if (p + o < KSC_WORD_W) begin
+          first_zero[p][o] = !window[p+o] && ((window >> p) & ((KSC_WORD_W'(1) << o) - 1'b1)) ==
+              ((KSC_WORD_W'(1) << o) - 1'b1);
+        end
+      end
+      short_ones[p] = '0;
+      for (int o = 0; o < ShortW; o++) begin
+        if (first_zero[p][o]) begin
+          short_ones[p] = short_ones[p] | ShortOnesW'(o);
+        end
+      end
+      code_end[p] = '0;
+      for (int k = KMin; k <= KMax; k++) begin
+        for (int o = 0; o + k + 1 <= ShortW; o++) begin
+          if (p + o + k + 1 <= KSC_WORD_W) begin
+            code_end[p][p+o+k+1] = code_end[p][p+o+k+1] ||
+                (rice_k_hot_q[k] && first_zero[p][o] && end_avail[p+o+k+1]);
+          end
+        end
+      end
+    end
+  end
+
+  // The k low bits of a code that ends just below q
+  always_comb begin
+    for (int q = 0; q <= KSC_WORD_W; q++) begin
+      field_below[q] = '0;
+      for (int k = KMin; k <= KMax; k++) begin
+        if (q >= k + 1 && rice_k_hot_q[k]) begin
+          field_below[q] = field_below[q] | KSC_STAB_W'((window >> (q - k)) & ((KSC_WORD_W'(1) << k) - 1'b1));
+        end
+      end
+    end
+  end
+
+  // Chain of code starts, one-hot over bits 0 to 64
+  logic [Lanes:0][KSC_WORD_W:0] start_hot;
+  logic [Lanes-1:0] short_codes;
+
+  assign start_hot[0] = (KSC_WORD_W + 1)'(1);
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_chain
+    always_comb begin
+      start_hot[lane+1] = '0;
+      for (int q = 1; q <= KSC_WORD_W; q++) begin
+        for (int length = KMin + 1; length <= ShortW; length++) begin
+          if (q >= length) begin
+            start_hot[lane+1][q] = start_hot[lane+1][q] ||
+                (start_hot[lane][q-length] && code_end[q-length][q]);
+          end
+        end
+      end
+    end
+    assign short_codes[lane] = (start_hot[lane+1] != '0);
+  end
+
+  // Codes after the first, from their one-hot start and end
+  logic [Lanes-1:0][PosW-1:0] chain_ones;
+  logic [Lanes-1:0][KSC_STAB_W-1:0] chain_field;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      chain_ones[lane]  = '0;
+      chain_field[lane] = '0;
+      for (int p = 0; p < KSC_WORD_W; p++) begin
+        if (start_hot[lane][p]) begin
+          chain_ones[lane] = chain_ones[lane] | PosW'(short_ones[p]);
+        end
+      end
+      for (int q = 0; q <= KSC_WORD_W; q++) begin
+        if (start_hot[lane+1][q]) begin
+          chain_field[lane] = chain_field[lane] | field_below[q];
+        end
+      end
+    end
+  end
+
+  // The first code may be long, the later ones come from the chain only
+  logic [Lanes-1:0] rice_codes;
+  logic [Lanes-1:0][PosW-1:0] rice_ones;
+  logic [Lanes-1:0][KSC_STAB_W-1:0] rice_field;
+  logic [KSC_WORD_W:0] chain_end_hot;
+  logic [BitsW-1:0] rice_used;
+
+  always_comb begin
+    rice_codes    = short_codes;
+    rice_codes[0] = zero_fits;
+    rice_ones     = chain_ones;
+    rice_ones[0]  = ones_one;
+    rice_field    = chain_field;
+    rice_field[0] = KSC_STAB_W'(window >> (PosW'(zero_at) + 1'b1)) & rice_low;
+  end
+
+  // The stream ends with the chain's codes when every bit left is a one of
+  // the padding, which saves the cycle that would only find the end
+  logic [KSC_WORD_W:0] zero_above;
+  logic chain_tail_ones;
+
+  always_comb begin
+    zero_above[KSC_WORD_W] = 1'b0;
+    for (int q = KSC_WORD_W - 1; q >= 0; q--) begin
+      zero_above[q] = zero_above[q+1] || (!window[q] && (bits_q > BitsW'(q)));
+    end
+  end
+
+  // Checked after each code rather than after the last one, to keep the
+  // chain's priority select off this path. A code with only ones after it is
+  // the last one anyway.
+  always_comb begin
+    chain_tail_ones = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      chain_tail_ones = chain_tail_ones || ((start_hot[lane+1] & ~zero_above) != '0);
+    end
+    chain_tail_ones = chain_tail_ones && all_in_q && (bits_q <= BitsW'(KSC_WORD_W));
+  end
+
+  always_comb begin
+    chain_end_hot = start_hot[1];
+    for (int lane = 1; lane < Lanes; lane++) begin
+      if (short_codes[lane]) begin
+        chain_end_hot = start_hot[lane+1];
+      end
+    end
+  end
+
+  always_comb begin
+    if (short_codes[0]) begin
+      rice_used = BitsW'(hot_position(chain_end_hot));
+    end else if (zero_fits) begin
       rice_used = BitsW'(length_one);
     end else if (rice_run) begin
       rice_used = BitsW'(ones_one);
@@ -286,63 +435,89 @@ module ksc_rx_recon_decode
   assign buffer_filled = buffer_take ? buffer_q | (BufW'(word_masked) << bits_q) : buffer_q;
 
   // Codes handed to the second stage
-  logic [1:0] token_codes_q;
+  logic [Lanes-1:0] token_codes_q;
   logic token_run_q;
   logic token_end_q;
-  logic [1:0][ShiftW:0] token_ones_q;
-  logic [1:0][KSC_STAB_W-1:0] token_field_q;
+  logic [Lanes-1:0][PosW-1:0] token_ones_q;
+  logic [Lanes-1:0][KSC_STAB_W-1:0] token_field_q;
 
   // ---------------------------------------------------------------------------
   // SPARSE and RICE, second stage: indices
   // ---------------------------------------------------------------------------
 
+  // Gaps are kept wide enough that no code can wrap an index back under n
   logic [RunW-1:0] run_q;
-  logic [RunW-1:0] gap_one;
-  logic [RunW-1:0] gap_two;
-  logic [KSC_STAB_W:0] rice_index_one;
-  logic [KSC_STAB_W:0] rice_index_two;
-  logic [1:0] accept;
-  logic [1:0] index_valid;
-  logic [1:0][KSC_STAB_W-1:0] index;
+  logic [RunW:0] run_total;
+  logic [Lanes-1:0][GapW-1:0] gap_wide;
+  logic [Lanes-1:0] gap_big;
+  logic [Lanes-1:0][SumW-1:0] rice_index;
+  logic [Lanes-1:0] rice_big;
+  logic [Lanes-1:0] accept;
+  logic [Lanes-1:0] index_valid;
+  logic [Lanes-1:0][KSC_STAB_W-1:0] index;
   logic stop;
 
-  assign gap_one = (KSC_STAB_W'(run_q + RunW'(token_ones_q[0])) << rice_k_q) | token_field_q[0];
-  assign gap_two = (KSC_STAB_W'(token_ones_q[1]) << rice_k_q) | token_field_q[1];
-  assign rice_index_one = first_q ? (KSC_STAB_W + 1)'(gap_one) :
-      (KSC_STAB_W + 1)'(prev_q) + (KSC_STAB_W + 1)'(gap_one) + 1'b1;
-  assign rice_index_two = rice_index_one + (KSC_STAB_W + 1)'(gap_two) + 1'b1;
+  assign run_total = (RunW + 1)'(run_q) + (RunW + 1)'(token_ones_q[0]);
 
   always_comb begin
-    if (sparse_q) begin
-      index[0]  = token_field_q[0];
-      index[1]  = token_field_q[1];
-      accept[0] = (first_q || token_field_q[0] > prev_q) && token_field_q[0] < stabilizers_q;
-      accept[1] = token_field_q[1] > token_field_q[0] && token_field_q[1] < stabilizers_q;
-    end else begin
-      index[0]  = rice_index_one[KSC_STAB_W-1:0];
-      index[1]  = rice_index_two[KSC_STAB_W-1:0];
-      accept[0] = rice_index_one < (KSC_STAB_W + 1)'(stabilizers_q);
-      accept[1] = rice_index_two < (KSC_STAB_W + 1)'(stabilizers_q);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane == 0) begin
+        gap_wide[lane] = (GapW'(run_total) << rice_k_q) | GapW'(token_field_q[lane]);
+      end else begin
+        gap_wide[lane] = (GapW'(token_ones_q[lane]) << rice_k_q) | GapW'(token_field_q[lane]);
+      end
+      gap_big[lane] = (gap_wide[lane] >> KSC_STAB_W) != '0;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane == 0) begin
+        rice_index[lane] = SumW'(next_q) + SumW'(gap_wide[lane][KSC_STAB_W-1:0]);
+        rice_big[lane]   = gap_big[lane];
+      end else begin
+        rice_index[lane] = rice_index[lane-1] + SumW'(gap_wide[lane][KSC_STAB_W-1:0]) + 1'b1;
+        rice_big[lane]   = rice_big[lane-1] || gap_big[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (sparse_q) begin
+        index[lane] = token_field_q[lane];
+        if (lane == 0) begin
+          accept[lane] = token_field_q[lane] >= next_q;
+        end else begin
+          accept[lane] = token_field_q[lane] > token_field_q[lane-1];
+        end
+        accept[lane] = accept[lane] && (token_field_q[lane] < stabilizers_q);
+      end else begin
+        index[lane]  = rice_index[lane][KSC_STAB_W-1:0];
+        accept[lane] = !rice_big[lane] && (rice_index[lane] < SumW'(stabilizers_q));
+      end
     end
   end
 
   // The first rejected code stops the segment
   always_comb begin
+    logic accepted;
     index_valid = '0;
     stop = 1'b0;
+    accepted = 1'b1;
     if (busy_q && !raw_q && !stopped_q) begin
-      if (token_end_q) begin
-        stop = 1'b1;
-      end else if (token_codes_q[0]) begin
-        if (!accept[0]) begin
-          stop = 1'b1;
-        end else begin
-          index_valid[0] = 1'b1;
-          if (token_codes_q[1]) begin
-            index_valid[1] = accept[1];
-            stop = !accept[1];
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (token_codes_q[lane] && accepted) begin
+          if (accept[lane]) begin
+            index_valid[lane] = 1'b1;
+          end else begin
+            stop = 1'b1;
           end
         end
+        accepted = accepted && accept[lane];
+      end
+      if (token_end_q) begin
+        stop = 1'b1;
       end
     end
   end
@@ -356,8 +531,9 @@ module ksc_rx_recon_decode
     index_o = '0;
     if (busy_q && raw_q) begin
       index_valid_o = raw_valid;
-      index_o[0] = raw_base_q + KSC_STAB_W'(raw_first_bit);
-      index_o[1] = raw_base_q + KSC_STAB_W'(raw_second_bit);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        index_o[lane] = {raw_word_q, raw_bit[lane]};
+      end
     end else begin
       index_valid_o = index_valid;
       index_o = index;
@@ -388,22 +564,34 @@ module ksc_rx_recon_decode
     end
   end
 
+  logic [KSC_STAB_W-1:0] last_index;
+
+  always_comb begin
+    last_index = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (index_valid[lane]) begin
+        last_index = index[lane];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_q <= 1'b0;
       sparse_q <= 1'b0;
       rice_k_q <= '0;
+      rice_k_hot_q <= '0;
       width_q <= '0;
+      field_at_q <= '0;
       stabilizers_q <= '0;
       busy_q <= 1'b0;
       all_in_q <= 1'b0;
       stopped_q <= 1'b0;
-      first_q <= 1'b1;
-      prev_q <= '0;
+      next_q <= '0;
       raw_bits_q <= '0;
       raw_loaded_q <= 1'b0;
       raw_few_q <= 1'b1;
-      raw_base_q <= '0;
+      raw_word_q <= '0;
       buffer_q <= '0;
       bits_q <= '0;
       token_codes_q <= '0;
@@ -416,17 +604,22 @@ module ksc_rx_recon_decode
       raw_q <= (coding_i == CODING_RAW);
       sparse_q <= (coding_i == CODING_SPARSE);
       rice_k_q <= {1'b0, coding_i};
+      for (int k = KMin; k <= KMax; k++) begin
+        rice_k_hot_q[k] <= (coding_i == 3'(k));
+      end
       width_q <= ksc_index_width(code_i);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        field_at_q[lane] <= BitsW'(lane * int'(ksc_index_width(code_i)));
+      end
       stabilizers_q <= ksc_stabilizers(code_i);
       busy_q <= 1'b1;
       all_in_q <= 1'b0;
       stopped_q <= 1'b0;
-      first_q <= 1'b1;
-      prev_q <= '0;
+      next_q <= '0;
       raw_bits_q <= '0;
       raw_loaded_q <= 1'b0;
       raw_few_q <= 1'b1;
-      raw_base_q <= '0;
+      raw_word_q <= '0;
       buffer_q <= '0;
       bits_q <= '0;
       token_codes_q <= '0;
@@ -447,13 +640,13 @@ module ksc_rx_recon_decode
         if (take_word) begin
           raw_bits_q   <= word_masked;
           raw_loaded_q <= 1'b1;
-          raw_few_q    <= at_most_two(word_masked);
+          raw_few_q    <= at_most_lanes(word_masked);
           if (raw_loaded_q) begin
-            raw_base_q <= raw_base_q + KSC_STAB_W'(KSC_WORD_W);
+            raw_word_q <= raw_word_q + 1'b1;
           end
         end else begin
           raw_bits_q <= raw_left;
-          raw_few_q  <= at_most_two(raw_left);
+          raw_few_q  <= !raw_loaded_q || (raw_total <= CountW'(2 * Lanes));
         end
       end else begin
         if (stop) begin
@@ -474,23 +667,19 @@ module ksc_rx_recon_decode
           end else begin
             token_codes_q <= rice_codes;
             token_run_q   <= rice_run;
-            token_end_q   <= rice_end;
-            token_ones_q  <= {ones_two, ones_one};
+            token_end_q   <= rice_end || chain_tail_ones;
+            token_ones_q  <= rice_ones;
             token_field_q <= rice_field;
           end
         end
 
         // Second stage
         if (!stopped_q) begin
-          if (index_valid[1]) begin
-            prev_q  <= index[1];
-            first_q <= 1'b0;
-          end else if (index_valid[0]) begin
-            prev_q  <= index[0];
-            first_q <= 1'b0;
+          if (index_valid != '0) begin
+            next_q <= last_index + 1'b1;
           end
           if (token_run_q) begin
-            run_q <= run_q + RunW'(token_ones_q[0]);
+            run_q <= RunW'(run_total);
           end else if (index_valid[0]) begin
             run_q <= '0;
           end
@@ -502,15 +691,25 @@ module ksc_rx_recon_decode
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {start_i, word_valid_i})
   `KSC_ASSERT(StartWhenIdle, start_i |-> !busy_q)
+  `KSC_ASSERT(LanesSupported, (Lanes == 2) || (Lanes == 4))
   `KSC_ASSERT(BufferFits, busy_q |-> (int'(bits_q) <= BufW))
   `KSC_ASSERT(WordFitsBuffer, (take_word && scan) |-> (int'(bits_q) <= KSC_WORD_W))
   `KSC_ASSERT(TakeWhileScanning, scan |-> (buffer_take == take_word))
   `KSC_ASSERT(UsedWithinBuffer, scan |-> (used <= bits_q))
-  `KSC_ASSERT(OneKindOfToken, $onehot0({token_codes_q[0], token_run_q, token_end_q}))
-  `KSC_ASSERT(SecondCodeNeedsFirst, token_codes_q[1] |-> token_codes_q[0])
-  `KSC_ASSERT(IndicesAscend, index_valid_o[1] |-> (index_o[1] > index_o[0]))
-  `KSC_ASSERT(SecondNeedsFirst, index_valid_o[1] |-> index_valid_o[0])
-  `KSC_ASSERT(RawFewMatches, raw_few_q == (raw_left == '0))
+  `KSC_ASSERT(ChainAgreesWithScan,
+              (scan && !sparse_q && short_codes[0]) |-> (zero_fits && (hot_position(start_hot[1]
+              ) == PosW'(length_one))))
+  `KSC_ASSERT(OneStartPerCode, scan |-> $onehot0(chain_end_hot))
+  `KSC_ASSERT(RunFitsCounter, (busy_q && token_run_q) |-> !run_total[RunW])
+  `KSC_ASSERT(RunAlone, token_run_q |-> !(token_codes_q[0] || token_end_q))
+  `KSC_ASSERT(CodesInOrder, ((token_codes_q + 1'b1) & token_codes_q) == '0)
+  `KSC_ASSERT(ValidInOrder, ((index_valid_o + 1'b1) & index_valid_o) == '0)
+  `KSC_ASSERT(RawFewMatches, (busy_q && raw_q && raw_loaded_q) |-> (raw_few_q == (raw_left == '0)))
   `KSC_ASSERT(WordBytesInRange, take_word |-> (word_bytes_i <= 4'd8))
+  `KSC_ASSERT(RawWordsFull, (take_word && raw_q && !word_last_i) |-> (word_bytes_i == 4'd8))
+
+  for (genvar lane = 1; lane < Lanes; lane++) begin : gen_lane_checks
+    `KSC_ASSERT(IndicesAscend, index_valid_o[lane] |-> (index_o[lane] > index_o[lane-1]))
+  end
 
 endmodule

@@ -1,0 +1,2 @@
+-f dv/unit/recon_decode/recon_decode.f
+dv/unit/recon_decode/tb_ksc_rx_recon_decode.sv
