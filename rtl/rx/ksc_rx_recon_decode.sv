@@ -1,9 +1,10 @@
 // Defect decoder of one DATA segment: turns RAW, SPARSE or RICE k payload
 // words into ascending stabilizer indices, up to IndexPerCycle per cycle. RAW
-// takes the lowest set bits of each word by a prefix count. SPARSE and RICE
-// cut up to IndexPerCycle codes a cycle from a 128-bit bit buffer, topped up by
-// one word at 64 bits or fewer, and turn them into indices a cycle later.
-// After a stop rule fires, the rest is drained.
+// takes the lowest set bits of each word by a prefix count, and SPARSE and RICE
+// cut up to IndexPerCycle codes a cycle from a 128-bit bit buffer and turn them
+// into indices a cycle later. A segment may start in the cycle of the previous
+// one's done, with its first word, and after a stop rule fires the rest of its
+// words are drained.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_decode
@@ -41,7 +42,7 @@ module ksc_rx_recon_decode
   // Codes after the first go through a chain that only sees codes of at most
   // ShortW bits, so that a chain step is a narrow AND-OR. A longer code ends
   // the cycle's chain, and the next cycle takes it as its first code.
-  localparam int unsigned ShortW = KSC_WORD_W / Lanes;
+  localparam int unsigned ShortW = 16;
   localparam int unsigned ShortOnesW = $clog2(ShortW);
 
   // RAW counts saturate one above two cycles' worth of indices
@@ -98,7 +99,7 @@ module ksc_rx_recon_decode
   logic [3:0] rice_k_q;
   logic [KMax:KMin] rice_k_hot_q;
   logic [3:0] width_q;
-  logic [Lanes-1:0][BitsW-1:0] field_at_q;
+  logic [Lanes+1:0][BitsW-1:0] field_at_q;
   logic [KSC_STAB_W-1:0] stabilizers_q;
   logic busy_q;
   logic all_in_q;
@@ -203,15 +204,15 @@ module ksc_rx_recon_decode
     sparse_used = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       sparse_field[lane] = KSC_STAB_W'(window >> field_at_q[lane]) & field_mask;
-      sparse_codes[lane] = (bits_q >= field_at_q[lane] + BitsW'(width_q));
+      sparse_codes[lane] = (bits_q >= field_at_q[lane+1]);
       if (sparse_codes[lane]) begin
-        sparse_used = field_at_q[lane] + BitsW'(width_q);
+        sparse_used = field_at_q[lane+1];
       end
     end
   end
 
   // The stream also ends with the cycle's fields when no whole field is left
-  assign sparse_end = all_in_q && (bits_q < sparse_used + BitsW'(width_q));
+  assign sparse_end = all_in_q && (bits_q < field_at_q[Lanes+1]);
 
   // RICE codes: ones, a zero, then k low bits. The first code is found by a
   // scan for the first zero of the window, so it may be as long as the
@@ -385,12 +386,24 @@ module ksc_rx_recon_decode
   logic [KSC_WORD_W:0] zero_above;
   logic chain_tail_ones;
 
-  always_comb begin
-    zero_above[KSC_WORD_W] = 1'b0;
-    for (int q = KSC_WORD_W - 1; q >= 0; q--) begin
-      zero_above[q] = zero_above[q+1] || (!window[q] && (bits_q > BitsW'(q)));
+  // Zeros of the data at or above each bit, in log depth
+  logic [ScanLevels:0][KSC_WORD_W-1:0] zero_suffix;
+
+  for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_suffix_leaf
+    assign zero_suffix[0][b] = !window[b] && (bits_q > BitsW'(b));
+  end
+
+  for (genvar level = 0; level < ScanLevels; level++) begin : gen_suffix_level
+    for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_suffix_bit
+      if (b + (1 << level) < KSC_WORD_W) begin : gen_pair
+        assign zero_suffix[level+1][b] = zero_suffix[level][b] || zero_suffix[level][b+(1<<level)];
+      end else begin : gen_top
+        assign zero_suffix[level+1][b] = zero_suffix[level][b];
+      end
     end
   end
+
+  assign zero_above = {1'b0, zero_suffix[ScanLevels]};
 
   // Checked after each code rather than after the last one, to keep the
   // chain's priority select off this path. A code with only ones after it is
@@ -425,14 +438,30 @@ module ksc_rx_recon_decode
   end
 
   logic [BitsW-1:0] used;
+  logic room;
   logic buffer_take;
   logic [BufW-1:0] buffer_filled;
 
   assign used = sparse_q ? sparse_used : rice_used;
 
+  // A word fits once 64 bits or fewer are left. SPARSE knows its fields from
+  // the bit count alone, so it counts them out first and keeps the window full;
+  // RICE would need the chain's result, which is too late for the ready.
+  assign room = (sparse_q ? bits_q - sparse_used : bits_q) <= BitsW'(KSC_WORD_W);
+
   // Same as take_word while scanning, but kept off the RAW ready logic
-  assign buffer_take = word_valid_i && !all_in_q && (bits_q <= BitsW'(KSC_WORD_W));
-  assign buffer_filled = buffer_take ? buffer_q | (BufW'(word_masked) << bits_q) : buffer_q;
+  assign buffer_take = word_valid_i && !all_in_q && room;
+  // SPARSE drops its fields before the word goes in, RICE after, so that
+  // the late chain result only drives the last shift
+  logic [BitsW-1:0] used_before;
+  logic [BitsW-1:0] used_after;
+  logic [ BufW-1:0] buffer_kept;
+
+  assign used_before = sparse_q ? sparse_used : '0;
+  assign used_after = sparse_q ? '0 : rice_used;
+  assign buffer_kept = buffer_q >> used_before;
+  assign buffer_filled = buffer_take ?
+      buffer_kept | (BufW'(word_masked) << (bits_q - used_before)) : buffer_kept;
 
   // Codes handed to the second stage
   logic [Lanes-1:0] token_codes_q;
@@ -541,12 +570,14 @@ module ksc_rx_recon_decode
   end
 
   always_comb begin
-    if (!busy_q || all_in_q) begin
+    if (start_i) begin
+      word_ready_o = 1'b1;
+    end else if (!busy_q || all_in_q) begin
       word_ready_o = 1'b0;
     end else if (raw_q) begin
       word_ready_o = raw_few_q;
     end else begin
-      word_ready_o = stopped_q || (bits_q <= BitsW'(KSC_WORD_W));
+      word_ready_o = stopped_q || room;
     end
   end
 
@@ -608,7 +639,7 @@ module ksc_rx_recon_decode
         rice_k_hot_q[k] <= (coding_i == 3'(k));
       end
       width_q <= ksc_index_width(code_i);
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane <= Lanes + 1; lane++) begin
         field_at_q[lane] <= BitsW'(lane * int'(ksc_index_width(code_i)));
       end
       stabilizers_q <= ksc_stabilizers(code_i);
@@ -628,6 +659,19 @@ module ksc_rx_recon_decode
       token_ones_q <= '0;
       token_field_q <= '0;
       run_q <= '0;
+
+      // The first word may come with the start
+      if (word_valid_i) begin
+        all_in_q <= word_last_i;
+        if (coding_i == CODING_RAW) begin
+          raw_bits_q   <= word_masked;
+          raw_loaded_q <= 1'b1;
+          raw_few_q    <= at_most_lanes(word_masked);
+        end else begin
+          buffer_q <= BufW'(word_masked);
+          bits_q   <= BitsW'({word_bytes_i, 3'b000});
+        end
+      end
     end else if (busy_q) begin
       if (done_o) begin
         busy_q <= 1'b0;
@@ -658,7 +702,7 @@ module ksc_rx_recon_decode
         token_run_q   <= 1'b0;
         token_end_q   <= 1'b0;
         if (scan) begin
-          buffer_q <= buffer_filled >> used;
+          buffer_q <= buffer_filled >> used_after;
           bits_q   <= bits_q - used + (buffer_take ? BitsW'({word_bytes_i, 3'b000}) : '0);
           if (sparse_q) begin
             token_codes_q <= sparse_codes;
@@ -690,11 +734,12 @@ module ksc_rx_recon_decode
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {start_i, word_valid_i})
-  `KSC_ASSERT(StartWhenIdle, start_i |-> !busy_q)
+  `KSC_ASSERT(StartWhenIdle, start_i |-> (!busy_q || done_o))
   `KSC_ASSERT(LanesSupported, (Lanes == 2) || (Lanes == 4))
   `KSC_ASSERT(BufferFits, busy_q |-> (int'(bits_q) <= BufW))
-  `KSC_ASSERT(WordFitsBuffer, (take_word && scan) |-> (int'(bits_q) <= KSC_WORD_W))
-  `KSC_ASSERT(TakeWhileScanning, scan |-> (buffer_take == take_word))
+  `KSC_ASSERT(WordFitsBuffer,
+              (take_word && scan && !start_i) |-> ((bits_q - used_before) <= BitsW'(KSC_WORD_W)))
+  `KSC_ASSERT(TakeWhileScanning, (scan && !start_i) |-> (buffer_take == take_word))
   `KSC_ASSERT(UsedWithinBuffer, scan |-> (used <= bits_q))
   `KSC_ASSERT(ChainAgreesWithScan,
               (scan && !sparse_q && short_codes[0]) |-> (zero_fits && (hot_position(start_hot[1]

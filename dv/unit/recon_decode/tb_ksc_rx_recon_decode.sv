@@ -221,6 +221,8 @@ module tb_ksc_rx_recon_decode;
   int segment_count;
   int stall_percent;
   int short_percent;
+  int first_percent;
+  int overlap_percent;
   int fixed_code;
   int fixed_coding;
   int fixed_density;
@@ -233,6 +235,7 @@ module tb_ksc_rx_recon_decode;
     int distance_code;
     byte_list_t payload;
     index_list_t expected;
+    bit clean;
   } segment_t;
 
   function automatic index_list_t random_set(int distance_code, int density);
@@ -270,7 +273,8 @@ module tb_ksc_rx_recon_decode;
     if (variant == 3) begin
       indices = random_set(segment.distance_code, 5);
     end
-    if (variant == 0 || variant > 2) begin
+    segment.clean = (variant == 0 || variant > 2);
+    if (segment.clean) begin
       segment.payload = encode(segment.coding, segment.distance_code, indices);
       // The header check allows no SPARSE or RICE payload over the RAW bytes
       while (segment.payload.size() > raw_bytes(
@@ -328,78 +332,157 @@ module tb_ksc_rx_recon_decode;
   int lane_busy[Lanes+1];
   int link_cycles;
   bit pace_check;
+  bit rate_check;
+  int rate_segments;
 
   // A segment is a 5-byte header, its payload and a 4-byte CRC-32, and two
   // lanes bring two bytes a cycle
   localparam int unsigned SegmentOverheadBytes = 9;
 
-  task automatic run_segment(segment_t segment);
-    index_list_t seen;
-    int offset;
-    int cycles;
-    bit all_sent;
-    bit taken;
-    bit finished;
-    byte_list_t payload;
-    payload = segment.payload;
+  // Word side: one segment's payload at a time
+  byte_list_t drive_payload;
+  int drive_coding;
+  int drive_offset;
+  bit drive_all_sent;
+  bit drive_taken;
 
-    @(negedge clk);
-    start  = 1'b1;
+  // 1 to 8 valid bytes a word, junk above them. RAW words are full but for
+  // the last, as the segment buffer sends them.
+  function automatic void present_word();
+    int bytes;
+    if (drive_coding != CODING_RAW && ($urandom % 100) < short_percent) begin
+      bytes = 1 + $urandom % 8;
+    end else begin
+      bytes = 8;
+    end
+    if (bytes > drive_payload.size() - drive_offset) begin
+      bytes = drive_payload.size() - drive_offset;
+    end
+    word = {$urandom, $urandom};
+    for (int b = 0; b < bytes; b++) begin
+      word[8*b+:8] = drive_payload[drive_offset+b];
+    end
+    word_bytes = 4'(bytes);
+    word_last  = (drive_offset + bytes == drive_payload.size());
+    word_valid = 1'b1;
+  endfunction
+
+  // Raises the start, sometimes with the first word
+  function automatic void begin_segment(segment_t segment);
+    drive_payload = segment.payload;
+    drive_coding = segment.coding;
+    drive_offset = 0;
+    drive_all_sent = 1'b0;
+    start = 1'b1;
     coding = 3'(segment.coding);
-    code   = KSC_DIST_W'(segment.distance_code);
-    @(negedge clk);
-    start = 1'b0;
+    code = KSC_DIST_W'(segment.distance_code);
+    if (($urandom % 100) < first_percent) begin
+      present_word();
+    end
+  endfunction
 
-    offset = 0;
+  // Outputs are sampled at the edge, before the registers move
+  task automatic sample_edge(ref index_list_t seen, output bit done_seen);
+    @(posedge clk);
+    drive_taken = word_valid && word_ready;
+    if (drive_taken) begin
+      drive_offset += int'(word_bytes);
+      drive_all_sent = word_last;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (index_valid[lane]) begin
+        seen.push_back(int'(index[lane]));
+      end
+    end
+    lane_busy[$countones(index_valid)]++;
+    done_seen = done;
+  endtask
+
+  // Cycles of a clean segment that starts with its first word in the done
+  // cycle of the one before, by the decode rate of the specification, or -1
+  // where a RICE code is longer than 8 bits
+  function automatic int expected_cycles(segment_t segment);
+    int previous;
+    int cycles;
+    int codes;
+    int fields;
+    if (segment.coding == CODING_RAW) begin
+      cycles = 0;
+      for (int w = 0; w < (segment.payload.size() + 7) / 8; w++) begin
+        int set_bits;
+        set_bits = 0;
+        foreach (segment.expected[i]) begin
+          set_bits += (segment.expected[i] / 64 == w);
+        end
+        cycles += (set_bits <= Lanes) ? 1 : (set_bits + Lanes - 1) / Lanes;
+      end
+      return cycles;
+    end
+    if (segment.coding != CODING_SPARSE) begin
+      previous = -1;
+      foreach (segment.expected[i]) begin
+        int gap;
+        gap = segment.expected[i] - previous - 1;
+        if ((gap >> segment.coding) + 1 + segment.coding > 8) begin
+          return -1;
+        end
+        previous = segment.expected[i];
+      end
+    end
+    codes = segment.expected.size();
+    // Zero padding that holds a whole field is read as one more field
+    if (segment.coding == CODING_SPARSE) begin
+      fields = 8 * segment.payload.size() / index_bits(segment.distance_code);
+      codes  = (fields > codes) ? codes + 1 : codes;
+    end
+    cycles = (codes + Lanes - 1) / Lanes;
+    return ((cycles < 1) ? 1 : cycles) + 1;
+  endfunction
+
+  // Runs one segment from its start to its done. The next segment sometimes
+  // starts in the done cycle, so the task returns with start still raised.
+  task automatic run_segment(segment_t segment, segment_t following, bit has_following);
+    index_list_t seen;
+    int cycles;
+    bit done_seen;
+    bit finished;
+    bit started_early;
+
     cycles = 0;
-    all_sent = 1'b0;
+    started_early = start && word_valid;
+    if (!start) begin
+      @(negedge clk);
+      begin_segment(segment);
+      sample_edge(seen, done_seen);
+      cycles++;
+    end
+
     finished = 1'b0;
     while (!finished) begin
-      // Word side: 1 to 8 valid bytes a word, junk above them. RAW words are
-      // full but for the last, as the segment buffer sends them.
-      if (!word_valid && !all_sent && ($urandom % 100) >= stall_percent) begin
-        int bytes;
-        if (segment.coding != CODING_RAW && ($urandom % 100) < short_percent) begin
-          bytes = 1 + $urandom % 8;
-        end else begin
-          bytes = 8;
-        end
-        if (bytes > payload.size() - offset) begin
-          bytes = payload.size() - offset;
-        end
-        word = {$urandom, $urandom};
-        for (int b = 0; b < bytes; b++) begin
-          word[8*b+:8] = payload[offset+b];
-        end
-        word_bytes = 4'(bytes);
-        word_last  = (offset + bytes == payload.size());
-        word_valid = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      if (drive_taken) begin
+        word_valid = 1'b0;
       end
-
-      // Outputs are sampled at the edge, before the registers move
-      @(posedge clk);
-      cycles++;
-      taken = word_valid && word_ready;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (index_valid[lane]) begin
-          seen.push_back(int'(index[lane]));
-        end
-      end
-      lane_busy[$countones(index_valid)]++;
-      if (taken) begin
-        offset += int'(word_bytes);
-        all_sent = word_last;
+      if (!word_valid && !drive_all_sent && ($urandom % 100) >= stall_percent) begin
+        present_word();
       end
       if (done) begin
-        finished = 1'b1;
-        if (!all_sent) begin
+        if (!drive_all_sent || word_valid) begin
           fail($sformatf(
                "done before the last word, coding %0d code %0d",
                segment.coding,
                segment.distance_code
                ));
         end
+        if (has_following && ($urandom % 100) < overlap_percent) begin
+          begin_segment(following);
+        end
       end
+
+      sample_edge(seen, done_seen);
+      cycles++;
+      finished = done_seen;
       if (cycles > WatchdogCycles) begin
         fail($sformatf(
              "watchdog: no done after %0d cycles, coding %0d code %0d",
@@ -409,20 +492,29 @@ module tb_ksc_rx_recon_decode;
              ));
         finished = 1'b1;
       end
+    end
 
-      @(negedge clk);
-      if (taken) begin
-        word_valid = 1'b0;
+    if (rate_check && started_early && segment.clean && expected_cycles(segment) >= 0) begin
+      rate_segments++;
+      if (cycles != expected_cycles(segment)) begin
+        fail($sformatf(
+             "coding %0d code %0d, %0d indices: %0d cycles, the decode rate gives %0d",
+             segment.coding,
+             segment.distance_code,
+             seen.size(),
+             cycles,
+             expected_cycles(
+                 segment
+             )
+             ));
       end
     end
-    word_valid = 1'b0;
-
     if (seen != segment.expected) begin
       fail($sformatf(
            "coding %0d code %0d, %0d bytes: expected%s, seen%s",
            segment.coding,
            segment.distance_code,
-           payload.size(),
+           segment.payload.size(),
            list_text(
                segment.expected
            ),
@@ -436,7 +528,7 @@ module tb_ksc_rx_recon_decode;
     coding_indices[segment.coding] += seen.size();
     coding_cycles[segment.coding] += cycles;
     coding_segments[segment.coding]++;
-    link_cycles += (payload.size() + SegmentOverheadBytes + 1) / 2;
+    link_cycles += (segment.payload.size() + SegmentOverheadBytes + 1) / 2;
   endtask
 
   // No index outside a segment, and lanes fill from lane 0
@@ -456,16 +548,22 @@ module tb_ksc_rx_recon_decode;
   end
 
   initial begin
+    segment_t current;
+    segment_t following;
     errors = 0;
+    drive_taken = 1'b0;
     in_segment = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("segments=%d", segment_count)) segment_count = 2000;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("short=%d", short_percent)) short_percent = 0;
+    if (!$value$plusargs("first=%d", first_percent)) first_percent = 50;
+    if (!$value$plusargs("overlap=%d", overlap_percent)) overlap_percent = 50;
     if (!$value$plusargs("code=%d", fixed_code)) fixed_code = 0;
     if (!$value$plusargs("coding=%d", fixed_coding)) fixed_coding = -1;
     if (!$value$plusargs("density=%d", fixed_density)) fixed_density = -1;
     pace_check = $test$plusargs("pace");
+    rate_check = $test$plusargs("rate");
     void'($urandom(seed));
 
     rst_n = 1'b0;
@@ -480,8 +578,13 @@ module tb_ksc_rx_recon_decode;
     #0.5 rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
+    following = make_segment(0);
     for (int number = 0; number < segment_count; number++) begin
-      run_segment(make_segment(number));
+      current = following;
+      if (number + 1 < segment_count) begin
+        following = make_segment(number + 1);
+      end
+      run_segment(current, following, number + 1 < segment_count);
     end
     repeat (4) @(posedge clk);
 
@@ -499,6 +602,12 @@ module tb_ksc_rx_recon_decode;
     end
     $display("  the same segments take %0d cycles on two lanes, the decoder %0d cycles (%0.3f)",
              link_cycles, busy_cycles, real'(busy_cycles) / real'(link_cycles));
+    if (rate_check) begin
+      $display("  %0d segments took exactly the cycles of the decode rate", rate_segments);
+      if (rate_segments == 0) begin
+        fail("no segment for the decode rate check");
+      end
+    end
     if (pace_check && busy_cycles > link_cycles) begin
       fail($sformatf(
            "decoder slower than two lanes: %0d cycles against %0d", busy_cycles, link_cycles));
