@@ -284,8 +284,8 @@ module ksc_rx_recon_decode
   logic [KSC_WORD_W-1:0][ShortOnesW-1:0] short_ones;
   logic [KSC_WORD_W:0][KSC_STAB_W-1:0] field_below;
 
-  always_comb begin
-    for (int p = 0; p < KSC_WORD_W; p++) begin
+  for (genvar p = 0; p < KSC_WORD_W; p++) begin : gen_short
+    always_comb begin
       first_zero[p] = '0;
       for (int o = 0; o < ShortW; o++) begin
         if (p + o < KSC_WORD_W) begin
