@@ -57,11 +57,11 @@ The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, forw
 
 **Reconstruction** (``ksc_rx_recon``) looks the patch up in the map version of the segment's round, reserves its cells in the VOQ store, and decodes RAW, SPARSE or RICE into cells of four compact records, or into bitmap cells. The last defect cell carries the patch round's final information, so a separate final cell is needed only for a round with no defect cells. A reservation that fails turns into a single OVERFLOW final cell, so reconstruction never stalls on a full store.
 
-Reconstruction is a pipeline of a front end and a back end, so a segment's head, lookup and reservation overlap the previous segment's last codes, records and cells. The front end takes the head word in one cycle and reserves in the next, which is also the cycle in which it starts the decoder (``ksc_rx_recon_decode``) if the decoder has finished the previous segment. Otherwise the segment waits, reserved, until the cycle after the decoder's last one. The back end (``ksc_rx_recon_pack``) maps each index to (type, row, column) in three stages and packs four records per cell. Every stage carries the layout of its own segment, and the decoder's last cycle sends an end marker down the stages with its records. The tag, port and reservation of each segment wait in a queue of four segment contexts, filled by the front end in segment order. When an end marker leaves the mapper, the packer closes the oldest context: it writes the segment's last cell, or a FINAL cell for a round without defects, and returns the unused part of the reservation one cycle later.
+Reconstruction is a pipeline of a front end and a back end, so a segment's head, lookup and reservation overlap the previous segment's last codes, records and cells. The front end takes the head word in one cycle and reserves in the next, which is also the cycle in which it starts the decoder (``ksc_rx_recon_decode``) and hands it the first word, if the decoder is free or in its last cycle of the previous segment. Otherwise the segment waits, reserved, for that cycle. The back end (``ksc_rx_recon_pack``) maps each index to (type, row, column) in three stages and packs four records per cell. Every stage carries the layout of its own segment, and the decoder's last cycle sends an end marker down the stages with its records. The tag, port and reservation of each segment wait in a queue of four segment contexts, filled by the front end in segment order. When an end marker leaves the mapper, the packer closes the oldest context: it writes the segment's last cell, or a FINAL cell for a round without defects, and returns the unused part of the reservation one cycle later.
 
 A full cell waits in the packer until the next record or the end marker shows whether it is the last, so the close of a segment can make two cells in one cycle. A four-entry cell queue in front of the enqueue port takes the second. The first cell of a cycle goes straight to the VOQ store when the queue is empty, so the queue adds no cycle unless cells are already waiting. The return of unused cells can then reach the store before the segment's last cell, which is harmless because the cells still queued stay reserved.
 
-A status segment (any status other than DATA and DATA_RESET), a disabled entry and a failed reservation cost the front end two cycles each, the head and the reservation, and the payload word is dropped in the second. A status segment or an OVERFLOW answer puts its context in the queue and an end marker without records into the mapper as soon as the decoder holds no earlier segment, so its FINAL cell follows the earlier segment's cells. A DATA segment behind it starts only once that marker is in. For example, with a RICE segment still decoding, an ERASURE segment and a SPARSE segment can both be looked up and reserved. The ERASURE marker enters the mapper one cycle behind the RICE segment's end marker, and the SPARSE segment starts in the next cycle, one cycle later than it would without the ERASURE segment.
+A status segment (any status other than DATA and DATA_RESET), a disabled entry and a failed reservation cost the front end two cycles each, the head and the reservation, and the payload word is dropped in the second. A status segment or an OVERFLOW answer puts its context in the queue and an end marker without records into the mapper as soon as the decoder holds no earlier segment, so its FINAL cell follows the earlier segment's cells. A DATA segment behind it starts at the earliest in the cycle that marker goes in. For example, with a RICE segment still decoding, an ERASURE segment and a SPARSE segment can both be looked up and reserved. The ERASURE marker enters the mapper one cycle behind the RICE segment's end marker, and the SPARSE segment starts in that same cycle, one cycle later than it would without the ERASURE segment.
 
 A bitmap segment runs alone. It waits until the back end is empty, then decodes into a 640-bit register and writes its bitmap cells and FINAL cell itself, since none of its cells can leave before the whole payload is decoded.
 

@@ -36,7 +36,7 @@ module ksc_rx_recon
     output logic                             disabled_o
 );
 
-  localparam int unsigned DecodeWidth = 2;
+  localparam int unsigned DecodeWidth = 4;
   localparam int unsigned CellsW = KSC_RECON_CELLS_W;
   localparam int unsigned BitmapW = KSC_MAX_BEATS * KSC_WORD_W;
   localparam int unsigned BoundShift = 13;
@@ -180,8 +180,10 @@ module ksc_rx_recon
   logic status_inject;
   logic status_push;
 
+  // The decoder takes the next segment in the cycle it ends the previous one
   assign status_inject = (status_pending_q != '0) && !decode_active_q;
-  assign start_ok = !decode_active_q && (status_pending_q == '0);
+  assign start_ok = (!decode_active_q || decode_done) &&
+      ((status_pending_q == '0) || ((status_pending_q == PendingW'(1)) && status_inject));
 
   // A bitmap segment waits for the back end to empty, since it writes its
   // cells itself
@@ -206,7 +208,8 @@ module ksc_rx_recon
   // registered
   always_comb begin
     unique case (state_q)
-      RECON_RESERVE: seg_ready_o = reserve_go && (!enabled_q || !data_q);
+      RECON_RESERVE: seg_ready_o = (reserve_go && (!enabled_q || !data_q)) || decode_start;
+      RECON_START: seg_ready_o = decode_start;
       RECON_OVERFLOW: seg_ready_o = !words_done_q;
       RECON_DRAIN: seg_ready_o = 1'b1;
       RECON_FEED: seg_ready_o = decode_ready;
@@ -260,10 +263,13 @@ module ksc_rx_recon
 
   logic decode_word_valid;
 
-  assign decode_word_valid = seg_valid_i && ((state_q == RECON_FEED) ||
+  // The first word goes in with the start
+  assign decode_word_valid = seg_valid_i && (decode_start || (state_q == RECON_FEED) ||
       ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
 
-  ksc_rx_recon_decode u_decode (
+  ksc_rx_recon_decode #(
+      .IndexPerCycle(DecodeWidth)
+  ) u_decode (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (decode_start),
@@ -432,7 +438,11 @@ module ksc_rx_recon
             end else if (bitmap_q) begin
               state_q <= RECON_BITMAP;
             end else begin
-              state_q <= decode_start ? RECON_FEED : RECON_START;
+              if (!decode_start) begin
+                state_q <= RECON_START;
+              end else begin
+                state_q <= last_taken ? RECON_HEAD : RECON_FEED;
+              end
             end
           end
         end
@@ -441,7 +451,7 @@ module ksc_rx_recon
         end
         RECON_START: begin
           if (decode_start) begin
-            state_q <= RECON_FEED;
+            state_q <= last_taken ? RECON_HEAD : RECON_FEED;
           end
         end
         RECON_FEED, RECON_DRAIN: begin
@@ -513,7 +523,8 @@ module ksc_rx_recon
   `KSC_ASSERT(HeadFirst, head_take |-> seg_i.first)
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
-  `KSC_ASSERT(DecoderFree, decode_start |-> !decode_active_q)
+  `KSC_ASSERT(DecoderFree, decode_start |-> (!decode_active_q || decode_done))
+  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && seg_valid_i))
   `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
   `KSC_ASSERT(
