@@ -44,10 +44,10 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 The test command, which `.ci/run` runs on a clean clone:
 
 ```sh
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table. These run outside CI: `make coverage` (the same tests in Verilator with line, branch and cover-point counts), `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs these targets in this order, with coverage and formal side by side (`make -j2 coverage formal`), and prints the time of each step. These run outside CI: `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
 On 8 cores a run of the test command took 46 minutes, above the half hour aimed for.
 
