@@ -183,7 +183,7 @@ def delay_bound_lines(checker):
         lines.append(f"  last segment of a link's round against its first: mean {sum(growth) / len(growth):+.1f}, "
                      f"worst {max(growth):+d} cycles")
     if worst is not None:
-        lines.append(f"  closest to the bound: {worst[0]} cycles against {worst[1]} (link {worst[2]} "
+        lines.append(f"  worst against the bound: {worst[0]} cycles against {worst[1]} (link {worst[2]} "
                      f"patch {worst[3]} round {worst[4]})")
     if not samples:
         checker.error("no patch round was measured against the receive path bound")
