@@ -77,6 +77,25 @@ def dense(columns, size, idle, with_valid=False, valid_default=0):
     return data, valid
 
 
+class DumpFiles:
+    """One dump file per link or port, read again at every access, so that a long run never holds
+    more than one of them in memory."""
+
+    def __init__(self, reader, paths, types):
+        missing = [path for path in paths if not os.path.exists(path)]
+        if missing:
+            raise CheckError(f"missing file {missing[0]}")
+        self.reader = reader
+        self.paths = paths
+        self.types = types
+
+    def __len__(self):
+        return len(self.paths)
+
+    def __getitem__(self, index):
+        return self.reader(self.paths[index], self.types)
+
+
 def intervals_hit(intervals, start, end):
     return any(a <= end and start <= b for a, b in intervals)
 
@@ -116,7 +135,7 @@ class Checker:
         self.ret_delay = [cfg[("ret_delay", l)] for l in range(self.links)]
         self.apb_plan = read_rows(self.path("apb.txt"), "dshhhh")
         self.channel = read_rows(self.path("channel.txt"), "dddddh")
-        self.beat_plan = [read_rows(self.path(f"beats_{l}.txt"), "dddddh") for l in range(self.links)]
+        self.beat_plan = DumpFiles(read_rows, [self.path(f"beats_{l}.txt") for l in range(self.links)], "dddddh")
 
         end = read_rows(self.path("dump_end.txt"), "sd")
         self.end_info = dict(end)
@@ -128,12 +147,15 @@ class Checker:
         self.size = self.end_info["end_cycle"] + 1
 
         self.strobes = [r[0] for r in read_rows(self.path("dump_strobe.txt"), "d")]
-        self.ingest = [read_rows(self.path(f"dump_ingest_{l}.txt"), "dddddh") for l in range(self.links)]
-        self.lane_tx = [read_arrays(self.path(f"dump_lane_tx_{l}.txt"), "dh") for l in range(self.links)]
-        self.lane_rx = [read_arrays(self.path(f"dump_lane_rx_{l}.txt"), "dhd") for l in range(self.links)]
-        self.ret_tx = [read_arrays(self.path(f"dump_ret_tx_{l}.txt"), "dh") for l in range(self.links)]
-        self.ret_rx = [read_arrays(self.path(f"dump_ret_rx_{l}.txt"), "dhd") for l in range(self.links)]
-        self.port_dump = [read_rows(self.path(f"dump_port_{o}.txt"), "dddddh") for o in range(self.ports)]
+        # The large dumps are read link by link when they are checked
+        links = range(self.links)
+        self.ingest = DumpFiles(read_rows, [self.path(f"dump_ingest_{l}.txt") for l in links], "dddddh")
+        self.lane_tx = DumpFiles(read_arrays, [self.path(f"dump_lane_tx_{l}.txt") for l in links], "dh")
+        self.lane_rx = DumpFiles(read_arrays, [self.path(f"dump_lane_rx_{l}.txt") for l in links], "dhd")
+        self.ret_tx = DumpFiles(read_arrays, [self.path(f"dump_ret_tx_{l}.txt") for l in links], "dh")
+        self.ret_rx = DumpFiles(read_arrays, [self.path(f"dump_ret_rx_{l}.txt") for l in links], "dhd")
+        self.port_dump = DumpFiles(read_rows, [self.path(f"dump_port_{o}.txt") for o in range(self.ports)],
+                                   "dddddh")
         self.apb = read_rows(self.path("dump_apb.txt"), "dshhhh")
 
         # Events
