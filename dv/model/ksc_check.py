@@ -604,7 +604,8 @@ class Checker:
                 start = max(ready, owed) + kf.STATUS_CYCLES * status
                 self.queue_wait[id(seg)] = start - ready
                 status = 0
-                free = start + (cells if bitmap else kf.decode_cycles(seg.coding, seg.code, seg.defects))
+                # A bitmap segment's cells follow the end of its code stream
+                free = start + kf.decode_cycles(seg.coding, seg.code, seg.defects) + (cells if bitmap else 0)
 
     def window(self, link, seg, bitmap):
         """Receive path bound from the pins to the final cell in the release store."""

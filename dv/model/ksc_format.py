@@ -47,6 +47,7 @@ RX_BOUND_PER_CELL = 8
 RX_HEAD_CYCLES = 7
 RX_FRONT_CYCLES = 2
 DECODE_PER_CYCLE = 2
+DECODE_CODED_MIN = 0
 DECODE_CODED_CYCLES = 4
 DECODE_RAW_CYCLES = 2
 STATUS_CYCLES = 2
@@ -392,4 +393,4 @@ def decode_cycles(coding, code, defects):
         for index in defects:
             counts[index // 64] += 1
         return sum(max(1, -(-b // DECODE_PER_CYCLE)) for b in counts) + DECODE_RAW_CYCLES
-    return -(-len(defects) // DECODE_PER_CYCLE) + DECODE_CODED_CYCLES
+    return max(DECODE_CODED_MIN, -(-len(defects) // DECODE_PER_CYCLE)) + DECODE_CODED_CYCLES
