@@ -113,6 +113,8 @@ class Checker:
         self.in_window = False
         self.queue_wait = {}
         self.max_queue_wait = 0
+        # A copy's lane positions and bytes are dropped once it is marked, unless a caller needs them
+        self.keep_positions = False
 
     def error(self, text):
         self.errors.append(text)
@@ -435,26 +437,33 @@ class Checker:
 
     def mark_clean(self, link, copies, rx_words, rx_valid):
         for copy in copies:
-            if copy.header is None or copy.truncated:
-                copy.clean = False
-                continue
-            cycles, lanes = copy.positions
-            delay = self.fwd_delay[link] + lanes * self.fwd_skew[link]
-            arrive = cycles + delay
-            inside = arrive < self.size
-            if not np.all(inside):
-                copy.clean = False
-                continue
-            got = (rx_words[arrive] >> (8 * lanes)) & 0xFF
-            valid = (rx_valid[arrive] >> lanes) & 1
-            sent = np.array(copy.raw, dtype=np.int64)
-            copy.clean = bool(np.all((got == sent) & (valid == 1)))
-            copy.rx_end = int(arrive.max())
-            if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
-                if copy.clean:
-                    self.clean_copies += 1
-                else:
-                    self.hit_copies += 1
+            self.mark_copy(link, copy, rx_words, rx_valid)
+            # The positions are views of the whole lane stream, which they would keep in memory
+            if not self.keep_positions:
+                copy.positions = None
+                copy.raw = None
+
+    def mark_copy(self, link, copy, rx_words, rx_valid):
+        if copy.header is None or copy.truncated:
+            copy.clean = False
+            return
+        cycles, lanes = copy.positions
+        delay = self.fwd_delay[link] + lanes * self.fwd_skew[link]
+        arrive = cycles + delay
+        inside = arrive < self.size
+        if not np.all(inside):
+            copy.clean = False
+            return
+        got = (rx_words[arrive] >> (8 * lanes)) & 0xFF
+        valid = (rx_valid[arrive] >> lanes) & 1
+        sent = np.array(copy.raw, dtype=np.int64)
+        copy.clean = bool(np.all((got == sent) & (valid == 1)))
+        copy.rx_end = int(arrive.max())
+        if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
+            if copy.clean:
+                self.clean_copies += 1
+            else:
+                self.hit_copies += 1
 
     # Receive timebase and versions
     def run_rx_timeline(self):

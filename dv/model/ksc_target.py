@@ -19,6 +19,7 @@ def targets_of(raw):
 
 def probe_checker(scenario, outdir):
     checker = ksc_check.Checker(scenario, outdir)
+    checker.keep_positions = True
     checker.load()
     checker.check_strobes()
     checker.run_tx()

@@ -30,8 +30,9 @@ def prepare():
     return sc, folder
 
 
-def check(sc, folder):
+def check(sc, folder, keep_positions=False):
     checker = ksc_check.Checker(ksc_scenario.normalize(dict(SCENARIO)), folder)
+    checker.keep_positions = keep_positions
     checker.run()
     return checker
 
@@ -110,7 +111,7 @@ def test_duplicate_group_fails():
 
 def test_sent_payload_fault_fails():
     sc, folder = prepare()
-    checker = check(sc, folder)
+    checker = check(sc, folder, keep_positions=True)
     seg = next(s for s in checker.expected.values() if s.kind == kf.KIND_DATA and s.copies)
     cycle, lane = int(seg.copies[0].positions[0][6]), int(seg.copies[0].positions[1][6])
     delay = checker.fwd_delay[0]
