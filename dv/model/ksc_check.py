@@ -77,6 +77,25 @@ def dense(columns, size, idle, with_valid=False, valid_default=0):
     return data, valid
 
 
+class DumpFiles:
+    """One dump file per link or port, read again at every access, so that a long run never holds
+    more than one of them in memory."""
+
+    def __init__(self, reader, paths, types):
+        missing = [path for path in paths if not os.path.exists(path)]
+        if missing:
+            raise CheckError(f"missing file {missing[0]}")
+        self.reader = reader
+        self.paths = paths
+        self.types = types
+
+    def __len__(self):
+        return len(self.paths)
+
+    def __getitem__(self, index):
+        return self.reader(self.paths[index], self.types)
+
+
 def intervals_hit(intervals, start, end):
     return any(a <= end and start <= b for a, b in intervals)
 
@@ -94,6 +113,8 @@ class Checker:
         self.in_window = False
         self.queue_wait = {}
         self.max_queue_wait = 0
+        # A copy's lane positions and bytes are dropped once it is marked, unless a caller needs them
+        self.keep_positions = False
 
     def error(self, text):
         self.errors.append(text)
@@ -116,7 +137,7 @@ class Checker:
         self.ret_delay = [cfg[("ret_delay", l)] for l in range(self.links)]
         self.apb_plan = read_rows(self.path("apb.txt"), "dshhhh")
         self.channel = read_rows(self.path("channel.txt"), "dddddh")
-        self.beat_plan = [read_rows(self.path(f"beats_{l}.txt"), "dddddh") for l in range(self.links)]
+        self.beat_plan = DumpFiles(read_rows, [self.path(f"beats_{l}.txt") for l in range(self.links)], "dddddh")
 
         end = read_rows(self.path("dump_end.txt"), "sd")
         self.end_info = dict(end)
@@ -128,12 +149,15 @@ class Checker:
         self.size = self.end_info["end_cycle"] + 1
 
         self.strobes = [r[0] for r in read_rows(self.path("dump_strobe.txt"), "d")]
-        self.ingest = [read_rows(self.path(f"dump_ingest_{l}.txt"), "dddddh") for l in range(self.links)]
-        self.lane_tx = [read_arrays(self.path(f"dump_lane_tx_{l}.txt"), "dh") for l in range(self.links)]
-        self.lane_rx = [read_arrays(self.path(f"dump_lane_rx_{l}.txt"), "dhd") for l in range(self.links)]
-        self.ret_tx = [read_arrays(self.path(f"dump_ret_tx_{l}.txt"), "dh") for l in range(self.links)]
-        self.ret_rx = [read_arrays(self.path(f"dump_ret_rx_{l}.txt"), "dhd") for l in range(self.links)]
-        self.port_dump = [read_rows(self.path(f"dump_port_{o}.txt"), "dddddh") for o in range(self.ports)]
+        # The large dumps are read link by link when they are checked
+        links = range(self.links)
+        self.ingest = DumpFiles(read_rows, [self.path(f"dump_ingest_{l}.txt") for l in links], "dddddh")
+        self.lane_tx = DumpFiles(read_arrays, [self.path(f"dump_lane_tx_{l}.txt") for l in links], "dh")
+        self.lane_rx = DumpFiles(read_arrays, [self.path(f"dump_lane_rx_{l}.txt") for l in links], "dhd")
+        self.ret_tx = DumpFiles(read_arrays, [self.path(f"dump_ret_tx_{l}.txt") for l in links], "dh")
+        self.ret_rx = DumpFiles(read_arrays, [self.path(f"dump_ret_rx_{l}.txt") for l in links], "dhd")
+        self.port_dump = DumpFiles(read_rows, [self.path(f"dump_port_{o}.txt") for o in range(self.ports)],
+                                   "dddddh")
         self.apb = read_rows(self.path("dump_apb.txt"), "dshhhh")
 
         # Events
@@ -413,26 +437,33 @@ class Checker:
 
     def mark_clean(self, link, copies, rx_words, rx_valid):
         for copy in copies:
-            if copy.header is None or copy.truncated:
-                copy.clean = False
-                continue
-            cycles, lanes = copy.positions
-            delay = self.fwd_delay[link] + lanes * self.fwd_skew[link]
-            arrive = cycles + delay
-            inside = arrive < self.size
-            if not np.all(inside):
-                copy.clean = False
-                continue
-            got = (rx_words[arrive] >> (8 * lanes)) & 0xFF
-            valid = (rx_valid[arrive] >> lanes) & 1
-            sent = np.array(copy.raw, dtype=np.int64)
-            copy.clean = bool(np.all((got == sent) & (valid == 1)))
-            copy.rx_end = int(arrive.max())
-            if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
-                if copy.clean:
-                    self.clean_copies += 1
-                else:
-                    self.hit_copies += 1
+            self.mark_copy(link, copy, rx_words, rx_valid)
+            # The positions are views of the whole lane stream, which they would keep in memory
+            if not self.keep_positions:
+                copy.positions = None
+                copy.raw = None
+
+    def mark_copy(self, link, copy, rx_words, rx_valid):
+        if copy.header is None or copy.truncated:
+            copy.clean = False
+            return
+        cycles, lanes = copy.positions
+        delay = self.fwd_delay[link] + lanes * self.fwd_skew[link]
+        arrive = cycles + delay
+        inside = arrive < self.size
+        if not np.all(inside):
+            copy.clean = False
+            return
+        got = (rx_words[arrive] >> (8 * lanes)) & 0xFF
+        valid = (rx_valid[arrive] >> lanes) & 1
+        sent = np.array(copy.raw, dtype=np.int64)
+        copy.clean = bool(np.all((got == sent) & (valid == 1)))
+        copy.rx_end = int(arrive.max())
+        if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
+            if copy.clean:
+                self.clean_copies += 1
+            else:
+                self.hit_copies += 1
 
     # Receive timebase and versions
     def run_rx_timeline(self):
@@ -582,7 +613,8 @@ class Checker:
                 start = max(ready, owed) + kf.STATUS_CYCLES * status
                 self.queue_wait[id(seg)] = start - ready
                 status = 0
-                free = start + (cells if bitmap else kf.decode_cycles(seg.coding, seg.code, seg.defects))
+                # A bitmap segment's cells follow the end of its code stream
+                free = start + kf.decode_cycles(seg.coding, seg.code, seg.defects) + (cells if bitmap else 0)
 
     def window(self, link, seg, bitmap):
         """Receive path bound from the pins to the final cell in the release store."""
