@@ -10,7 +10,7 @@ FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 FORMAL_CHECKS := \
   xbar.wait \
   xbar.route \
-  xbar.fifo_bounded \
+  xbar.fifo \
   xbar.switch \
   window.once \
   window.expected \
@@ -20,7 +20,6 @@ FORMAL_CHECKS := \
 # longer than the CI budget. README.rst says why for each one. They run with
 # `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
-  xbar.fifo \
   release.timing \
   release.timing_nocells \
   release.records \

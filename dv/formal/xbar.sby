@@ -2,24 +2,20 @@
 wait
 route
 fifo
-fifo_bounded
 switch
 
 [options]
 wait: mode prove
 route: mode prove
 fifo: mode prove
-fifo: timeout 900
-fifo_bounded: mode bmc
-fifo_bounded: depth 9
+fifo: depth 3
 switch: mode bmc
 switch: depth 8
 
 [engines]
 wait: abc pdr
 route: abc pdr
-fifo: abc pdr
-fifo_bounded: smtbmc yices
+fifo: smtbmc yices
 switch: abc bmc3
 
 [script]
@@ -29,7 +25,6 @@ wait: chformal -remove ksc_formal_xbar/RouteOnTime ksc_formal_xbar/RouteCarriesC
 route: prep -top ksc_formal_xbar
 route: chformal -remove ksc_formal_xbar/WaitWithinSlots
 fifo: prep -top ksc_formal_voq
-fifo_bounded: prep -top ksc_formal_voq
 switch: prep -top ksc_formal_switch
 
 [files]

@@ -193,6 +193,159 @@ module ksc_formal_voq
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants for the induction
+  // ---------------------------------------------------------------------------
+
+  // The induction reads the store's lists by hierarchical name. Every cell is
+  // in exactly one place: a queue (which still holds a cell whose dequeue is
+  // in the pointer stage), the recycled list or above the never-used mark.
+  // Each queue is a chain of its length from its head, ending at its tail.
+  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned WideW = 8;
+
+  logic [NUM_PORTS-1:0][AddrW-1:0] store_head;
+  logic [NUM_PORTS-1:0][AddrW-1:0] store_tail;
+  logic [DEPTH-1:0][AddrW-1:0] store_next;
+  logic [NUM_PORTS-1:0][CountW-1:0] store_count;
+  logic store_pop;
+  logic [PortW-1:0] store_pop_queue;
+
+  assign store_head = u_voq.u_store.head_q;
+  assign store_tail = u_voq.u_store.tail_q;
+  assign store_count = u_voq.u_store.count_q;
+  assign store_pop = u_voq.u_store.pop_valid_q;
+  assign store_pop_queue = u_voq.u_store.pop_queue_q;
+
+  for (genvar a = 0; a < DEPTH; a++) begin : gen_next
+    assign store_next[a] = u_voq.u_store.next_q[a];
+  end
+
+  // Chains from every head and from the recycled head
+  logic [NUM_PORTS-1:0][DEPTH-1:0][AddrW-1:0] chain;
+  logic [DEPTH-1:0][AddrW-1:0] recycled_chain;
+  logic [NUM_PORTS-1:0][WideW-1:0] held;
+  logic [NUM_PORTS-1:0] popping;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      chain[q][0] = store_head[q];
+      for (int unsigned i = 1; i < DEPTH; i++) begin
+        chain[q][i] = store_next[chain[q][i-1]];
+      end
+      popping[q] = store_pop && (store_pop_queue == PortW'(q));
+      held[q] = WideW'(store_count[q]) + WideW'(popping[q]);
+    end
+    recycled_chain[0] = u_voq.u_store.recycled_head_q;
+    for (int unsigned i = 1; i < DEPTH; i++) begin
+      recycled_chain[i] = store_next[recycled_chain[i-1]];
+    end
+  end
+
+  logic cells_partitioned;
+  logic tails_match;
+
+  always_comb begin
+    cells_partitioned = (WideW'(u_voq.u_store.recycled_q) <= WideW'(DEPTH)) &&
+        (WideW'(u_voq.u_store.fresh_q) <= WideW'(DEPTH));
+    for (int unsigned a = 0; a < DEPTH; a++) begin
+      logic [WideW-1:0] places;
+      places = (WideW'(a) >= WideW'(u_voq.u_store.fresh_q)) ? WideW'(1) : WideW'(0);
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if ((WideW'(i) < WideW'(u_voq.u_store.recycled_q)) && (recycled_chain[i] == AddrW'(a))) begin
+          places = places + 1'b1;
+        end
+        for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+          if ((WideW'(i) < held[q]) && (chain[q][i] == AddrW'(a))) begin
+            places = places + 1'b1;
+          end
+        end
+      end
+      if (places != WideW'(1)) begin
+        cells_partitioned = 1'b0;
+      end
+    end
+    tails_match = 1'b1;
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      if (held[q] > WideW'(DEPTH)) begin
+        tails_match = 1'b0;
+      end
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if ((held[q] == WideW'(i + 1)) && (store_tail[q] != chain[q][i])) begin
+          tails_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Counters, flags and reservations agree
+  logic counts_match;
+
+  always_comb begin
+    logic [WideW-1:0] queued;
+    logic [WideW-1:0] reserved_total;
+    counts_match = (cells_q == store_count) &&
+        (u_voq.u_store.free_seen_q == '0) &&
+        (WideW'(u_voq.u_store.free_count_q) == WideW'(DEPTH) - WideW'(u_voq.u_store.fresh_q) +
+        WideW'(u_voq.u_store.recycled_q) + WideW'(store_pop)) &&
+        (store_pop == deq_pipe_q[0]) && (u_voq.u_store.read_valid_q == deq_pipe_q[VoqLatency-1]);
+    queued = '0;
+    reserved_total = '0;
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      logic [WideW-1:0] previous;
+      queued = queued + WideW'(store_count[q]);
+      reserved_total = reserved_total + WideW'(reserved[q]);
+      previous = WideW'(store_count[q]) + WideW'(u_voq.u_store.deq_seen_q[q]) -
+          WideW'(u_voq.u_store.enq_seen_q[q]);
+      if ((u_voq.u_store.was_zero_q[q] != (previous == WideW'(0))) ||
+          (u_voq.u_store.was_one_q[q] != (previous == WideW'(1))) ||
+          (u_voq.u_store.was_two_q[q] != (previous == WideW'(2))) ||
+          (previous > WideW'(DEPTH)) ||
+          (WideW'(u_voq.committed_q[q]) != WideW'(store_count[q]) + WideW'(reserved[q])) ||
+          (WideW'(u_voq.committed_q[q]) > WideW'(DEPTH))) begin
+        counts_match = 1'b0;
+      end
+    end
+    if ((queued + WideW'(u_voq.u_store.free_count_q) != WideW'(DEPTH)) ||
+        (reserved_total + WideW'(unreserved) != WideW'(u_voq.u_store.free_count_q))) begin
+      counts_match = 1'b0;
+    end
+  end
+
+  // Only the tracked cell, and a tracked cell on its way out, carry the marker
+  logic markers_match;
+  logic leaving_match;
+
+`ifdef FORMAL
+  logic [DEPTH-1:0] store_marker;
+
+  for (genvar a = 0; a < DEPTH; a++) begin : gen_marker
+    assign store_marker[a] = u_voq.u_store.u_ram.gen_array.words_q[a][0];
+  end
+
+  always_comb begin
+    markers_match = !tracking_q || track_cell_q[0];
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        logic expected;
+        expected = (q == 32'(track_port)) && ((tracking_q &&
+            (WideW'(i) + 1 == WideW'(ahead_q) + WideW'(popping[q]))) ||
+            ((i == 0) && popping[q] && leave_pipe_q[0]));
+        if ((WideW'(i) < held[q]) && (store_marker[chain[q][i]] != expected)) begin
+          markers_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign leaving_match = (!leave_pipe_q[0] || (store_pop && (store_pop_queue == track_port) &&
+      leave_cell_q[0][0])) && (!leave_pipe_q[VoqLatency-1] ||
+      (u_voq.u_store.u_ram.gen_array.rdata_q[0] && leave_cell_q[VoqLatency-1][0]));
+`else
+  assign markers_match = 1'b1;
+  assign leaving_match = 1'b1;
+`endif
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -247,6 +400,18 @@ module ksc_formal_voq
   assert property (@(posedge clk_i) !rst_ni || tracked_arrives);
   TrackedStaysQueued :
   assert property (@(posedge clk_i) !rst_ni || ahead_in_queue);
+
+  // Invariants
+  CellsPartitioned :
+  assert property (@(posedge clk_i) !rst_ni || cells_partitioned);
+  TailsMatch :
+  assert property (@(posedge clk_i) !rst_ni || tails_match);
+  CountsMatch :
+  assert property (@(posedge clk_i) !rst_ni || counts_match);
+  MarkersMatch :
+  assert property (@(posedge clk_i) !rst_ni || markers_match);
+  LeavingMatch :
+  assert property (@(posedge clk_i) !rst_ni || leaving_match);
 `else
   `KSC_ASSERT(RequestExact, request == counted_request)
   `KSC_ASSERT(CellOutOnTime, deq_valid |-> ##VoqLatency cell_valid)
@@ -255,6 +420,9 @@ module ksc_formal_voq
                                     (track_cell_q, VoqLatency)))
   `KSC_ASSERT(TrackedStaysQueued,
               tracking_q |-> (ahead_q != '0) && (ahead_q <= cells_q[track_port]))
+  `KSC_ASSERT(CellsPartitioned, cells_partitioned)
+  `KSC_ASSERT(TailsMatch, tails_match)
+  `KSC_ASSERT(CountsMatch, counts_match)
   `KSC_COVER(TrackedCellOut, track_leaves)
   `KSC_COVER(TrackedBehindOthers, track_start && (cells_q[track_port] > CountW'(1)))
 `endif
