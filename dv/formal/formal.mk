@@ -14,6 +14,9 @@ FORMAL_CHECKS := \
   xbar.switch \
   window.once \
   window.expected \
+  release.records \
+  release.timing_short \
+  release.timing_dense \
   recon.d3
 
 # Checks that are open: undecided within hours, or decided only in a run
@@ -21,11 +24,6 @@ FORMAL_CHECKS := \
 # `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
   release.timing \
-  release.timing_nocells \
-  release.records \
-  release.records_short \
-  release.word \
-  release.word_bounded \
   recon.d5 \
   recon.d5_raw \
   recon.d5_sparse \

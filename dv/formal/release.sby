@@ -1,54 +1,30 @@
 [tasks]
-word
-word_bounded
-timing
-timing_nocells
 records
-records_short
+timing
+timing_short
+timing_dense
 
 [options]
-vcd_sim on
-word: mode prove
-word: timeout 600
-word_bounded: mode bmc
-word_bounded: depth 70
-word_bounded: timeout 1500
-timing: mode bmc
-timing: depth 100
-timing_nocells: mode bmc
-timing_nocells: depth 100
-records: mode prove
-records: timeout 900
-records_short: mode bmc
-records_short: depth 100
+mode prove
+depth 2
 
 [engines]
-word: abc pdr
-word_bounded: abc bmc3
-timing: abc bmc3
-timing_nocells: abc bmc3
-records: abc pdr
-records_short: abc bmc3
+smtbmc yices
 
 [script]
-word: read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
-records: read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
-word_bounded: read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
-timing: read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=64 ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
-timing_nocells: read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=64 -G CELLS=0 ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
-records_short: read_slang --keep-hierarchy -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=64 ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
+records: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
+timing: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
+timing_short: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=360 -G LATENCY=64 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
+timing_dense: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=64 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
+cutpoint -blackbox
 hierarchy -top ksc_formal_release
-cutpoint ksc_cell_store*
-timing: chformal -remove ksc_formal_release/WordRecords
-timing_nocells: chformal -remove ksc_formal_release/WordRecords
-records: chformal -remove ksc_formal_release/WordWhenDue ksc_formal_release/WordOnlyWhenDue
-records_short: chformal -remove ksc_formal_release/WordWhenDue ksc_formal_release/WordOnlyWhenDue
+proc
+cutpoint w:u_release.item_valid w:u_release.item w:u_release.late_valid w:u_release.late_beat w:u_release.late_round w:u_release.u_port.head w:u_release.u_port.head_valid
+records: chformal -remove ksc_formal_release/WordWhenDue ksc_formal_release/WordOnlyWhenDue ksc_formal_release/TimebaseMatches ksc_formal_release/IdleWithoutSlots ksc_formal_release/WalkOwed ksc_formal_release/SlotOwedMatches ksc_formal_release/SlotBehind ksc_formal_release/SlotOpening ksc_formal_release/SlotPhase ksc_formal_release/SlotWalk ksc_formal_release/SlotRetired ksc_formal_release/SlotsApart
+timing: chformal -remove ksc_formal_release/WordRecords ksc_formal_release/StageRecords ksc_formal_release/TableStatus ksc_formal_release/SlotWordReady
+timing_short: chformal -remove ksc_formal_release/WordRecords ksc_formal_release/StageRecords ksc_formal_release/TableStatus ksc_formal_release/SlotWordReady
+timing_dense: chformal -remove ksc_formal_release/WordRecords ksc_formal_release/StageRecords ksc_formal_release/TableStatus ksc_formal_release/SlotWordReady
 prep -top ksc_formal_release
-flatten
-memory_map -formal
-techmap
-opt -fast
-setundef -anyseq
 
 [files]
 rtl/common/ksc_assert.svh

@@ -16,10 +16,8 @@ module ksc_formal_release
 #(
     // A fixed period and latency in cycles, or 0 to choose each freely
     // within the specification's limits
-    parameter int unsigned PERIOD = 0,
-    parameter int unsigned LATENCY = 0,
-    // Cells may be left out of a check of the word timing alone
-    parameter bit CELLS = 1'b1
+    parameter int unsigned PERIOD  = 0,
+    parameter int unsigned LATENCY = 0
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -166,7 +164,7 @@ module ksc_formal_release
   // it, as reconstruction and the crossbar take cycles of their own. In the
   // strobe cycle the slot still shows the cut-off of its previous round.
   assign cell_opens = strobe && (port_cell.tag.round_slot == round[KSC_ROUND_SLOT_W-1:0]);
-  assign cell_valid = CELLS && cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
+  assign cell_valid = cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
       !closed_q[cell_list] && !cell_opens;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,6 +316,202 @@ module ksc_formal_release
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants for the induction
+  // ---------------------------------------------------------------------------
+
+  // The induction needs the state of the timebase, the event and walk logic
+  // of the scheduler, the table and the port tied to our own bookkeeping, so
+  // these lines read the units' registers by hierarchical name. Each slot
+  // that owes a word runs through a fixed sequence of phases set by its age,
+  // the cycles since the strobe that opened it: cut-off at L - 32, the walk
+  // of its 16 slots right after, the word event at L - 1 and the word at L.
+  // Owing slots are at least a cut-off apart in age, so walks never meet,
+  // and one that is k rounds behind is at least k periods older than the
+  // last strobe, so it is done before its slot is reused.
+  localparam int unsigned CutAge = KSC_LATENCY_MIN / 2;
+  // Ages, P and L of an owing slot stay below 2^15, so sums fit in 16 bits
+  localparam int unsigned WideW = 16;
+
+  logic proceeds;
+  logic [Rounds-1:0] opening;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] age;
+  logic [Rounds-1:0][WideW-1:0] age_wide;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] behind;
+  logic [Rounds-1:0][WideW-1:0] behind_periods;
+  logic [WideW-1:0] latency_wide;
+  logic [WideW-1:0] period_wide;
+
+  assign proceeds = enable && (slots != '0);
+  assign latency_wide = WideW'(latency);
+  assign period_wide = WideW'(period);
+
+  // Global state
+  logic timebase_matches;
+  logic port_idle;
+  logic idle_without_slots;
+  logic walk_in_step;
+  logic walk_owed;
+  logic stage_records;
+  logic table_status;
+
+  assign timebase_matches = (cycle_q == u_timebase.cycle_q) && (round_q == u_timebase.round_q) &&
+      (set_pending_q == u_timebase.set_pending_q) && (set_round_q == u_timebase.set_round_q) &&
+      (strobed_q == u_timebase.round_valid_q) && (!strobed_q || !set_pending_q) &&
+      (u_timebase.strobe_q == (since_strobe_q == (KSC_PERIOD_W + 1)'(1))) &&
+      (since_strobe_q != '0) && (strobed_q || ((since_strobe_q == '1) &&
+      (u_timebase.filled_q == '0) && (owed_q == '0))) &&
+      (u_timebase.slot_valid_q == u_timebase.filled_q);
+  assign port_idle = !u_release.u_port.word_pending_q;
+  assign idle_without_slots = proceeds || ((owed_q == '0) && (u_release.u_sched.has_word_q == '0) &&
+      !u_release.u_sched.walk_active_q && !u_release.u_sched.stage_a_valid_q);
+  assign walk_owed = (!u_release.u_sched.walk_active_q || owed_q[u_release.u_sched.walk_rs_q]) &&
+      (!u_release.u_sched.stage_a_valid_q || owed_q[u_release.u_sched.stage_a_rs_q]);
+  assign walk_in_step = (!u_release.u_sched.walk_active_q ||
+      ((u_release.u_sched.walk_used_q == slots) && ((u_release.u_sched.walk_slot_q == '0) ||
+      (u_release.u_sched.stage_a_valid_q &&
+      (u_release.u_sched.stage_a_rs_q == u_release.u_sched.walk_rs_q) &&
+      (u_release.u_sched.stage_a_slot_q == u_release.u_sched.walk_slot_q - 1'b1))))) &&
+      (!u_release.u_sched.stage_a_valid_q || (u_release.u_sched.stage_a_slot_q == '1) ||
+      (u_release.u_sched.walk_active_q &&
+      (u_release.u_sched.walk_rs_q == u_release.u_sched.stage_a_rs_q) &&
+      (u_release.u_sched.walk_slot_q == u_release.u_sched.stage_a_slot_q + 1'b1)));
+
+  // Records of the walk so far match the slot mask
+  always_comb begin
+    stage_records = 1'b1;
+    if (u_release.u_sched.stage_a_valid_q) begin
+      if ((u_release.u_sched.stage_a_record_q == REC_UNUSED) ==
+          slots[u_release.u_sched.stage_a_slot_q]) begin
+        stage_records = 1'b0;
+      end
+      if (u_release.u_sched.stage_a_data_q && !slots[u_release.u_sched.stage_a_slot_q]) begin
+        stage_records = 1'b0;
+      end
+      for (int unsigned k = 0; k < KSC_SLOTS; k++) begin
+        if ((k < 32'(u_release.u_sched.stage_a_slot_q)) &&
+            ((u_release.u_sched.word_q[u_release.u_sched.stage_a_rs_q][k] == REC_UNUSED) ==
+            slots[k])) begin
+          stage_records = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every final status in the table is a real record
+  always_comb begin
+    table_status = !u_release.u_table.cell_valid_q || (u_release.u_table.info.status != REC_UNUSED);
+    for (int unsigned l = 0; l < KSC_RELEASE_LISTS; l++) begin
+      if (u_release.u_table.entry_q[l].final_seen &&
+          (u_release.u_table.entry_q[l].status == REC_UNUSED)) begin
+        table_status = 1'b0;
+      end
+    end
+  end
+
+  // Per round slot
+  logic [Rounds-1:0] slot_owed_matches;
+  logic [Rounds-1:0] slot_behind;
+  logic [Rounds-1:0] slot_opening;
+  logic [Rounds-1:0] slot_phase;
+  logic [Rounds-1:0] slot_walk;
+  logic [Rounds-1:0] slot_retired;
+  logic [Rounds-1:0] slot_word_ready;
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_invariant
+    logic [KSC_CYCLE_W-1:0] due_cycle;
+    logic in_walk;
+    logic in_stage_a;
+    logic walk_here;
+    logic stage_a_here;
+
+    assign opening[s] = u_release.u_sched.opening[s];
+    assign age[s] = cycle_q - u_timebase.ts_q[s];
+    assign age_wide[s] = (age[s] > KSC_CYCLE_W'({WideW{1'b1}})) ? '1 : WideW'(age[s]);
+    assign behind[s] = round_q - owed_round_q[s];
+    assign due_cycle = u_timebase.due_q[s];
+
+    assign slot_owed_matches[s] = !owed_q[s] || (proceeds && strobed_q &&
+        u_timebase.filled_q[s] && (release_q[s] == due_cycle) &&
+        (due_cycle == u_timebase.ts_q[s] + KSC_CYCLE_W'(latency)) &&
+        (owed_round_q[s] == u_timebase.slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
+        (age_wide[s] >= 1) && (age_wide[s] <= latency_wide));
+
+    // At most three rounds back, so a product is a sum
+    always_comb begin
+      behind_periods[s] = '0;
+      for (int unsigned k = 1; k < Rounds; k++) begin
+        if (behind[s] >= KSC_ROUND_W'(k)) begin
+          behind_periods[s] = behind_periods[s] + period_wide;
+        end
+      end
+    end
+
+    assign slot_behind[s] = !owed_q[s] || ((behind[s] < KSC_ROUND_W'(Rounds)) &&
+        (age_wide[s] >= WideW'(since_strobe_q) + behind_periods[s]) && ((behind[s] != '0) ||
+        (age_wide[s] == WideW'(since_strobe_q))));
+
+    assign walk_here = u_release.u_sched.walk_active_q && (u_release.u_sched.walk_rs_q == RsW'(s));
+    assign stage_a_here = u_release.u_sched.stage_a_valid_q &&
+        (u_release.u_sched.stage_a_rs_q == RsW'(s));
+    assign slot_opening[s] = !proceeds || ((opening[s] == (owed_q[s] && (age[s] == 1))) &&
+        (!opening[s] || (!u_release.u_sched.cut_now_q[s] && !u_release.u_sched.word_now_q[s] &&
+        !u_release.u_sched.cut_pending_q[s] && !walk_here && !stage_a_here)));
+    assign in_walk = (age_wide[s] + WideW'(CutAge) >= latency_wide + 1) &&
+        (age_wide[s] + 16 <= latency_wide);
+    assign in_stage_a = (age_wide[s] + WideW'(CutAge) >= latency_wide + 2) &&
+        (age_wide[s] + 15 <= latency_wide);
+
+    assign slot_phase[s] = !(owed_q[s] && (age[s] != 1)) || (u_release.u_sched.armed_q[s] &&
+        (u_release.u_sched.cut_target_q[s] == due_cycle - KSC_CYCLE_W'(CutAge + 1)) &&
+        (u_release.u_sched.word_target_q[s] == due_cycle - KSC_CYCLE_W'(2)) &&
+        (u_release.u_sched.cut_now_q[s] == (age_wide[s] + WideW'(CutAge) == latency_wide)) &&
+        (u_release.u_sched.cut_done_q[s] == (age_wide[s] + WideW'(CutAge) > latency_wide)) &&
+        (u_release.u_sched.word_now_q[s] == (age_wide[s] + 1 == latency_wide)) &&
+        (u_release.u_sched.word_done_q[s] == (age_wide[s] == latency_wide)) &&
+        !u_release.u_sched.cut_pending_q[s] &&
+        (u_release.u_sched.has_word_q[s] == (age_wide[s] + 14 >= latency_wide)) &&
+        (u_release.u_table.round_q[s] == owed_round_q[s]));
+
+    assign slot_walk[s] = !(owed_q[s] && (age[s] != 1)) || ((walk_here == in_walk) &&
+        (!in_walk || (age_wide[s] + WideW'(CutAge) ==
+        latency_wide + 1 + WideW'(u_release.u_sched.walk_slot_q))) && (stage_a_here == in_stage_a) &&
+        (!in_stage_a || (age_wide[s] + WideW'(CutAge) ==
+        latency_wide + 2 + WideW'(u_release.u_sched.stage_a_slot_q))));
+
+    assign slot_retired[s] = !proceeds || owed_q[s] || (!u_release.u_sched.cut_now_q[s] &&
+        !u_release.u_sched.word_now_q[s] && !u_release.u_sched.cut_pending_q[s] && !walk_here &&
+        !stage_a_here && (!u_release.u_sched.armed_q[s] ||
+        (u_release.u_sched.cut_done_q[s] && u_release.u_sched.word_done_q[s])) &&
+        (u_timebase.filled_q[s] || !u_release.u_sched.armed_q[s]));
+
+    // A finished walk leaves a whole word
+    always_comb begin
+      slot_word_ready[s] = 1'b1;
+      for (int unsigned k = 0; k < KSC_SLOTS; k++) begin
+        if (u_release.u_sched.has_word_q[s] &&
+            ((u_release.u_sched.word_q[s][k] == REC_UNUSED) == slots[k])) begin
+          slot_word_ready[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Owing slots are further apart in age than a walk takes
+  logic slots_apart;
+
+  always_comb begin
+    slots_apart = 1'b1;
+    for (int unsigned a = 0; a < Rounds; a++) begin
+      for (int unsigned b = a + 1; b < Rounds; b++) begin
+        if (owed_q[a] && owed_q[b] && (age_wide[a] < age_wide[b] + WideW'(CutAge)) &&
+            (age_wide[b] < age_wide[a] + WideW'(CutAge))) begin
+          slots_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -365,10 +559,57 @@ module ksc_formal_release
   assert property (@(posedge clk_i) !rst_ni || word_only_when_due);
   WordRecords :
   assert property (@(posedge clk_i) !rst_ni || word_records);
+
+  // Invariants
+  TimebaseMatches :
+  assert property (@(posedge clk_i) !rst_ni || timebase_matches);
+  PortIdle :
+  assert property (@(posedge clk_i) !rst_ni || port_idle);
+  IdleWithoutSlots :
+  assert property (@(posedge clk_i) !rst_ni || idle_without_slots);
+  WalkOwed :
+  assert property (@(posedge clk_i) !rst_ni || walk_owed);
+  WalkInStep :
+  assert property (@(posedge clk_i) !rst_ni || walk_in_step);
+  StageRecords :
+  assert property (@(posedge clk_i) !rst_ni || stage_records);
+  TableStatus :
+  assert property (@(posedge clk_i) !rst_ni || table_status);
+  SlotOwedMatches :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_owed_matches));
+  SlotBehind :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_behind));
+  SlotOpening :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_opening));
+  SlotPhase :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_phase));
+  SlotWalk :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_walk));
+  SlotRetired :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_retired));
+  SlotWordReady :
+  assert property (@(posedge clk_i) !rst_ni || (&slot_word_ready));
+  SlotsApart :
+  assert property (@(posedge clk_i) !rst_ni || slots_apart);
 `else
   `KSC_ASSERT(WordWhenDue, word_when_due)
   `KSC_ASSERT(WordOnlyWhenDue, word_beat |-> word_expected)
   `KSC_ASSERT(WordRecords, word_beat |-> records_match)
+  `KSC_ASSERT(TimebaseMatches, timebase_matches)
+  `KSC_ASSERT(PortIdle, port_idle)
+  `KSC_ASSERT(IdleWithoutSlots, idle_without_slots)
+  `KSC_ASSERT(WalkOwed, walk_owed)
+  `KSC_ASSERT(WalkInStep, walk_in_step)
+  `KSC_ASSERT(StageRecords, stage_records)
+  `KSC_ASSERT(TableStatus, table_status)
+  `KSC_ASSERT(SlotOwedMatches, &slot_owed_matches)
+  `KSC_ASSERT(SlotBehind, &slot_behind)
+  `KSC_ASSERT(SlotOpening, &slot_opening)
+  `KSC_ASSERT(SlotPhase, &slot_phase)
+  `KSC_ASSERT(SlotWalk, &slot_walk)
+  `KSC_ASSERT(SlotRetired, &slot_retired)
+  `KSC_ASSERT(SlotWordReady, &slot_word_ready)
+  `KSC_ASSERT(SlotsApart, slots_apart)
   if (PERIOD == 0) begin : gen_period_check
     `KSC_ASSUME(
         PeriodInRange,
