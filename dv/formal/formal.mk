@@ -10,23 +10,20 @@ FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 FORMAL_CHECKS := \
   xbar.wait \
   xbar.route \
-  xbar.fifo_bounded \
+  xbar.fifo \
   xbar.switch \
   window.once \
   window.expected \
+  release.records \
+  release.timing_short \
+  release.timing_dense \
   recon.d3
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
 # `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
-  xbar.fifo \
   release.timing \
-  release.timing_nocells \
-  release.records \
-  release.records_short \
-  release.word \
-  release.word_bounded \
   recon.d5 \
   recon.d5_raw \
   recon.d5_sparse \
