@@ -81,6 +81,11 @@ module ksc_tx_sched
   // Status is made due this long before the interval ends, so that it still
   // leaves inside the interval behind two long segments on one lane.
   localparam int unsigned StatusMargin = 256;
+  // A copy is decided only once the bytes ahead of it have drained to this
+  // many, so that a NAK arriving behind it waits for one copy at most. It is
+  // twice the decision-to-lane delay on two lanes, which keeps copies back to
+  // back on the lanes.
+  localparam logic [AheadW-1:0] CopyAheadBytes = AheadW'(4 * PipeCycles);
   localparam int unsigned StatusTimerW = $clog2(KSC_STATUS_INTERVAL);
   localparam logic [StatusTimerW-1:0] StatusDueCount = StatusTimerW'(KSC_STATUS_INTERVAL - StatusMargin);
   localparam int unsigned IdleW = $clog2(KSC_STATUS_IDLE_CYCLES);
@@ -325,11 +330,13 @@ module ksc_tx_sched
   logic [AheadW-1:0] queued_cycles;
   logic [2:0] start_ok;
   logic [2:0] intact;
+  logic copy_room;
 
   // A held job is taken in every cycle that decides, so its bytes count
   // without the emitter's ready, which keeps that ready off the deadline path
   assign two_lane = lane_mask_i == 2'b11;
-  assign queued   = ahead_i + (job_valid_q ? job_bytes_q : '0);
+  assign queued = ahead_i + (job_valid_q ? job_bytes_q : '0);
+  assign copy_room = queued <= CopyAheadBytes;
 
   for (genvar s = 0; s < 3; s++) begin : gen_checks
     logic [ AheadW:0] bytes;
@@ -466,7 +473,7 @@ module ksc_tx_sched
           end
         end
       end else if (copy_pending) begin
-        if (entry_valid_q[SourceCopy]) begin
+        if (entry_valid_q[SourceCopy] && copy_room) begin
           consume[SourceCopy] = 1'b1;
           copy_pop = copy_fresh;
           if (copy_fresh && copy_booked_q[copy_entry_seq_q] && copy_entry_live &&
