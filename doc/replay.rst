@@ -31,11 +31,16 @@ DATA, ERASURE and DROP segments are numbered in the order they are built, from 0
 
 A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live and sent, and either not yet replayed or replayed only by a copy that is still booked. In the second case the copy is withdrawn and the retransmission goes out in its place, at NAK priority. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload. A booked retransmission or copy that has not started when its entry stops being live is dropped, and a dropped retransmission is counted there as well, as an ignored NAK. So a replay is taken for the lanes only if its first byte can leave before the deadline reference plus ``SEND_DEADLINE``.
 
-A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
+A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. A copy is taken for the lanes only once 16 bytes or fewer are queued ahead of it, which still keeps copies back to back, so a NAK that arrives while copies go out waits behind one copy at most. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
 
 Number n is assigned only once the segment with number n − 64 has started on the lanes, and assigning n retires entry n − 64. Together with the rule that only sent entries answer NAKs, this keeps every copy of a number that can still be on the link within the receiver's window.
 
 The lanes carry, in this priority: NAK retransmissions, new segments, proactive copies, write acknowledgements, STATUS, idle. A STATUS segment is sent only when no new segment is waiting, and its sequence field holds the next number the transmitter will assign, so every lower number has already gone out. After a transmitter reset the index is empty, numbering starts again at 0, and the markers of the first 8 blocks carry the restart flag.
+
+Recovery budget
+---------------
+
+A hit segment is saved either by a NAK retransmission or by its proactive copy, and at the densest point of use case 4 both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission can therefore start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. We measured 62.9% of the hit segments recovered at 4% and 100% at 1% over 1,000 rounds (``make test TESTS='top_uc4_short_*'``), with none delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
 
 Receive side
 ------------
