@@ -813,6 +813,22 @@ module tb_txlink;
     wait_drained();
     repeat (300) @(posedge clk);
 
+    // Twenty late originals back to back. The first 19 book their copies
+    // while newer originals still wait, and the stack keeps the newest 16 of
+    // them; the first copy goes out before the last original ends. So the
+    // three oldest get no copy, and a later NAK for one of them still books
+    // its retransmission.
+    build_directed(78, 3500, first_index);
+    for (int i = 0; i < 19; i++) build_directed(78, 3500, index);
+    wait_drained();
+    repeat (2000) @(posedge clk);
+    for (int i = 0; i < 20; i++) begin
+      expect_replays("copy stack of 16", first_index + i, i >= 3);
+    end
+    inject_nak(first_index, when);
+    repeat (300) @(posedge clk);
+    expect_replays("NAK after the copy left the stack", first_index, 1'b1);
+
     write_register(KSC_TX_REG_RETRY_HORIZON, 32'h0000_FFFF);
     write_register(KSC_TX_REG_SEND_DEADLINE, KSC_SEND_DEADLINE_DEFAULT);
   endtask
