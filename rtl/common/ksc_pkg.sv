@@ -411,6 +411,8 @@ package ksc_pkg;
     logic                     restart;
     ksc_lane_mask_t           lane_mask;
     logic [KSC_POINTER_W-1:0] pointer;
+    // Logical bytes were dropped, so the receiver has lost its place
+    logic                     lost;
   } ksc_rx_bytes_t;
 
   // Segment checker to reconstruction: descriptor on the first word

@@ -176,12 +176,14 @@ module ksc_rx_lane
         single_d = !lane_up[0];
         flush = ~lane_up;
         mask_d = '0;
+        bytes_d.lost = 1'b1;
       end else if (head_valid[0] && head_valid[1]) begin
         if (head[0].block_start != head[1].block_start) begin
           paired_d = 1'b0;
           single_d = 1'b0;
           flush[1] = 1'b1;
-          mask_d   = '0;
+          mask_d = '0;
+          bytes_d.lost = 1'b1;
         end else begin
           pop = '1;
           if (head[0].block_start) begin
@@ -214,6 +216,7 @@ module ksc_rx_lane
       flush[stream_lane] = 1'b1;
       mask_d = '0;
       wait_d = '0;
+      bytes_d.lost = 1'b1;
       if (lane_up[other_lane]) begin
         single_d = other_lane;
       end
@@ -248,6 +251,9 @@ module ksc_rx_lane
           if (mask_q == ksc_lane_mask_t'(1 << stream_lane)) begin
             bytes_d.valid   = 2'b01;
             bytes_d.data[0] = head[stream_lane].data;
+          end else if (mask_q != '0) begin
+            // The block names a lane that is not streaming
+            bytes_d.lost = 1'b1;
           end
         end
       end
@@ -340,6 +346,7 @@ module ksc_rx_lane
   `KSC_ASSERT_KNOWN(PhyValidKnown, phy_rx_valid_i)
   `KSC_ASSERT(OneByteInSlotZero, bytes_o.valid != 2'b10)
   `KSC_ASSERT(NoBytesWithBlockStart, bytes_o.block_start |-> bytes_o.valid == 2'b00)
+  `KSC_ASSERT(LostAlone, bytes_o.lost |-> (bytes_o.valid == 2'b00) && !bytes_o.block_start)
   `KSC_ASSERT(Lane0NoOverflow, count[0] <= PtrW'(Depth))
   `KSC_ASSERT(Lane1NoOverflow, count[1] <= PtrW'(Depth))
   `KSC_ASSERT(Lane0PushRoom, push[0] && !flush[0] && !pop[0] |-> count[0] < PtrW'(Depth))

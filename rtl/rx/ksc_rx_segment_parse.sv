@@ -2,11 +2,12 @@
 // stage checks a five-byte header candidate ending at every byte (CRC-7, field
 // rules and the CRC-32 state after the header), so the second stage can take a
 // header wherever one ends: at the expected place, or anywhere while searching
-// after a header-check failure, if it lies 0 to KSC_SEARCH_AHEAD - 1 numbers
-// ahead of E. A search candidate is only confirmed by its CRC-32, so while one
-// is open a second tracker follows the next candidate in parallel, and a third
-// candidate replaces the older of the two. When one passes, the other is
-// dropped. A marker with a pointer ends a search that has no candidate open.
+// if it lies 0 to KSC_SEARCH_AHEAD - 1 numbers ahead of E. A search candidate
+// is only confirmed by its CRC-32, so a second tracker follows the newest
+// candidate beside the header being followed, which a third candidate replaces
+// only if it is itself a search candidate. When one passes, the other is
+// dropped. A marker with a pointer ends a search that has no candidate open,
+// and after the lanes lost their place the parser waits for one.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_parse
@@ -58,7 +59,8 @@ module ksc_rx_segment_parse
     ParseHeader,
     ParseBody,
     ParseSearch,
-    ParseSkip
+    ParseSkip,
+    ParseLost
   } parse_state_e;
 
   // Header field rules of the specification
@@ -118,6 +120,7 @@ module ksc_rx_segment_parse
   logic [Slots-1:0] cand_good;
   logic [Slots-1:0][Crc32Width-1:0] cand_crc;
   logic [Slots-1:0] cand_wanted;
+  logic [Slots-1:0] cand_original;
 
   // Byte 4 of a window is the newest, byte 0 the header's first
   assign window[0] = {history_q, bytes_i.data[0]};
@@ -148,6 +151,9 @@ module ksc_rx_segment_parse
     assign cand_wanted[j] = cand_header[j].replay && wanted_i[cand_header[j].seq[$clog2(
         KSC_SEQ_WINDOW
     )-1:0]];
+
+    // An original or DROP, which rebases E while a restart is armed
+    assign cand_original[j] = !cand_header[j].replay && (cand_header[j].kind != SEG_CONTROL);
   end
 
   always_comb begin
@@ -164,6 +170,7 @@ module ksc_rx_segment_parse
   logic [Slots-1:0] cand_good_q;
   logic [Slots-1:0][Crc32Width-1:0] cand_crc_q;
   logic [Slots-1:0] cand_wanted_q;
+  logic [Slots-1:0] cand_original_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,6 +180,7 @@ module ksc_rx_segment_parse
       cand_good_q <= '0;
       cand_crc_q <= '0;
       cand_wanted_q <= '0;
+      cand_original_q <= '0;
     end else begin
       history_q <= history_d;
       bytes_q <= bytes_i;
@@ -180,6 +188,7 @@ module ksc_rx_segment_parse
       cand_good_q <= cand_good & bytes_i.valid;
       cand_crc_q <= cand_crc;
       cand_wanted_q <= cand_wanted;
+      cand_original_q <= cand_original;
     end
   end
 
@@ -216,6 +225,8 @@ module ksc_rx_segment_parse
     logic [KSC_WORD_W-1:0]  payload;
   } seg_end_t;
 
+  // A segment that fails its CRC-32 reserves no words. Its record leaves the
+  // buffer without a payload, and a candidate beside it keeps its region.
   function automatic seg_end_t end_of(input tracker_t tracker, input logic region,
                                       input logic crc_ok);
     seg_end_t result;
@@ -225,8 +236,8 @@ module ksc_rx_segment_parse
     result.crc_ok = crc_ok;
     result.search = tracker.search;
     result.fits = tracker.fits;
-    result.words = tracker.fits ? tracker.words : 4'd0;
-    result.skip = region && tracker.fits && (tracker.words != '0);
+    result.words = (tracker.fits && crc_ok) ? tracker.words : 4'd0;
+    result.skip = region && tracker.fits && crc_ok && (tracker.words != '0);
     result.raw_count = tracker.raw_count;
     result.payload = tracker.payload;
     return result;
@@ -252,6 +263,9 @@ module ksc_rx_segment_parse
   logic [KSC_POINTER_W-1:0] count_d;
   logic [2:0] skip_seen_q;
   logic [2:0] skip_seen_d;
+  logic [2:0] tail_q;
+  logic [2:0] tail_d;
+  logic restart_armed_q;
   tracker_t [Trackers-1:0] track_q;
   tracker_t [Trackers-1:0] track_d;
   logic lead_q;
@@ -271,7 +285,8 @@ module ksc_rx_segment_parse
     logic [KSC_SEQ_W-1:0] ahead;
     assign ahead = cand_header_q[j].seq - expected_i;
     assign search_hit[j] = cand_good_q[j] &&
-        ((ahead < SearchAhead) || (ahead[KSC_SEQ_W-1] && cand_wanted_q[j]));
+        ((ahead < SearchAhead) || (ahead[KSC_SEQ_W-1] && cand_wanted_q[j]) ||
+         (restart_armed_q && cand_original_q[j]));
     assign need_words[j] = (cand_header_q[j].kind == SEG_CONTROL) ? 4'd0 :
         4'((cand_header_q[j].length + 7'd7) >> 3);
 
@@ -327,6 +342,8 @@ module ksc_rx_segment_parse
   logic [Trackers-1:0] pass;
   logic body_byte;
   logic skip_take;
+  logic tail_take;
+  logic header_take;
   logic lead;
   logic other;
   logic region;
@@ -335,6 +352,7 @@ module ksc_rx_segment_parse
     state_d = state_q;
     count_d = count_q;
     skip_seen_d = skip_seen_q;
+    tail_d = tail_q;
     track_d = track_q;
     lead_d = lead_q;
     end_fire = 1'b0;
@@ -348,6 +366,8 @@ module ksc_rx_segment_parse
     pass = '0;
     body_byte = 1'b0;
     skip_take = 1'b0;
+    tail_take = 1'b0;
+    header_take = 1'b0;
     lead = lead_q;
     other = !lead_q;
     region = 1'b0;
@@ -355,10 +375,27 @@ module ksc_rx_segment_parse
     write_addr_o = '0;
     write_data_o = bytes_q.data;
 
+    // Lanes lost. A segment that was cut can't pass its CRC-32, so it ends
+    // now, and search candidates are dropped.
+    if (bytes_q.lost) begin
+      if (track_q[lead_q].active && !track_q[lead_q].search) begin
+        end_record = end_of(track_q[lead_q], lead_q, 1'b0);
+        end_fire   = 1'b1;
+      end
+      track_d[0].active = 1'b0;
+      track_d[1].active = 1'b0;
+      tail_d = '0;
+      state_d = ParseLost;
+    end
+
     // A marker pointer ends a search
-    if (bytes_q.block_start && ((state_q == ParseSearch) || (state_q == ParseSkip)) &&
-        (bytes_q.pointer != KSC_POINTER_NONE)) begin
-      if (bytes_q.pointer == '0) begin
+    if (bytes_q.block_start &&
+        ((state_q == ParseSearch) || (state_q == ParseSkip) || (state_q == ParseLost))) begin
+      if (bytes_q.pointer == KSC_POINTER_NONE) begin
+        if (state_q == ParseLost) begin
+          state_d = ParseSearch;
+        end
+      end else if (bytes_q.pointer == '0) begin
         state_d = ParseIdle;
       end else begin
         state_d = ParseSkip;
@@ -372,6 +409,8 @@ module ksc_rx_segment_parse
         lead = lead_d;
         other = !lead_d;
         skip_take = 1'b0;
+        tail_take = 1'b0;
+        header_take = 1'b0;
 
         // Body bytes
         body_byte = track_d[lead].active;
@@ -403,19 +442,36 @@ module ksc_rx_segment_parse
 
         // Segment ends, the older tracker first
         if (body_byte) begin
-          if (done[lead] && (pass[lead] || !track_d[lead].search)) begin
-            end_record = end_of(track_d[lead], lead, pass[lead]);
+          if (done[lead] && pass[lead]) begin
+            end_record = end_of(track_d[lead], lead, 1'b1);
             end_fire = 1'b1;
             track_d[0].active = 1'b0;
             track_d[1].active = 1'b0;
             state_d = ParseIdle;
           end else if (track_d[other].active && done[other] && pass[other]) begin
-            // The lead was a false candidate around a real header
+            // The lead was a false header around a real one
             end_record = end_of(track_d[other], other, 1'b1);
             end_fire = 1'b1;
             track_d[0].active = 1'b0;
             track_d[1].active = 1'b0;
             state_d = ParseIdle;
+          end else if (done[lead] && !track_d[lead].search) begin
+            // A header that passed its check but whose CRC-32 fails may show a
+            // wrong length, so the search goes on from its second byte: an
+            // open candidate takes the lead, and otherwise a header that
+            // started in its last bytes is still taken.
+            end_record = end_of(track_d[lead], lead, 1'b0);
+            end_fire = 1'b1;
+            track_d[lead].active = 1'b0;
+            if (done[other]) begin
+              track_d[other].active = 1'b0;
+            end
+            if (track_d[other].active) begin
+              lead_d = other;
+            end else begin
+              state_d = ParseIdle;
+              tail_d  = 3'(KSC_HEADER_BYTES);
+            end
           end else begin
             // Search candidates that failed their CRC-32 are dropped
             if (done[lead]) begin
@@ -446,6 +502,7 @@ module ksc_rx_segment_parse
             ParseHeader: begin
               if (count_d == 10'(KSC_HEADER_BYTES - 1)) begin
                 if (cand_good_q[j]) begin
+                  header_take = 1'b1;
                   track_d[0] = fresh[j];
                   fresh_slot[0] = 1'b1;
                   track_d[0].search = 1'b0;
@@ -482,9 +539,18 @@ module ksc_rx_segment_parse
           endcase
         end
 
+        // A header that started in the last bytes of a failed segment
+        tail_take = search_hit[j] && (tail_d != '0) &&
+            ((state_d == ParseIdle) || (state_d == ParseHeader));
+        if (tail_d != '0) begin
+          tail_d = tail_d - 1'b1;
+        end
+
         // Search candidates. With both trackers busy, the older candidate makes
-        // room, so false candidates ahead of a real header never hide it.
-        if (search_hit[j] && ((state_d == ParseSearch) || skip_take)) begin
+        // room, so false candidates ahead of a real header never hide it. A
+        // header taken at its expected place is never replaced, and the newest
+        // candidate follows beside it.
+        if (search_hit[j] && ((state_d == ParseSearch) || skip_take || tail_take)) begin
           track_d[0] = fresh[j];
           fresh_slot[0] = 1'b1;
           track_d[0].search = 1'b1;
@@ -493,8 +559,9 @@ module ksc_rx_segment_parse
           lead_d = 1'b0;
           started = 1'b1;
           state_d = ParseBody;
-        end else if (search_hit[j] && (state_d == ParseBody) && track_d[lead_d].search) begin
-          if (track_d[!lead_d].active) begin
+          tail_d = '0;
+        end else if (search_hit[j] && (state_d == ParseBody) && !header_take) begin
+          if (track_d[lead_d].search && track_d[!lead_d].active) begin
             region  = lead_d;
             lead_d  = !lead_d;
             evicted = 1'b1;
@@ -517,6 +584,7 @@ module ksc_rx_segment_parse
       state_q <= ParseIdle;
       count_q <= '0;
       skip_seen_q <= '0;
+      tail_q <= '0;
       track_q <= '0;
       lead_q <= 1'b0;
     end else begin
@@ -525,6 +593,7 @@ module ksc_rx_segment_parse
       track_q <= track_d;
       lead_q <= lead_d;
       skip_seen_q <= skip_seen_d;
+      tail_q <= tail_d;
     end
   end
 
@@ -575,6 +644,19 @@ module ksc_rx_segment_parse
   logic [8:0] marker_gap_q;
   logic restart_q;
 
+  // Armed as in the window until an original or DROP is taken, so that the
+  // search takes the new run's numbers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_armed_q <= 1'b0;
+    end else if (restart_q) begin
+      restart_armed_q <= 1'b1;
+    end else if (end_valid_q && end_q.crc_ok && end_q.fits && !end_q.header.replay &&
+                 (end_q.header.kind != SEG_CONTROL)) begin
+      restart_armed_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_seen_q <= 1'b0;
@@ -605,8 +687,12 @@ module ksc_rx_segment_parse
   `KSC_ASSERT(
       BodyFits,
       (state_q == ParseBody) |-> track_q[lead_q].active && (track_q[lead_q].left <= BodyW'(KSC_MAX_PAYLOAD + KSC_CRC_BYTES)))
-  `KSC_ASSERT(SecondNeedsSearchLead,
-              track_q[!lead_q].active |-> (state_q == ParseBody) && track_q[lead_q].search)
+  `KSC_ASSERT(SecondNeedsLead,
+              track_q[!lead_q].active |-> (state_q == ParseBody) && track_q[lead_q].active)
+  `KSC_ASSERT(ParsedInFirst, track_q[1].active |-> track_q[1].search)
+  `KSC_ASSERT(LostAlone, bytes_q.lost |-> (bytes_q.valid == 2'b00) && !bytes_q.block_start)
+  `KSC_ASSERT(NothingOpenWhenLost,
+              (state_q == ParseLost) |-> !track_q[0].active && !track_q[1].active)
   `KSC_ASSERT(RegionsAtBase, track_q[0].active |-> track_q[0].base == region_base[0])
   `KSC_ASSERT(SecondRegionAtBase, track_q[1].active |-> track_q[1].base == region_base[1])
   `KSC_ASSERT(StartAfterReservation, started |-> !reserve_valid_q)
@@ -621,5 +707,10 @@ module ksc_rx_segment_parse
   `KSC_COVER(TakeOverCover, dropped && track_d[lead_d].active)
   `KSC_COVER(EvictCover, evicted)
   `KSC_COVER(SecondRegionCover, end_fire && end_record.skip)
+  `KSC_COVER(BesideParsedCover, track_q[1].active && !track_q[0].search && (lead_q == 1'b0))
+  `KSC_COVER(TailTakeCover, (tail_q != '0) && started)
+  `KSC_COVER(LostCutCover, bytes_q.lost && track_q[lead_q].active)
+  `KSC_COVER(RestartSearchCover,
+             restart_armed_q && (state_q == ParseSearch) && (state_d == ParseBody))
 
 endmodule

@@ -83,7 +83,8 @@ module tb_rxlink;
     SendPayloadHit,
     SendCut,
     SendHeaderAlias,
-    SendLengthAlias
+    SendLengthAlias,
+    SendLengthFar
   } fate_e;
 
   class segment_c;
@@ -182,16 +183,28 @@ module tb_rxlink;
     end
     if (seg.fate == SendLengthAlias) begin
       // The CRC-7 polynomial on the last header byte keeps the check passing and
-      // flips the lowest length bit, so the receiver frames the next header one
-      // byte off and counts a header-check failure there
+      // flips the lowest length bit. One byte short, the receiver frames the
+      // next header one byte early and counts a header-check failure there. One
+      // byte long, the segment ends on the first byte of the next header, which
+      // the search takes with no header-check failure.
       bytes[4] = bytes[4] ^ 8'h89;
-      header_hits++;
+      if (seg.payload.size() % 2 == 1) header_hits++;
+    end
+    if (seg.fate == SendLengthFar) begin
+      // A header hit that passes its check with a length 32 bytes too long, so
+      // the next segment lies wholly inside the false span. The segment ends
+      // after the next one and is never seen.
+      logic [39:0] header;
+      for (int i = 0; i < 5; i++) header[8*(4-i)+:8] = bytes[i];
+      header[13:7] = header[13:7] + 7'd32;
+      header[6:0]  = ref_crc7(header[39:7]);
+      for (int i = 0; i < 5; i++) bytes[i] = header[8*(4-i)+:8];
     end
     foreach (bytes[i]) begin
       stream.push_back(bytes[i]);
       boundary.push_back(i == 0);
     end
-    if (seg.fate != SendHeaderHit) begin
+    if (seg.fate != SendHeaderHit && seg.fate != SendLengthFar) begin
       event_kind.push_back(EventSegment);
       event_segment.push_back(seg);
     end
@@ -761,6 +774,38 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 0;
       want_naks = '{10};
+    end else if (directed == "search_length_far") begin
+      // The header of 10 passes its check with a length 32 bytes too long, and
+      // 11 follows with no idle byte, wholly inside the false span
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      seg.fate = SendLengthFar;
+      append_segment(seg);
+      seg = sparse_original(11, 12);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10};
+    end else if (directed == "search_beside_clean") begin
+      // Three false candidates in the payload of a clean 10. The header of 10
+      // was taken at its place, so none of them replaces it.
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 40);
+      for (int i = 0; i < 3; i++) put_false_header(seg, 1 + 8 * i, 12 + i, 78, 1'b0);
+      append_segment(seg);
+      append_idle(2);
+      send_originals(11, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks.delete();
     end else if (directed == "search_replay_behind") begin
       // 7 is lost. The header of 10 is hit, its payload holds a false replay
       // of 7, and the real retransmission of 7 follows 10.
