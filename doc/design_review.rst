@@ -174,18 +174,18 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
    * - L3
      - Segment 10 arrives with 0x89, the CRC-7 polynomial, on its last header byte, so its header passes the check and shows a length one byte too long. Segment 11 follows with no idle byte. The checker follows the false length, the CRC-32 fails, the next header is framed one byte late and fails its check, and the search starts behind the real header of 11, which is lost and NAKed although it arrived clean. The two-candidate rule never sees it, because a header that passed its check is followed outside the search.
      - medium
-     - Open. Suggested: when the CRC-32 of a segment whose header passed fails, search again from the byte after that header's first byte, so that every parsed header is the first candidate and the second tracker runs beside it.
-     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` (both fail, known issues). A length one byte short is harmless (``rxlink_search_length_short`` passes)
+     - Fixed. The search runs beside every header taken at its place, from its second byte, in the second tracker only, so the parsed header is never replaced. When its CRC-32 fails, an open candidate goes on as the search, and with none open a header that started in the last five bytes of the failed span is still taken. A real header inside a false span is now lost only if one further candidate starts after it before the false span ends, or if it is not a candidate (replay protocol, *Header search*). A segment whose CRC-32 fails no longer reserves buffer words, so the candidate beside it keeps its region.
+     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` pass, with no header-check failure counted. A length one byte short still counts one (``rxlink_search_length_short``). A length 32 bytes too long with 11 wholly inside the span (``rxlink_search_length_far``, ``rxlink_search_length_far_two_lane``) and three false candidates inside a clean segment (``rxlink_search_beside_clean``, ``rxlink_search_beside_clean_two_lane``) pass
    * - L4
      - On one lane, PHY valid drops right after the header of a false candidate in the hit segment 10. The 64 cycles before the lane is declared down do not use up the candidate's 82 bytes, so it is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs. On two lanes the same loss passes, because the candidate runs out during those 64 cycles.
      - low
-     - Open. Suggested: a lane going down drops both candidates, and the checker waits for the next marker pointer as after any loss of place.
-     - ``rxlink_search_lane_loss`` (fails, known issue); the same loss right after a clean segment passes (``rxlink_search_lane_loss_clean``)
+     - Fixed. The lane receiver flags every cycle in which it drops logical bytes (a lane down, a pair out of step, or a block whose mask names a lane that is not streaming). The checker then ends a cut segment as a CRC-32 failure, drops both candidates and waits for the next marker pointer.
+     - ``rxlink_search_lane_loss`` and ``rxlink_search_lane_loss_clean`` pass, and so do the relock and mid-segment tests (``rxlink_phy_loss*``, ``rxlink_marker_loss*``, ``rxlink_mid_segment*``)
    * - L5
      - The first header after a transmitter restart is hit while E = 40 from the old run. No number of the new run lies 0 to 15 ahead of the old E, so the search passes over 9 clean segments until the next marker, and because the rebase sends no NAKs they end as erasures.
      - low
-     - Open. Suggested: while the restart flag is armed, an original or DROP of any number is a candidate.
-     - ``rxlink_search_restart`` (fails, known issue)
+     - Fixed. The parser keeps its own copy of the armed restart flag, set by the same marker and cleared by the same first original or DROP as the window's, and while it is armed an original or DROP of any number is a candidate.
+     - ``rxlink_search_restart`` passes
    * - L6
      - Four false candidates, each covering the real header of 11, start inside the hit segment 10, and a block starts while they are open.
      - holds
@@ -231,5 +231,10 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - holds
      - None needed.
      - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds) and ``top_copies_1l_020`` (2% on one lane, 449 in 300 rounds): no segment lost to the buffer. Outside a search a segment needs only its own words, and queued segments fill all 64 (``rxlink_buffer_last_word``)
+   * - L15
+     - Two lanes with lane 1 skewed by 4 words (either sign) are both lost for 3 blocks and relock. The data of the first block after the relock never reaches the checker, while with the lanes in step, and on one lane, it does.
+     - low
+     - Stated, not changed. Each lane comes up at its own ``M``-th good marker, so the later lane is not yet up at the block start of the other, and the block's bytes are dropped. The interface specification now says that data is received from the first block start at which every lane named in the block's mask is up. The lane receiver does not wait there for a lane that is not up, because after a wait for a lane that stays down the streaming lane would stay up to 18 words behind, which by our reading (not simulated) could keep the lanes from pairing later. The checker treats the dropped block as a loss of place and resumes at the next marker pointer.
+     - ``+directed=search_lane_loss_clean +lanes=2 +skew=4`` (seed 71), run by hand: the segments of the first block are NAKed and delivery resumes at the next marker pointer (12 delivered, 39 NAKs). With ``+skew=1`` the first block is received. No test is listed, because the specification now allows the loss
 
-In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bound itself (two further candidates inside the real segment lose it), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
+In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bounds themselves (two further candidates inside the real segment lose it during a search, one further candidate beside a header taken at its place), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.

@@ -80,7 +80,7 @@ For example, take E = 10 with segment 10 ending late, so its copy is booked. Seg
 Header search
 -------------
 
-The checker expects a header right after each segment, or after idle bytes. When the header found there fails its CRC-7 or the field rules, the checker counts a header-check failure and searches the following bytes for the next header. A *candidate* is any five bytes that pass the CRC-7 and the field rules and carry either a number 0 to 15 ahead of E (``KSC_SEARCH_AHEAD``), or the replay flag and a number behind E whose entry is missing or pending. The second kind lets a retransmission that arrives during a search be taken, since otherwise its number ends as an erasure although a clean copy arrived. Candidates are tested at every byte position, two positions per cycle. A candidate is taken only when the CRC-32 at the end of the length it shows passes, and a failed candidate changes nothing in the window.
+The checker expects a header right after each segment, or after idle bytes. When the header found there fails its CRC-7 or the field rules, the checker counts a header-check failure and searches the following bytes for the next header. A *candidate* is any five bytes that pass the CRC-7 and the field rules and carry either a number 0 to 15 ahead of E (``KSC_SEARCH_AHEAD``), or the replay flag and a number behind E whose entry is missing or pending. The second kind lets a retransmission that arrives during a search be taken, since otherwise its number ends as an erasure although a clean copy arrived. While the restart flag is armed, an original or DROP of any number is also a candidate, because E still belongs to the old run and none of the new run's numbers need lie ahead of it. Candidates are tested at every byte position, two positions per cycle. A candidate is taken only when the CRC-32 at the end of the length it shows passes, and a failed candidate changes nothing in the window.
 
 A false candidate's length can cover the real header behind it, so the checker follows two candidates at once:
 
@@ -92,6 +92,18 @@ A false candidate's length can cover the real header behind it, so the checker f
 So a real header is found however many false candidates ahead of it cover it, because each newer candidate pushes out the oldest. The bound is on the other side. A real header is lost only if two further candidates start inside its own segment before it ends, that is, if its payload and CRC bytes hold two false headers that pass all three checks. A search that loses its header goes on to the next header, or to the next marker pointer, and the numbers it skipped are NAKed by the next segment taken, as for any loss.
 
 For example, take E = 20 with the header of segment 20 hit. A candidate F1 with number 22 starts 10 bytes into segment 20 and shows 60 bytes. A second candidate F2 starts 20 bytes in and shows 70 bytes. The real header of segment 21 follows segment 20 at byte 35, while both are open, and replaces F1. The CRC-32 of segment 21 passes at its end, so it is taken, F2 is dropped, and 20 is NAKed as missing.
+
+A header taken at its expected place can also be false. A byte error equal to the CRC-7 polynomial on its last byte passes the check and changes the length by one, and errors in three or more bits can change it by more. A segment that follows with no idle byte then starts inside the span of the false length. For that reason the search also runs beside every header taken at its place, from the header's second byte on:
+
+* A candidate found while such a header is open is followed in the second tracker. A newer candidate replaces it there, and the header taken at its place is never replaced, so a clean segment can't be lost to false headers in its own payload.
+* If the header's CRC-32 passes, it is taken and the candidate is dropped. If the candidate's CRC-32 passes first, the candidate is taken and the header is dropped without a record.
+* If the header's CRC-32 fails, it goes to the window as a CRC-32 failure (its number is kept as the hint). An open candidate then goes on as the search. With none open, the checker expects the next header at the next byte, and a candidate whose header started in the last five bytes of the failed span is still taken.
+
+The real header of the next segment is then found wherever the false length ends: inside the span it is followed beside the false header, across the end of the span it is taken from the last five bytes, and past the end it is found at its place or by the search after a header-check failure. The bound beside a header taken at its place is one candidate, not two. A real header inside the span is lost if a further candidate starts after it while the false header is still open, or if it is not a candidate, for example a segment more than 15 numbers ahead of E.
+
+For example, take E = 10 and segment 10 of 29 bytes with 0x89 on its last header byte, so it shows a length one byte too long and ends on the first byte of segment 11's header. Its CRC-32 fails, 10 becomes the hint, and four bytes later the header of 11 ends and is taken. 11 opens the gap at 10, which becomes pending and is NAKed. No header-check failure is counted.
+
+When the lanes drop logical bytes (a lane going down, a lane pair falling out of step, or a block whose mask names a lane that is not streaming), the checker has lost its place. A segment that was cut ends at once as a CRC-32 failure, both candidates are dropped, and the checker waits for the next marker pointer, whatever was open. A marker without a pointer (``0x3FF``, or a marker that failed its check) starts a search there instead.
 
 What the models found
 ---------------------
