@@ -343,6 +343,7 @@ module ksc_rx_segment_parse
   logic body_byte;
   logic skip_take;
   logic tail_take;
+  logic [2:0] tail_now;
   logic header_take;
   logic lead;
   logic other;
@@ -367,6 +368,7 @@ module ksc_rx_segment_parse
     body_byte = 1'b0;
     skip_take = 1'b0;
     tail_take = 1'b0;
+    tail_now = tail_q;
     header_take = 1'b0;
     lead = lead_q;
     other = !lead_q;
@@ -410,7 +412,11 @@ module ksc_rx_segment_parse
         other = !lead_d;
         skip_take = 1'b0;
         tail_take = 1'b0;
+        tail_now = tail_d;
         header_take = 1'b0;
+        if (tail_now != '0) begin
+          tail_d = tail_now - 1'b1;
+        end
 
         // Body bytes
         body_byte = track_d[lead].active;
@@ -470,7 +476,7 @@ module ksc_rx_segment_parse
               lead_d = other;
             end else begin
               state_d = ParseIdle;
-              tail_d  = 3'(KSC_HEADER_BYTES);
+              tail_d  = 3'(KSC_HEADER_BYTES - 1);
             end
           end else begin
             // Search candidates that failed their CRC-32 are dropped
@@ -539,12 +545,10 @@ module ksc_rx_segment_parse
           endcase
         end
 
-        // A header that started in the last bytes of a failed segment
-        tail_take = search_hit[j] && (tail_d != '0) &&
-            ((state_d == ParseIdle) || (state_d == ParseHeader));
-        if (tail_d != '0) begin
-          tail_d = tail_d - 1'b1;
-        end
+        // A header that started in the last bytes of a failed segment. The
+        // tail runs only in ParseIdle and ParseHeader, and is counted from the
+        // byte after the segment, so it does not wait for this byte's CRC-32.
+        tail_take = search_hit[j] && (tail_now != '0);
 
         // Search candidates. With both trackers busy, the older candidate makes
         // room, so false candidates ahead of a real header never hide it. A
@@ -691,6 +695,8 @@ module ksc_rx_segment_parse
               track_q[!lead_q].active |-> (state_q == ParseBody) && track_q[lead_q].active)
   `KSC_ASSERT(ParsedInFirst, track_q[1].active |-> track_q[1].search)
   `KSC_ASSERT(LostAlone, bytes_q.lost |-> (bytes_q.valid == 2'b00) && !bytes_q.block_start)
+  `KSC_ASSERT(TailOutsideBody,
+              (tail_q != '0) |-> (state_q == ParseIdle) || (state_q == ParseHeader))
   `KSC_ASSERT(NothingOpenWhenLost,
               (state_q == ParseLost) |-> !track_q[0].active && !track_q[1].active)
   `KSC_ASSERT(RegionsAtBase, track_q[0].active |-> track_q[0].base == region_base[0])

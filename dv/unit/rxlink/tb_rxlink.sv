@@ -84,7 +84,8 @@ module tb_rxlink;
     SendCut,
     SendHeaderAlias,
     SendLengthAlias,
-    SendLengthFar
+    SendLengthFar,
+    SendLengthFive
   } fate_e;
 
   class segment_c;
@@ -190,13 +191,14 @@ module tb_rxlink;
       bytes[4] = bytes[4] ^ 8'h89;
       if (seg.payload.size() % 2 == 1) header_hits++;
     end
-    if (seg.fate == SendLengthFar) begin
+    if (seg.fate == SendLengthFar || seg.fate == SendLengthFive) begin
       // A header hit that passes its check with a length 32 bytes too long, so
       // the next segment lies wholly inside the false span. The segment ends
-      // after the next one and is never seen.
+      // after the next one and is never seen. Five bytes too long, it ends on
+      // the last byte of the next header, with a bad CRC-32.
       logic [39:0] header;
       for (int i = 0; i < 5; i++) header[8*(4-i)+:8] = bytes[i];
-      header[13:7] = header[13:7] + 7'd32;
+      header[13:7] = header[13:7] + ((seg.fate == SendLengthFar) ? 7'd32 : 7'd5);
       header[6:0]  = ref_crc7(header[39:7]);
       for (int i = 0; i < 5; i++) bytes[i] = header[8*(4-i)+:8];
     end
@@ -774,13 +776,15 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 0;
       want_naks = '{10};
-    end else if (directed == "search_length_far") begin
+    end else if (directed == "search_length_far" || directed == "search_length_five") begin
       // The header of 10 passes its check with a length 32 bytes too long, and
-      // 11 follows with no idle byte, wholly inside the false span
+      // 11 follows with no idle byte, wholly inside the false span. Five bytes
+      // too long, 10 is a CRC-32 failure that ends on the last byte of the
+      // header of 11.
       send_originals(0, 9);
       pad_to_block_offset(40);
       seg = sparse_original(10, 20);
-      seg.fate = SendLengthFar;
+      seg.fate = (directed == "search_length_far") ? SendLengthFar : SendLengthFive;
       append_segment(seg);
       seg = sparse_original(11, 12);
       append_segment(seg);
@@ -788,9 +792,11 @@ module tb_rxlink;
       send_originals(12, 14);
       send_copy(10, SendClean, 10);
       send_originals(15, 16);
-      want_deliveries = 17;
+      // 16 originals and the retransmission of 10, and for five bytes the
+      // record of 10 as well
+      want_deliveries = (directed == "search_length_far") ? 17 : 18;
       want_duplicates = 0;
-      want_missing = 1;
+      want_missing = (directed == "search_length_far") ? 1 : 0;
       want_naks = '{10};
     end else if (directed == "search_beside_clean") begin
       // Three false candidates in the payload of a clean 10. The header of 10
@@ -1133,7 +1139,7 @@ module tb_rxlink;
       seg = event_segment[e];
 
       // Header check good, CRC-32 fails: E never moves, no NAK of its own
-      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias}) begin
+      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias, SendLengthFive}) begin
         expect_count[LCNT_CRC_BAD]++;
         number = seg.shown_seq;
         if (seg.kind == 3 || restart_pending || !enabled) continue;
