@@ -463,7 +463,7 @@ module ksc_rx_segment_parse
             state_d = ParseIdle;
           end else if (done[lead] && !track_d[lead].search) begin
             // A header that passed its check but whose CRC-32 fails may show a
-            // wrong length, so the search goes on from its second byte: an
+            // wrong length, so the search goes on from its second byte. An
             // open candidate takes the lead, and otherwise a header that
             // started in its last bytes is still taken.
             end_record = end_of(track_d[lead], lead, 1'b0);
