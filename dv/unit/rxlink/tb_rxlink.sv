@@ -83,7 +83,9 @@ module tb_rxlink;
     SendPayloadHit,
     SendCut,
     SendHeaderAlias,
-    SendLengthAlias
+    SendLengthAlias,
+    SendLengthFar,
+    SendLengthFive
   } fate_e;
 
   class segment_c;
@@ -182,16 +184,29 @@ module tb_rxlink;
     end
     if (seg.fate == SendLengthAlias) begin
       // The CRC-7 polynomial on the last header byte keeps the check passing and
-      // flips the lowest length bit, so the receiver frames the next header one
-      // byte off and counts a header-check failure there
+      // flips the lowest length bit. One byte short, the receiver frames the
+      // next header one byte early and counts a header-check failure there. One
+      // byte long, the segment ends on the first byte of the next header, which
+      // the search takes with no header-check failure.
       bytes[4] = bytes[4] ^ 8'h89;
-      header_hits++;
+      if (seg.payload.size() % 2 == 1) header_hits++;
+    end
+    if (seg.fate == SendLengthFar || seg.fate == SendLengthFive) begin
+      // A header hit that passes its check with a length 32 bytes too long, so
+      // the next segment lies wholly inside the false span. The segment ends
+      // after the next one and is never seen. Five bytes too long, it ends on
+      // the last byte of the next header, with a bad CRC-32.
+      logic [39:0] header;
+      for (int i = 0; i < 5; i++) header[8*(4-i)+:8] = bytes[i];
+      header[13:7] = header[13:7] + ((seg.fate == SendLengthFar) ? 7'd32 : 7'd5);
+      header[6:0]  = ref_crc7(header[39:7]);
+      for (int i = 0; i < 5; i++) bytes[i] = header[8*(4-i)+:8];
     end
     foreach (bytes[i]) begin
       stream.push_back(bytes[i]);
       boundary.push_back(i == 0);
     end
-    if (seg.fate != SendHeaderHit) begin
+    if (seg.fate != SendHeaderHit && seg.fate != SendLengthFar) begin
       event_kind.push_back(EventSegment);
       event_segment.push_back(seg);
     end
@@ -761,6 +776,42 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 0;
       want_naks = '{10};
+    end else if (directed == "search_length_far" || directed == "search_length_five") begin
+      // The header of 10 passes its check with a length 32 bytes too long, and
+      // 11 follows with no idle byte, wholly inside the false span. Five bytes
+      // too long, 10 is a CRC-32 failure that ends on the last byte of the
+      // header of 11.
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 20);
+      seg.fate = (directed == "search_length_far") ? SendLengthFar : SendLengthFive;
+      append_segment(seg);
+      seg = sparse_original(11, 12);
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_originals(15, 16);
+      // 16 originals and the retransmission of 10, and for five bytes the
+      // record of 10 as well
+      want_deliveries = (directed == "search_length_far") ? 17 : 18;
+      want_duplicates = 0;
+      want_missing = (directed == "search_length_far") ? 1 : 0;
+      want_naks = '{10};
+    end else if (directed == "search_beside_clean") begin
+      // Three false candidates in the payload of a clean 10. The header of 10
+      // was taken at its place, so none of them replaces it.
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      seg = sparse_original(10, 40);
+      for (int i = 0; i < 3; i++) put_false_header(seg, 1 + 8 * i, 12 + i, 78, 1'b0);
+      append_segment(seg);
+      append_idle(2);
+      send_originals(11, 16);
+      want_deliveries = 17;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks.delete();
     end else if (directed == "search_replay_behind") begin
       // 7 is lost. The header of 10 is hit, its payload holds a false replay
       // of 7, and the real retransmission of 7 follows 10.
@@ -1088,7 +1139,7 @@ module tb_rxlink;
       seg = event_segment[e];
 
       // Header check good, CRC-32 fails: E never moves, no NAK of its own
-      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias}) begin
+      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias, SendLengthFive}) begin
         expect_count[LCNT_CRC_BAD]++;
         number = seg.shown_seq;
         if (seg.kind == 3 || restart_pending || !enabled) continue;
