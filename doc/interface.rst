@@ -507,7 +507,7 @@ The bound assumes that the segment finds its link's reconstruction empty and its
 
 Reconstruction on each link decodes up to four indices per cycle. SPARSE reads four fields a cycle, and a field of zero padding that ends the stream counts as one of them. RICE k reads four codes a cycle when each of them is at most 8 bits long. Codes of up to 16 bits also go four at a time while the bit buffer holds them, a code over 16 bits takes a cycle of its own, and so does every 64 ones of a unary run. RAW reads the next four set bits of a payload word a cycle and takes at least one cycle for each word. A segment may start in the cycle that ends the one before, with its first word. A SPARSE or RICE segment of C such codes then takes max(1, ceil(C/4)) + 1 cycles in the decoder, and a RAW segment with s_w set bits in word w takes the sum of max(1, ceil(s_w/4)) over its words (``make test TESTS='recon_decode_*_rate'`` checks every clean segment against these counts).
 
-Around the decoder, the front end needs a head cycle and a reservation cycle for every segment, and it can take the next segment's head only after the last word of the one before has gone into the decoder. A DATA segment therefore holds its link's reconstruction for the larger of its decoder time and L + 2 cycles, where L is the number of cycles from its start to the cycle its last word goes in (w − 1 for w words when the decoder takes a word every cycle). A status segment, a disabled entry and a failed reservation take 2 cycles and no decoder time. The record mapper, the last cell and the return of unused cells overlap the next segment. For example, a SPARSE segment of 8 codes in 2 words takes 3 cycles in the decoder and L + 2 = 3, so such segments can follow each other every 3 cycles, or every 5 cycles with an ERASURE segment after each. A segment of a bitmap-mode patch is not overlapped. It starts once every earlier cell of its link has been enqueued, which is at most 8 cycles after the decoder's last cycle of the DATA segment before it, plus one cycle for each status segment in between. It then holds the link for its decoder time (one cycle per word for RAW) and one cycle for each of its ceil(n/64) + 1 cells, and the next segment's head is taken in the cycle after its FINAL cell.
+Around the decoder, the front end needs a head cycle and a reservation cycle for every segment, and it can take the next segment's head only after the last word of the one before has gone into the decoder. A DATA segment therefore holds its link's reconstruction for the larger of its decoder time and L + 2 cycles, where L is the number of cycles from its start to the cycle its last word goes in (w − 1 for w words when the decoder takes a word every cycle). A status segment, a disabled entry and a failed reservation take 2 cycles and no decoder time. The record mapper, the last cell and the return of unused cells overlap the next segment. For example, a SPARSE segment of 8 codes in 2 words takes 3 cycles in the decoder and L + 2 = 3, so such segments can follow each other every 3 cycles, or every 5 cycles with an ERASURE segment after each (``make test TESTS='recon_pace_*'`` checks these and two more cases against this rule). A segment of a bitmap-mode patch is not overlapped. It starts once every earlier cell of its link has been enqueued, which is at most 8 cycles after the decoder's last cycle of the DATA segment before it, plus one cycle for each status segment in between. It then holds the link for its decoder time (one cycle per word for RAW) and one cycle for each of its ceil(n/64) + 1 cells, and the next segment's head is taken in the cycle after its FINAL cell.
 
 Two lanes bring two payload bytes a cycle, which a RICE2 payload turns into about four codes. Forced RICE2 at d = 25 is the densest payload a link can carry, and near its top density it arrives slightly faster than it decodes. At 20% density the decoder takes 0.965 of the time that two lanes take to bring the same segments, headers and CRC included, and at 26% it takes 1.057 (``make test TESTS='recon_decode_4_rice2_*'``). A RAW payload with more than 16 set bits in a word also arrives faster than it decodes. Segments that arrive faster than reconstruction takes them wait in the link's segment buffer, so a burst of dense rounds is only delayed. If the excess lasts until the buffer is full, a segment that finds no room is discarded, counted and NAKed as described in `Receive datapath rules`_, and if its copy finds no room either, its patch round is released as an erasure.
 
