@@ -276,26 +276,30 @@ module ksc_rx_recon_decode
     end
   end
 
-  // Short codes at every bit: first_zero[p][o] when bits p to p + o - 1 are
+  // Short codes at every bit p: first_zero[o] when bits p to p + o - 1 are
   // ones and bit p + o is zero, and code_end[p][q] when the code starting at p
   // ends just below q with every bit in the buffer
-  logic [KSC_WORD_W-1:0][ShortW-1:0] first_zero;
-  logic [KSC_WORD_W-1:0][KSC_WORD_W:0] code_end;
+  logic [KSC_WORD_W-1:0][  KSC_WORD_W:0] code_end;
   logic [KSC_WORD_W-1:0][ShortOnesW-1:0] short_ones;
-  logic [KSC_WORD_W:0][KSC_STAB_W-1:0] field_below;
+  logic [  KSC_WORD_W:0][KSC_STAB_W-1:0] field_below;
 
   for (genvar p = 0; p < KSC_WORD_W; p++) begin : gen_short
+    logic [ShortW-1:0] first_zero;
+
     always_comb begin
-      first_zero[p] = '0;
+      first_zero = '0;
       for (int o = 0; o < ShortW; o++) begin
         if (p + o < KSC_WORD_W) begin
-          first_zero[p][o] = !window[p+o] && ((window >> p) & ((KSC_WORD_W'(1) << o) - 1'b1)) ==
+          first_zero[o] = !window[p+o] && ((window >> p) & ((KSC_WORD_W'(1) << o) - 1'b1)) ==
               ((KSC_WORD_W'(1) << o) - 1'b1);
         end
       end
+    end
+
+    always_comb begin
       short_ones[p] = '0;
       for (int o = 0; o < ShortW; o++) begin
-        if (first_zero[p][o]) begin
+        if (first_zero[o]) begin
           short_ones[p] = short_ones[p] | ShortOnesW'(o);
         end
       end
@@ -304,7 +308,7 @@ module ksc_rx_recon_decode
         for (int o = 0; o + k + 1 <= ShortW; o++) begin
           if (p + o + k + 1 <= KSC_WORD_W) begin
             code_end[p][p+o+k+1] = code_end[p][p+o+k+1] ||
-                (rice_k_hot_q[k] && first_zero[p][o] && end_avail[p+o+k+1]);
+                (rice_k_hot_q[k] && first_zero[o] && end_avail[p+o+k+1]);
           end
         end
       end
@@ -327,21 +331,20 @@ module ksc_rx_recon_decode
   logic [Lanes:0][KSC_WORD_W:0] start_hot;
   logic [Lanes-1:0] short_codes;
 
-  assign start_hot[0] = (KSC_WORD_W + 1)'(1);
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_chain
-    always_comb begin
-      start_hot[lane+1] = '0;
-      for (int q = 1; q <= KSC_WORD_W; q++) begin
-        for (int length = KMin + 1; length <= ShortW; length++) begin
-          if (q >= length) begin
-            start_hot[lane+1][q] = start_hot[lane+1][q] ||
-                (start_hot[lane][q-length] && code_end[q-length][q]);
-          end
+  // One process for the whole chain, so that no simulator sees a loop
+  // between processes through start_hot
+  always_comb begin
+    start_hot = '0;
+    start_hot[0][0] = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int q = KMin + 1; q <= KSC_WORD_W; q++) begin
+        for (int length = KMin + 1; length <= ShortW && length <= q; length++) begin
+          start_hot[lane+1][q] = start_hot[lane+1][q] ||
+              (start_hot[lane][q-length] && code_end[q-length][q]);
         end
       end
+      short_codes[lane] = (start_hot[lane+1] != '0);
     end
-    assign short_codes[lane] = (start_hot[lane+1] != '0);
   end
 
   // Codes after the first, from their one-hot start and end

@@ -226,6 +226,7 @@ module tb_ksc_rx_recon_decode;
   int fixed_code;
   int fixed_coding;
   int fixed_density;
+  string fixed_payload;
   int seed;
 
   const int Densities[8] = '{0, 10, 40, 100, 200, 350, 500, 800};
@@ -246,6 +247,15 @@ module tb_ksc_rx_recon_decode;
       end
     end
     return indices;
+  endfunction
+
+  function automatic string bytes_text(byte_list_t payload);
+    string text;
+    text = "";
+    foreach (payload[i]) begin
+      text = $sformatf("%s %02x", text, payload[i]);
+    end
+    return text;
   endfunction
 
   function automatic string list_text(index_list_t indices);
@@ -269,6 +279,15 @@ module tb_ksc_rx_recon_decode;
     density = (fixed_density >= 0) ? fixed_density : Densities[$urandom%8];
     variant = (fixed_density >= 0 || segment.coding == CODING_RAW) ? 0 : $urandom % 10;
     indices = random_set(segment.distance_code, density);
+    // A payload given in hexadecimal replays a failing case
+    if (fixed_payload.len() > 0) begin
+      for (int b = 0; b + 1 < fixed_payload.len(); b += 2) begin
+        segment.payload.push_back(8'(fixed_payload.substr(b, b + 1).atohex()));
+      end
+      segment.expected = decode(segment.coding, segment.distance_code, segment.payload);
+      segment.clean = 1'b1;
+      return segment;
+    end
     // A few defects far apart give unary runs longer than the window
     if (variant == 3) begin
       indices = random_set(segment.distance_code, 5);
@@ -498,10 +517,12 @@ module tb_ksc_rx_recon_decode;
       rate_segments++;
       if (cycles != expected_cycles(segment)) begin
         fail($sformatf(
-             "coding %0d code %0d, %0d indices: %0d cycles, the decode rate gives %0d",
+             "coding %0d code %0d, payload%s: %0d cycles, the decode rate gives %0d",
              segment.coding,
              segment.distance_code,
-             seen.size(),
+             bytes_text(
+                 segment.payload
+             ),
              cycles,
              expected_cycles(
                  segment
@@ -511,10 +532,12 @@ module tb_ksc_rx_recon_decode;
     end
     if (seen != segment.expected) begin
       fail($sformatf(
-           "coding %0d code %0d, %0d bytes: expected%s, seen%s",
+           "coding %0d code %0d, payload%s: expected%s, seen%s",
            segment.coding,
            segment.distance_code,
-           segment.payload.size(),
+           bytes_text(
+               segment.payload
+           ),
            list_text(
                segment.expected
            ),
@@ -562,6 +585,7 @@ module tb_ksc_rx_recon_decode;
     if (!$value$plusargs("code=%d", fixed_code)) fixed_code = 0;
     if (!$value$plusargs("coding=%d", fixed_coding)) fixed_coding = -1;
     if (!$value$plusargs("density=%d", fixed_density)) fixed_density = -1;
+    if (!$value$plusargs("payload=%s", fixed_payload)) fixed_payload = "";
     pace_check = $test$plusargs("pace");
     rate_check = $test$plusargs("rate");
     void'($urandom(seed));
