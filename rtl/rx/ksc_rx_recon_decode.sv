@@ -586,14 +586,16 @@ module ksc_rx_recon_decode
 
   assign take_word = word_valid_i && word_ready_o;
 
-  // Done once every word is in and nothing is left to read
+  // Done once every word is in and nothing is left to read. The next segment
+  // may start on done, so done only looks at the end token and not at a
+  // rejected code, whose stop shows a cycle later through stopped_q.
   always_comb begin
     done_o = 1'b0;
     if (busy_q && all_in_q) begin
       if (raw_q) begin
         done_o = raw_few_q;
       end else begin
-        done_o = stopped_q || stop;
+        done_o = stopped_q || token_end_q;
       end
     end
   end

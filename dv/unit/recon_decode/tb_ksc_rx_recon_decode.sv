@@ -448,14 +448,18 @@ module tb_ksc_rx_recon_decode;
         previous = segment.expected[i];
       end
     end
-    codes = segment.expected.size();
-    // Zero padding that holds a whole field is read as one more field
+    codes  = segment.expected.size();
+    fields = codes;
+    // Zero padding that holds a whole field is read as one more field. Where
+    // a whole field is left behind that cycle's fields, the stop takes one
+    // cycle more.
     if (segment.coding == CODING_SPARSE) begin
       fields = 8 * segment.payload.size() / index_bits(segment.distance_code);
       codes  = (fields > codes) ? codes + 1 : codes;
     end
     cycles = (codes + Lanes - 1) / Lanes;
-    return ((cycles < 1) ? 1 : cycles) + 1;
+    cycles = (cycles < 1) ? 1 : cycles;
+    return cycles + 1 + ((fields > Lanes * cycles) ? 1 : 0);
   endfunction
 
   // Runs one segment from its start to its done. The next segment sometimes
