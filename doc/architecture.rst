@@ -57,7 +57,7 @@ The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, forw
 
 **Reconstruction** (``ksc_rx_recon``) looks the patch up in the map version of the segment's round, reserves its cells in the VOQ store, and decodes RAW, SPARSE or RICE into cells of four compact records, or into bitmap cells. The last defect cell carries the patch round's final information, so a separate final cell is needed only for a round with no defect cells. A reservation that fails turns into a single OVERFLOW final cell, so reconstruction never stalls on a full store.
 
-The decoder of reconstruction (``ksc_rx_recon_decode``) turns a payload into ascending stabilizer indices, up to four per cycle. For RAW it counts the set bits below every bit of the current word in a log-depth prefix and hands out the four lowest that are left. SPARSE and RICE go through a 128-bit bit buffer that takes a payload word whenever it has room for one, and a first stage cuts up to four codes a cycle from its lowest 64 bits. SPARSE fields have a fixed width, so they are cut at fixed offsets. A RICE code has to be found before the next one can start, so we work out, for every bit of the window, where a code of at most 16 bits that started there would end, and follow the codes from bit 0 through a chain of four one-hot steps. Each step is a narrow AND-OR, which keeps the buffer's shift and the chain inside one cycle. A first code that is longer comes from a scan for the first zero of the window, and a unary run longer than the window is carried over in a counter. A second stage adds the gaps to the last index, applies the stop rules of the interface specification and, once a rule has fired, drains the rest of the segment. It also stops at an index at or above n, which a correct payload never holds. The decode rate of each coding is given in the interface specification's "Receive path delay". The first word of a segment may come with its start and the start may come in the cycle that ends the previous segment, so the decoder itself loses one cycle per segment. Synthesized alone with four lanes (``make synth BUILDS=dec dec_TOP=ksc_rx_recon_decode dec_FILES=dv/unit/recon_decode/recon_decode.f dec_PARAMS=-GIndexPerCycle=4``), the decoder meets 2.78 ns at the slow corner with 13.8 ps of slack by the layout estimate.
+The decoder of reconstruction (``ksc_rx_recon_decode``) turns a payload into ascending stabilizer indices, up to four per cycle. For RAW it counts the set bits below every bit of the current word in a log-depth prefix and hands out the four lowest that are left. SPARSE and RICE go through a 128-bit bit buffer that takes a payload word whenever it has room for one, and a first stage cuts up to four codes a cycle from its lowest 64 bits. SPARSE fields have a fixed width, so they are cut at fixed offsets. A RICE code has to be found before the next one can start, so we work out, for every bit of the window, where a code of at most 16 bits that started there would end, and follow the codes from bit 0 through a chain of four one-hot steps. Each step is a narrow AND-OR, which keeps the buffer's shift and the chain inside one cycle. A first code that is longer comes from a scan for the first zero of the window, and a unary run longer than the window is carried over in a counter. A second stage adds the gaps to the last index, applies the stop rules of the interface specification and, once a rule has fired, drains the rest of the segment. It also stops at an index at or above n, which a correct payload never holds. The decode rate of each coding is given in the interface specification's "Receive path delay". The first word of a segment may come with its start and the start may come in the cycle that ends the previous segment, so the decoder itself loses one cycle per segment. Synthesized alone with four lanes (``make synth BUILDS=dec dec_TOP=ksc_rx_recon_decode dec_FILES=dv/unit/recon_decode/recon_decode.f dec_PARAMS=-GIndexPerCycle=4``), the decoder meets 2.78 ns at the slow corner with 22.9 ps of slack by the layout estimate.
 
 The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is asked, from registered free and reserved counts, and gives back the unused part of a bound after the segment's last cell. The **crossbar** (``ksc_rx_xbar``) runs the SBRG scheduler every cycle: output o prefers input (o − t) mod N, an input with a cell for its preferred output asks only for that one, outputs fall back to the oldest requester by an age matrix, and inputs accept their preferred output or round robin. Occupancy drops only for the accepted match. The request logic reads registered empty and two-or-more flags, so the occupancy adders stay out of the request, grant and accept loop. A cell enqueued in cycle t can be matched at t + 1 and leaves the switch at t + 4. Every waiting pair is served within N cycles while its port has credit.
 
