@@ -502,7 +502,7 @@ The bound is 20 + 8K cycles. It holds while reconstruction enqueues the last cel
 
 The bound leaves out two waits that depend on the traffic rather than on the path. When the lanes are skewed and the segment's last byte travels on the leading lane, it waits in the deskew buffer for the other lane's word, up to 16 cycles. Reconstruction takes one segment at a time, so a segment also waits for the earlier segments of its link, and each cell of the same link already queued for the port adds 8 cycles.
 
-Reconstruction on each link decodes up to four indices per cycle. SPARSE reads four fields a cycle, and a field of zero padding that ends the stream counts as one of them. At d = 3, where the padding can hold two fields, the end can take one cycle more. RICE k reads four codes a cycle when each of them is at most 8 bits long. Codes of up to 16 bits also go four at a time while the bit buffer holds them, a code over 16 bits takes a cycle of its own, and so does every 64 ones of a unary run. RAW reads the next four set bits of a payload word a cycle and takes at least one cycle for each word. A segment may start in the cycle that ends the one before, with its first word. A SPARSE or RICE segment of C such codes then takes max(1, ceil(C/4)) + 1 cycles in the decoder, and a RAW segment with s_w set bits in word w takes the sum of max(1, ceil(s_w/4)) over its words (``make test TESTS='recon_decode_*_rate'`` checks every clean segment against these counts). On top of that, reconstruction spends about 7 cycles on each segment for the reservation, the first word, the end of the code stream and the final cell, and these do not overlap with the next segment.
+Reconstruction on each link decodes up to four indices per cycle. SPARSE reads four fields a cycle, and a field of zero padding that ends the stream counts as one of them. RICE k reads four codes a cycle when each of them is at most 8 bits long. Codes of up to 16 bits also go four at a time while the bit buffer holds them, a code over 16 bits takes a cycle of its own, and so does every 64 ones of a unary run. RAW reads the next four set bits of a payload word a cycle and takes at least one cycle for each word. A segment may start in the cycle that ends the one before, with its first word. A SPARSE or RICE segment of C such codes then takes max(1, ceil(C/4)) + 1 cycles in the decoder, and a RAW segment with s_w set bits in word w takes the sum of max(1, ceil(s_w/4)) over its words (``make test TESTS='recon_decode_*_rate'`` checks every clean segment against these counts). On top of that, reconstruction spends about 7 cycles on each segment for the reservation, the first word, the end of the code stream and the final cell, and these do not overlap with the next segment.
 
 Two lanes bring two payload bytes a cycle, which a RICE2 payload turns into about four codes. Forced RICE2 at d = 25 is the densest payload a link can carry, and near its top density it arrives slightly faster than it decodes. At 20% density the decoder takes 0.965 of the time that two lanes take to bring the same segments, headers and CRC included, and at 26% it takes 1.057 (``make test TESTS='recon_decode_4_rice2_*'``). A RAW payload with more than 16 set bits in a word also arrives faster than it decodes. Segments that arrive faster than reconstruction takes them wait in the link's segment buffer, so a burst of dense rounds is only delayed. If the excess lasts until the buffer is full, a segment that finds no room is discarded, counted and NAKed as described in `Receive datapath rules`_, and if its copy finds no room either, its patch round is released as an erasure.
 
