@@ -15,7 +15,7 @@ smtbmc yices
 records: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
 timing: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
 timing_short: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=360 -G LATENCY=64 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
-timing_dense: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=64 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
+timing_dense: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=96 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_release.sv
 cutpoint -blackbox
 hierarchy -top ksc_formal_release
 proc
