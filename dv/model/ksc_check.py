@@ -579,10 +579,9 @@ class Checker:
         return intervals_hit(windows, start, end)
 
     def queue_waits(self):
-        """Q of the receive path bound for every segment: the decoder time still owed to the earlier
-        segments of its link when its head reaches reconstruction, and two cycles for each status
-        segment since the link's previous DATA segment. Each segment's first clean copy is taken
-        as the one that reached reconstruction."""
+        """Q of the receive path bound for every segment: the time that the earlier segments of its
+        link still hold reconstruction when its head arrives. Each segment's first clean copy is
+        taken as the one that reached reconstruction."""
         versions = {r: version for r, _ts, version in self.rounds}
         self.queue_wait = {}
         for link in range(self.links):
@@ -593,28 +592,27 @@ class Checker:
                     arrivals.append((min(clean), seg))
             arrivals.sort(key=lambda item: item[0])
             free = None
-            status = 0
             for rx_end, seg in arrivals:
-                ready = rx_end + kf.RX_HEAD_CYCLES + kf.RX_FRONT_CYCLES
+                ready = rx_end + kf.RX_HEAD_CYCLES
                 version = versions.get(seg.tag)
                 entry = version[0].get((link, seg.patch), 0) if version else 0
                 bitmap = bool(entry & 2)
                 cells = kf.beats(seg.code) + 1 if bitmap else max(1, -(-len(seg.defects) // 4))
                 decoded = (seg.kind == kf.KIND_DATA and not seg.dropped and entry & 1
                            and cells <= self.sc["voq_cap"])
-                if not decoded:
-                    self.queue_wait[id(seg)] = max(0, (free or 0) - ready) + kf.STATUS_CYCLES * status
-                    status += 1
-                    continue
                 # A bitmap segment also waits until the cells of the segments before it are out
                 owed = free if free is not None else ready
-                if bitmap and free is not None:
+                if decoded and bitmap and free is not None:
                     owed += kf.BITMAP_DRAIN_CYCLES
-                start = max(ready, owed) + kf.STATUS_CYCLES * status
+                start = max(ready, owed)
                 self.queue_wait[id(seg)] = start - ready
-                status = 0
-                # A bitmap segment's cells follow the end of its code stream
-                free = start + kf.decode_cycles(seg.coding, seg.code, seg.defects) + (cells if bitmap else 0)
+                if not decoded:
+                    hold = kf.STATUS_CYCLES
+                elif bitmap:
+                    hold = kf.decode_cycles(seg.coding, seg.code, seg.defects) + cells
+                else:
+                    hold = kf.hold_cycles(seg.coding, seg.code, seg.defects, len(seg.payload))
+                free = start + hold
 
     def window(self, link, seg, bitmap):
         """Receive path bound from the pins to the final cell in the release store."""

@@ -43,13 +43,16 @@ RX_BOUND_BASE = 20
 RX_BOUND_PER_CELL = 8
 
 # Wait behind earlier segments of the link (Receive path delay): the head reaches reconstruction
-# 7 cycles after the last byte, and decoding can start 2 cycles later (head and reservation)
+# 7 cycles after the last byte, and each earlier segment still there holds it for its own time
 RX_HEAD_CYCLES = 7
-RX_FRONT_CYCLES = 2
-DECODE_PER_CYCLE = 2
-DECODE_CODED_MIN = 0
-DECODE_CODED_CYCLES = 4
-DECODE_RAW_CYCLES = 2
+DECODE_PER_CYCLE = 4
+DECODE_CODED_MIN = 1
+DECODE_CODED_CYCLES = 1
+DECODE_RAW_CYCLES = 0
+# A code longer than this takes a decoder cycle of its own, and so does every run of this many ones
+DECODE_LONG_CODE = 16
+DECODE_UNARY_RUN = 64
+FRONT_CYCLES = 2
 STATUS_CYCLES = 2
 # Not stated: cycles from the decoder's last cycle to the last cell enqueued, which a bitmap
 # segment waits for (the decoder and record mapper part of the 10 cycles to the first cell)
@@ -389,8 +392,41 @@ def round_after(a, b):
 def decode_cycles(coding, code, defects):
     """Decoder time of one DATA segment in reconstruction, from its start to the next start."""
     if coding == CODING_RAW:
-        counts = [0] * beats(code)
+        return sum(raw_word_cycles(code, defects)) + DECODE_RAW_CYCLES
+    if coding == CODING_SPARSE:
+        width = index_width(code)
+        length = -(-len(defects) * width // 8)
+        # A zero field in the padding ends the stream and is read as a field
+        fields = len(defects) + (1 if defects and 8 * length - len(defects) * width >= width else 0)
+        extra = 0
+    else:
+        fields = extra = 0
+        previous = -1
         for index in defects:
-            counts[index // 64] += 1
-        return sum(max(1, -(-b // DECODE_PER_CYCLE)) for b in counts) + DECODE_RAW_CYCLES
-    return max(DECODE_CODED_MIN, -(-len(defects) // DECODE_PER_CYCLE)) + DECODE_CODED_CYCLES
+            gap = index - previous - 1
+            previous = index
+            if (gap >> coding) + 1 + coding > DECODE_LONG_CODE:
+                extra += 1
+            else:
+                fields += 1
+            extra += (gap >> coding) // DECODE_UNARY_RUN
+    return max(DECODE_CODED_MIN, -(-fields // DECODE_PER_CYCLE)) + extra + DECODE_CODED_CYCLES
+
+
+def raw_word_cycles(code, defects):
+    counts = [0] * beats(code)
+    for index in defects:
+        counts[index // 64] += 1
+    return [max(1, -(-b // DECODE_PER_CYCLE)) for b in counts]
+
+
+def hold_cycles(coding, code, defects, length):
+    """Cycles a DATA segment holds its link's reconstruction: its decoder time, or the front end's
+    2 cycles after its last word went in, whichever is longer."""
+    decoder = decode_cycles(coding, code, defects)
+    if coding == CODING_RAW:
+        words = raw_word_cycles(code, defects)
+        last_in = sum(words[:-1])
+    else:
+        last_in = max(0, -(-length // 8) - 1)
+    return max(decoder, last_in + FRONT_CYCLES)

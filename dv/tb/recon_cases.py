@@ -23,8 +23,8 @@ CASES = ROOT / "dv" / "tests" / "cases"
 NOTE = "Written by dv/tb/recon_cases.py."
 
 # Sustained reconstruction pace of the specification (Receive path delay)
-DECODE_RATE = 2.0
-SEGMENT_CYCLES = 7.0
+DECODE_RATE = 4.0
+SEGMENT_CYCLES = 1.0
 
 # A lane carries one logical byte per cycle, less the 4 marker words of every 256
 LANE_BYTES_PER_CYCLE = 252 / 256
@@ -40,9 +40,10 @@ PACE_PATCHES = 16
 def case(name, seed, rounds, description, patches, **keys):
     scenario = {"name": name, "description": f"{description}. {NOTE}", "seed": seed, "rounds": rounds}
     scenario.update(keys)
-    # Every case prints its receive path delay against the bound, and the pace case below holds to it
+    # Every case holds the receiver to the receive path bound, except where a port's queue backs
+    # up (the model does not see the VOQ) or the load is above the decode pace
     checks = scenario.setdefault("checks", {})
-    checks.setdefault("rx_delay_bound", "report")
+    checks.setdefault("rx_delay_bound", "report" if checks.get("voq_full_ports") else True)
     scenario["patches"] = patches
     return scenario
 
