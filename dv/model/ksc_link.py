@@ -19,7 +19,7 @@ class Copy:
         self.rx_end = None
         self.expected = None
         self.crc_ok = False
-        self.payload = []
+        self.payload = b""
 
 
 class LinkParser:
@@ -168,7 +168,7 @@ class LinkParser:
                 break
             raw = [int(x) for x in stream[i:i + size]]
             copy.raw = raw
-            copy.payload = raw[5:5 + header.length]
+            copy.payload = bytes(raw[5:5 + header.length])
             copy.crc_ok = kf.crc32(raw[:-4]) == int.from_bytes(bytes(raw[-4:]), "little")
             if not copy.crc_ok:
                 self.error(f"CRC-32 of a sent segment is wrong at cycle {int(cycles[i])}: {header}")

@@ -26,7 +26,8 @@ class Segment:
         self.code = code
         self.tag = tag
         self.defects = defects
-        self.payload = payload
+        # Bytes rather than a list of ints, so that a long run's segments fit in memory
+        self.payload = bytes(payload)
         self.first_cycle = None
         self.last_cycle = None
         self.deadline_ref = None
