@@ -24,6 +24,7 @@ FORMAL_CHECKS := \
 # `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
   release.timing \
+  release.timing_long \
   recon.d5 \
   recon.d5_raw \
   recon.d5_sparse \
