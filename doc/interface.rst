@@ -593,7 +593,11 @@ Data that reaches the release store after its cut-off is freed, and a late beat 
 Decoder stalls
 ~~~~~~~~~~~~~~
 
-A decoder must accept every beat when it comes. When it holds ``TREADY`` low, the port keeps the beat it presents (AXI4-Stream rules), counts fault cycles (``PCNT_FAULT_CYCLES``) and raises ``IRQ_DECODER_FAULT``. A release word that falls due during a stall is presented as soon as the held beat is taken. When round r + 1's release word is presented, every patch round of round r that has not been sent is dropped, freed and counted (``PCNT_STALL_DROPS``). Round r's data is freed by T(r) + P at the latest, so a stalled decoder never holds a round slot or backs up the crossbar, and the other ports keep their exact cycles.
+A decoder must accept every beat when it comes. When it holds ``TREADY`` low, the port keeps the beat it presents (AXI4-Stream rules), counts fault cycles (``PCNT_FAULT_CYCLES``) and raises ``IRQ_DECODER_FAULT``. Release words that fall due during a stall wait behind the held beat and are presented one after another, in round order, as soon as it is taken. Up to four words can wait. A fifth pushes the oldest waiting word out, which takes a stall of more than four periods.
+
+Round r's data can go out from its release word until round r + 1's word falls due at T(r + 1) = T(r) + P. Every patch round of round r that has not been sent by then is dropped, freed and counted (``PCNT_STALL_DROPS``), and its beats that are already queued for the port are discarded. If the decoder held ``TREADY`` low at any time after round r's word fell due, the patch rounds of round r that are still in the release store 40 cycles before T(r + 1) are dropped at that point instead. This leaves time to free all 16 lists one per cycle, so round r's data is freed by T(r) + P at the latest and its round slot is empty when it opens again. A group that is cut ends without ``TLAST``. A stalled decoder therefore never holds a round slot, and the other ports keep their exact cycles.
+
+The release store can still fill behind a stall, because a round is held until T(r) + P while later rounds arrive. Four rounds of one port must then fit in its 512 cells, or admission sends OVERFLOW and MISSING records for the rounds that arrive during the stall (see Receive datapath rules). For example, 16 bitmap patches at d = 25 on one port need 176 cells a round, and four such rounds need 704 cells.
 
 Receive datapath rules
 ----------------------

@@ -124,6 +124,7 @@ module ksc_rx_release
   logic erasure;
   logic budget;
   logic sched_drop;
+  logic fault;
 
   ksc_rx_release_sched #(
       .ITEM_DEPTH(ItemDepth)
@@ -159,6 +160,7 @@ module ksc_rx_release
       .live_round_o(live_round),
       .seen_o      (seen),
       .port_drop_i (port_drop),
+      .stall_i     (fault),
       .erasure_o   (erasure),
       .budget_o    (budget),
       .stall_drop_o(sched_drop)
@@ -167,7 +169,6 @@ module ksc_rx_release
   // Port
   logic delivered;
   logic late_sent;
-  logic fault;
 
   ksc_rx_release_port #(
       .ITEM_DEPTH(ItemDepth)

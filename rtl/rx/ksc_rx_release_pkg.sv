@@ -13,6 +13,10 @@ package ksc_rx_release_pkg;
   localparam int unsigned KSC_RELEASE_BEATS_W = KSC_COUNT_W;
   // Cells of one patch round: up to ceil(624 / 4) defect cells
   localparam int unsigned KSC_RELEASE_CELLS_W = 8;
+  // Cycles before a stalled round's window ends at which its unsent lists go
+  localparam int unsigned KSC_STALL_CUT_LEAD = 40;
+  // Release words that can wait behind a held beat
+  localparam int unsigned KSC_RELEASE_WORD_DEPTH = 4;
 
   // Status of one patch round as its cells arrive
   typedef struct packed {

@@ -1,6 +1,7 @@
 // Decoder port of the release unit: the item queue and the AXI4-Stream output
 // register. A release word goes out in the first cycle the register is free
-// after it falls due, and it wins over every other beat. Items are sent only
+// after it falls due, and it wins over every other beat. Words that fall due
+// behind a held beat wait in a short queue and go out in round order. Items are sent only
 // while their round is live and its word is out, and items of a round that
 // is no longer live are dropped from the queue head, one per cycle.
 `include "ksc_assert.svh"
@@ -72,17 +73,27 @@ module ksc_rx_release_port
   assign head_stale = head_valid && seen_i &&
       (head_distance[KSC_ROUND_W-1] || ((head_distance == '0) && !live_i));
 
-  // Release word waiting for the register
-  logic word_pending_q;
-  ksc_release_word_t word_q;
-  logic [KSC_ROUND_W-1:0] word_round_q;
+  // Release words waiting for the register, oldest at index 0
+  localparam int unsigned WordDepth = KSC_RELEASE_WORD_DEPTH;
+  localparam int unsigned WordCountW = $clog2(WordDepth + 1);
+
+  ksc_release_word_t [WordDepth-1:0] word_q;
+  logic [WordDepth-1:0][KSC_ROUND_W-1:0] word_round_q;
+  logic [WordCountW-1:0] word_count_q;
+  ksc_release_word_t [WordDepth-1:0] word_d;
+  logic [WordDepth-1:0][KSC_ROUND_W-1:0] word_round_d;
+  logic [WordCountW-1:0] word_count_d;
+  logic word_waiting;
   logic word_ready;
+  logic word_pop;
+  logic word_push;
   ksc_release_word_t word_now;
   logic [KSC_ROUND_W-1:0] word_round_now;
 
-  assign word_ready = word_due_i || word_pending_q;
-  assign word_now = word_due_i ? word_i : word_q;
-  assign word_round_now = word_due_i ? word_round_i : word_round_q;
+  assign word_waiting = word_count_q != '0;
+  assign word_ready = word_due_i || word_waiting;
+  assign word_now = word_waiting ? word_q[0] : word_i;
+  assign word_round_now = word_waiting ? word_round_q[0] : word_round_i;
 
   // Beats of the head item
   ksc_defect_cell_t head_cell;
@@ -146,7 +157,7 @@ module ksc_rx_release_port
   logic discard;
 
   assign load = !tvalid_q || m_axis_tready_i;
-  assign send_item = load && !word_ready && head_current && !word_pending_q;
+  assign send_item = load && !word_ready && head_current;
   assign send_late = load && !word_ready && !send_item && late_valid_i;
   assign discard = head_stale;
   assign head_pop = (send_item && item_done) || discard;
@@ -155,19 +166,11 @@ module ksc_rx_release_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tvalid_q <= 1'b0;
-      tdata_q <= '0;
-      tuser_q <= '0;
-      tlast_q <= 1'b0;
-      word_pending_q <= 1'b0;
-      word_q <= '0;
-      word_round_q <= '0;
-      half_q <= 1'b0;
+      tdata_q  <= '0;
+      tuser_q  <= '0;
+      tlast_q  <= 1'b0;
+      half_q   <= 1'b0;
     end else begin
-      // A word that falls due while another still waits replaces it
-      if (word_due_i) begin
-        word_q <= word_i;
-        word_round_q <= word_round_i;
-      end
       if (load) begin
         if (word_ready) begin
           tvalid_q <= 1'b1;
@@ -175,7 +178,6 @@ module ksc_rx_release_port
           tuser_q.kind <= BEAT_RELEASE;
           tuser_q.round <= word_round_now;
           tlast_q <= 1'b1;
-          word_pending_q <= 1'b0;
         end else if (send_item) begin
           tvalid_q <= 1'b1;
           tdata_q <= item_data;
@@ -191,14 +193,54 @@ module ksc_rx_release_port
         end else begin
           tvalid_q <= 1'b0;
         end
-      end else if (word_due_i) begin
-        word_pending_q <= 1'b1;
       end
       if (head_pop) begin
         half_q <= 1'b0;
       end else if (send_item) begin
         half_q <= 1'b1;
       end
+    end
+  end
+
+  // Word queue. A word that finds the queue full pushes the oldest one out,
+  // which takes a stall of more than four periods.
+  assign word_pop  = load && word_waiting;
+  assign word_push = word_due_i && !(load && !word_waiting);
+
+  always_comb begin
+    word_d = word_q;
+    word_round_d = word_round_q;
+    word_count_d = word_count_q;
+    if (word_pop) begin
+      for (int unsigned i = 0; i + 1 < WordDepth; i++) begin
+        word_d[i] = word_q[i+1];
+        word_round_d[i] = word_round_q[i+1];
+      end
+      word_count_d = word_count_q - 1'b1;
+    end
+    if (word_push) begin
+      if (word_count_d == WordCountW'(WordDepth)) begin
+        for (int unsigned i = 0; i + 1 < WordDepth; i++) begin
+          word_d[i] = word_d[i+1];
+          word_round_d[i] = word_round_d[i+1];
+        end
+        word_count_d = word_count_d - 1'b1;
+      end
+      word_d[word_count_d] = word_i;
+      word_round_d[word_count_d] = word_round_i;
+      word_count_d = word_count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+      word_round_q <= '0;
+      word_count_q <= '0;
+    end else begin
+      word_q <= word_d;
+      word_round_q <= word_round_d;
+      word_count_q <= word_count_d;
     end
   end
 
@@ -232,6 +274,7 @@ module ksc_rx_release_port
   `KSC_ASSERT(
       InnerCellsFull,
       (head_valid && head.kind == ITEM_DEFECT && !head.last) |-> (head_cell.records == 3'd4))
-  `KSC_ASSERT(WordPendingOnlyWhenHeld, word_pending_q |-> tvalid_q)
+  `KSC_ASSERT(WordPendingOnlyWhenHeld, word_waiting |-> tvalid_q)
+  `KSC_ASSERT(WordQueueInRange, word_count_q <= WordCountW'(WordDepth))
 
 endmodule

@@ -3,7 +3,9 @@
 // budget; at T(r) - 1 the word goes to the port, and the DATA slots are then
 // read out of the cell store in slot order. A round stays live until the
 // next release word falls due or P cycles have passed, and what it has not
-// sent by then is dropped and its lists freed, one list per cycle.
+// sent by then is dropped and its lists freed, one list per cycle. If the
+// decoder stalled while the round was live, its unsent lists are dropped
+// earlier, so they are all free before the round slot opens again.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_sched
@@ -44,6 +46,7 @@ module ksc_rx_release_sched
     output logic               [       KSC_ROUND_W-1:0]                  live_round_o,
     output logic                                                         seen_o,
     input  logic                                                         port_drop_i,
+    input  logic                                                         stall_i,
     output logic                                                         erasure_o,
     output logic                                                         budget_o,
     output logic                                                         stall_drop_o
@@ -61,6 +64,10 @@ module ksc_rx_release_sched
   localparam logic [KSC_CYCLE_W-1:0] CutLead = KSC_CYCLE_W'(KSC_CUTOFF_CYCLES + 1);
   localparam logic [KSC_CYCLE_W-1:0] WordLead = KSC_CYCLE_W'(2);
   localparam logic [KSC_SLOT_W-1:0] LastSlot = KSC_SLOT_W'(KSC_SLOTS - 1);
+  // A stalled round is cut this many cycles before its window ends. Sixteen
+  // drops, sixteen walk frees ahead of them in the pick and the pick pipeline
+  // fit in this time.
+  localparam logic [KSC_PERIOD_W-1:0] StallCutLead = KSC_PERIOD_W'(KSC_STALL_CUT_LEAD);
 
   // Round signed distance a - b
   function automatic logic round_before(input logic [KSC_ROUND_W-1:0] a,
@@ -355,6 +362,8 @@ module ksc_rx_release_sched
   logic [KSC_PERIOD_W-1:0] window_q;
   logic window_end;
   logic drop_event;
+  logic stalled_q;
+  logic stall_cut_q;
 
   assign word_events = word_now_q & has_word_q;
 
@@ -371,6 +380,21 @@ module ksc_rx_release_sched
 
   assign window_end = live_q && (window_q == KSC_PERIOD_W'(1));
   assign drop_event = live_q && (word_event || window_end);
+
+  // Stall cut, registered to keep it off the scheduler's abort path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q   <= 1'b0;
+      stall_cut_q <= 1'b0;
+    end else begin
+      if (word_event) begin
+        stalled_q <= 1'b0;
+      end else if (live_q && stall_i) begin
+        stalled_q <= 1'b1;
+      end
+      stall_cut_q <= live_q && !word_event && stalled_q && (window_q == StallCutLead + 1'b1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,7 +461,8 @@ module ksc_rx_release_sched
   logic [KSC_SLOTS-1:0] mask_after;
 
   assign space = (32'(item_count_i) + 32'(pipe1_valid_q) + 32'(pipe2_valid_q)) < ITEM_DEPTH;
-  assign abort = drop_event && (state_q != SCHED_IDLE) && (sched_round_q == live_round_q);
+  assign abort = (drop_event || stall_cut_q) && (state_q != SCHED_IDLE) &&
+      (sched_round_q == live_round_q);
   assign decided_round = slot_round_i[decided_rs];
   assign stale = seen_q && (round_before(
       decided_round, live_round_q
@@ -676,6 +701,7 @@ module ksc_rx_release_sched
   `KSC_ASSERT(
       OpenedSlotIdle,
       strobe_i |-> ((free_pending_q[round_i[RsW-1:0]*KSC_SLOTS+:KSC_SLOTS] == '0) && (drop_pending_q[round_i[RsW-1:0]*KSC_SLOTS+:KSC_SLOTS] == '0)))
+  `KSC_ASSERT(StallCutInWindow, stall_cut_q |-> live_q)
   `KSC_ASSERT(SchedulerNotInOpenedSlot,
               strobe_i |-> !((state_q != SCHED_IDLE) && (sched_rs_q == round_i[RsW-1:0])))
 

@@ -571,9 +571,16 @@ module tb_ksc_rx_release;
 
   bit prev_valid;
   bit prev_taken;
+  // Words that fell due and wait for the port, oldest first, with their
+  // rounds' data beats one after another
+  localparam int unsigned WordDepth = 4;
   int pending_round;
   bit pending;
   ksc_release_word_t pending_word;
+  int waiting_rounds[$];
+  ksc_release_word_t waiting_words[$];
+  int waiting_counts[$];
+  beat_t waiting_beats[$];
   beat_t pending_beats[$];
   int live_round;
   bit live;
@@ -590,17 +597,44 @@ module tb_ksc_rx_release;
   int fault_cycles;
   int counted[KSC_PORT_COUNTERS];
 
+  // The head of the waiting words is the one the port must present next
+  function automatic void show_head();
+    pending = waiting_rounds.size() != 0;
+    pending_beats.delete();
+    if (pending) begin
+      pending_round = waiting_rounds[0];
+      pending_word  = waiting_words[0];
+      for (int i = 0; i < waiting_counts[0]; i++) begin
+        pending_beats.push_back(waiting_beats[i]);
+      end
+    end
+  endfunction
+
+  function automatic void drop_head();
+    for (int i = 0; i < waiting_counts[0]; i++) begin
+      void'(waiting_beats.pop_front());
+    end
+    void'(waiting_rounds.pop_front());
+    void'(waiting_words.pop_front());
+    void'(waiting_counts.pop_front());
+  endfunction
+
+  // A word that finds four waiting pushes the oldest out
   function automatic void next_word_due(int round_number);
     ksc_release_word_t word;
     beat_t beats[$];
-    if (pending) begin
-      words_superseded++;
-    end
     expect_round(round_number, word, beats);
-    pending = 1'b1;
-    pending_round = round_number;
-    pending_word = word;
-    pending_beats = beats;
+    if (waiting_rounds.size() == WordDepth) begin
+      words_superseded++;
+      drop_head();
+    end
+    waiting_rounds.push_back(round_number);
+    waiting_words.push_back(word);
+    waiting_counts.push_back(beats.size());
+    foreach (beats[i]) begin
+      waiting_beats.push_back(beats[i]);
+    end
+    show_head();
   endfunction
 
   function automatic void check_late(ksc_late_beat_t beat, logic [15:0] beat_round);
@@ -684,7 +718,8 @@ module tb_ksc_rx_release;
           live = 1'b1;
           live_round = pending_round;
           live_beats = pending_beats;
-          pending = 1'b0;
+          drop_head();
+          show_head();
         end
       end else if (fresh) begin
         unique case (tuser.kind)
@@ -869,6 +904,13 @@ module tb_ksc_rx_release;
         send_data(round_number, 4, 9, 1'b0, ts + 21, (period - 22) / 2);
         send_data(round_number, 9, $urandom_range(20, 0), 1'b0, ts + 4 + $urandom_range(60, 0), 1);
       end
+      "stall_long", "stall_store": begin
+        for (int slot = 0; slot < KSC_SLOTS; slot++) begin
+          if (slot_on[slot]) begin
+            send_data(round_number, slot, $urandom_range(60, 0), 1'b0, ts + 8 + 12 * slot, 1);
+          end
+        end
+      end
       "stall": begin
         for (int slot = 0; slot < 6; slot++) begin
           send_data(round_number, slot, $urandom_range(40, 10), 1'b0, ts + 4 + 12 * slot, 1);
@@ -994,6 +1036,17 @@ module tb_ksc_rx_release;
         map_slot(4, 4, 2, 6, 1'b0);
         map_slot(9, 5, 7, 8, 1'b0);
       end
+      "stall_long", "stall_store": begin
+        // Round r's slot opens again at T(r) + P, and bitmap rounds at
+        // distance 25 leave many lists to free when a stall cuts them
+        period = 360;
+        latency = 3 * period;
+        gen_rounds = 12;
+        stall_allowed = 1'b1;
+        for (int s = 0; s < ((scenario == "stall_long") ? 8 : 10); s++) begin
+          map_slot(s, s % 8, s, 12, 1'b1);
+        end
+      end
       "stall": begin
         latency = 250;
         gen_rounds = 14;
@@ -1050,6 +1103,20 @@ module tb_ksc_rx_release;
       stall_from.push_back(first + 9 * period + 10);
       stall_to.push_back(first + 9 * period + 15);
     end
+    if (scenario == "stall_long") begin
+      longint first;
+      first = ts_of[start_round] + latency;
+      // From before T(s + 3) to after T(s + 5), three words fall due
+      stall_from.push_back(first + 3 * period - 160);
+      stall_to.push_back(first + 5 * period + 320);
+    end
+    if (scenario == "stall_store") begin
+      longint first;
+      first = ts_of[start_round] + latency;
+      // Over T(s + 3) only, ending 30 cycles before T(s + 4)
+      stall_from.push_back(first + 3 * period - 10);
+      stall_to.push_back(first + 4 * period - 30);
+    end
 
     // Run until two rounds after the last round with traffic are released
     end_round = start_round + gen_rounds + 2;
@@ -1063,6 +1130,9 @@ module tb_ksc_rx_release;
     // End of run checks
     if (pending) begin
       fail("a release word was still waiting at the end");
+    end
+    if (words_superseded != 0) begin
+      fail($sformatf("%0d release words pushed out while waiting", words_superseded));
     end
     if (live_beats.size() != 0 && !stall_allowed) begin
       fail($sformatf("round %0d left %0d beats unsent", live_round, live_beats.size()));
@@ -1114,7 +1184,7 @@ module tb_ksc_rx_release;
              latency, start_round, end_round, 16'(start_round), 16'(end_round));
     $display("  cells sent %0d, most cells held %0d, credits outstanding at end %0d", cells_sent,
              int'(Depth) - min_free, outstanding);
-    $display("  release words: %0d at T(r), %0d after a stall, %0d replaced while waiting",
+    $display("  release words: %0d at T(r), %0d after a stall, %0d pushed out while waiting",
              words_exact, words_deferred, words_superseded);
     $display("  records: DATA %0d, DATA_RESET %0d, MISSING %0d, LATE %0d, OVERFLOW %0d, other %0d",
              records_seen.exists(int'(REC_DATA)) ? records_seen[int'(REC_DATA)] : 0,
