@@ -361,7 +361,8 @@ module ksc_formal_release
       (since_strobe_q != '0) && (strobed_q || ((since_strobe_q == '1) &&
       (u_timebase.filled_q == '0) && (owed_q == '0))) &&
       (u_timebase.slot_valid_q == u_timebase.filled_q);
-  assign port_idle = !u_release.u_port.word_pending_q;
+  assign port_idle = (u_release.u_port.word_count_q == '0) && !u_release.u_sched.stalled_q &&
+      !u_release.u_sched.stall_cut_q;
   assign idle_without_slots = proceeds || ((owed_q == '0) && (u_release.u_sched.has_word_q == '0) &&
       !u_release.u_sched.walk_active_q && !u_release.u_sched.stage_a_valid_q);
   assign walk_owed = (!u_release.u_sched.walk_active_q || owed_q[u_release.u_sched.walk_rs_q]) &&
