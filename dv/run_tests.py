@@ -344,6 +344,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
     parser.add_argument("--only", default="", help="run only tests whose names match one of these blank-separated globs")
+    parser.add_argument("--leave-out", default="",
+                        help="leave out tests whose names match one of these blank-separated globs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout-scale", type=float, default=1.0,
                         help="factor on every test's timeout, for slower builds such as coverage")
@@ -384,6 +386,14 @@ def main():
         if not tests:
             print(f"FAIL {label}:setup (no test matches {arguments.only})")
             failed += 1
+    if arguments.leave_out:
+        globs = arguments.leave_out.split()
+        left = [test.name for test in tests if any(fnmatch.fnmatch(test.name, glob) for glob in globs)]
+        if not left:
+            print(f"FAIL {label}:setup (no test matches --leave-out {arguments.leave_out})")
+            failed += 1
+        tests = [test for test in tests if test.name not in left]
+        print(f"NOTE {label}: left out by request: {' '.join(left)}")
 
     build_root = Path(arguments.build)
     if not build_root.is_absolute():

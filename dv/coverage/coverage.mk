@@ -7,6 +7,10 @@ COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_CASE_ARGS = -GNUM_LINKS=2 -GNUM_PORTS=2
 COVERAGE_TIMEOUT_SCALE = 3
 
+# The 8 x 8 builds of the receive-top unit tests did not finish compiling in Verilator within
+# 79 minutes, so coverage takes their 2 x 2 twins only; make test still runs both sizes
+COVERAGE_LEAVE_OUT = rx_top_reset_8x8 regs_header_8x8
+
 .PHONY: coverage
 
 coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
@@ -24,7 +28,7 @@ coverage:
 	TEST_RANDOM_INIT_RUN='$(TEST_verilator_RANDOM_INIT_RUN)' \
 	env -u MAKEFLAGS -u MFLAGS python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator --jobs $(COVERAGE_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') --case-args '$(COVERAGE_CASE_ARGS)' \
-	  --timeout-scale $(COVERAGE_TIMEOUT_SCALE) --label coverage:test || status=1; \
+	  --timeout-scale $(COVERAGE_TIMEOUT_SCALE) --leave-out '$(COVERAGE_LEAVE_OUT)' --label coverage:test || status=1; \
 	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
 	rm -rf $(COVERAGE_BUILD)/test/verilator-builds; \
 	echo "coverage: $$(( $$(date +%s) - started )) s"; \
