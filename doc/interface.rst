@@ -336,7 +336,7 @@ RAW
 SPARSE
    The indices of the defects in strictly ascending order, each in ceil(log2 n) bits, padded with zeros to a byte. A decoder reads fields while a whole field remains and stops at the first field that is not greater than the one before it. Zero padding can therefore never add an index, even at d = 3 where the padding can hold two whole fields.
 RICE k
-   For each defect, the gap g (the number of quiet stabilizers since the previous defect, or since index 0 for the first) as a Rice code: g >> k ones, a zero, then the k low bits of g. The stream is padded with ones to a byte. A decoder stops when the stream ends inside a unary run.
+   For each defect, the gap g (the number of quiet stabilizers since the previous defect, or since index 0 for the first) as a Rice code: g >> k ones, a zero, then the k low bits of g. The stream is padded with ones to a byte. A decoder stops when the stream ends inside a unary run. For SPARSE and RICE alike, the receiver also stops at an index of n or more, which a correct payload never holds, and keeps the indices before it.
 
 The coder sizes all seven codings of a DATA round and sends the shortest payload in bytes. Ties go to the lowest coding number, so RAW wins over SPARSE and SPARSE over every RICE k. A round with no defects is therefore SPARSE with length 0. The per-patch compression mode can force a coding: RAW sends RAW, SPARSE sends SPARSE and RICE sends the shortest RICE k (ties to the smaller k), but a forced SPARSE or RICE longer than RAW is sent as RAW.
 
