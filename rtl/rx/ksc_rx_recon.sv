@@ -14,26 +14,28 @@ module ksc_rx_recon
 #(
     parameter int unsigned LINK = 0
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             seg_valid_i,
-    output logic                             seg_ready_o,
-    input  ksc_rx_payload_t                  seg_i,
-    input  ksc_link_map_t                    map_old_i,
-    input  ksc_link_map_t                    map_new_i,
-    input  ksc_rx_version_t                  version_i,
-    output logic                             reserve_valid_o,
-    output logic            [KSC_PORT_W-1:0] reserve_port_o,
-    output logic            [           8:0] reserve_cells_o,
-    input  logic                             reserve_ok_i,
-    output logic                             release_valid_o,
-    output logic            [KSC_PORT_W-1:0] release_port_o,
-    output logic            [           8:0] release_cells_o,
-    output logic                             enq_valid_o,
-    output logic            [KSC_PORT_W-1:0] enq_port_o,
-    output ksc_cell_t                        enq_cell_o,
-    output logic                             overflow_o,
-    output logic                             disabled_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              seg_valid_i,
+    output logic                              seg_ready_o,
+    input  ksc_rx_payload_t                   seg_i,
+    input  ksc_link_map_t                     map_old_i,
+    input  ksc_link_map_t                     map_new_i,
+    input  ksc_rx_version_t                   version_i,
+    input  logic            [KSC_ROUND_W-1:0] round_i,
+    output logic                              reserve_valid_o,
+    output logic            [ KSC_PORT_W-1:0] reserve_port_o,
+    output logic            [            8:0] reserve_cells_o,
+    input  logic                              reserve_ok_i,
+    output logic                              release_valid_o,
+    output logic            [ KSC_PORT_W-1:0] release_port_o,
+    output logic            [            8:0] release_cells_o,
+    output logic                              enq_valid_o,
+    output logic            [ KSC_PORT_W-1:0] enq_port_o,
+    output ksc_cell_t                         enq_cell_o,
+    output logic                              overflow_o,
+    output logic                              disabled_o,
+    output logic                              aged_o
 );
 
   localparam int unsigned DecodeWidth = 4;
@@ -41,6 +43,7 @@ module ksc_rx_recon
   localparam int unsigned BitmapW = KSC_MAX_BEATS * KSC_WORD_W;
   localparam int unsigned BoundShift = 13;
   localparam int unsigned PendingW = 3;
+  localparam int unsigned AgeLimit = 3;
 
   // Row reciprocals ceil(2^11 / W) with W = code + 1, by distance code
   localparam logic [15:0][KSC_RECON_RECIP_W-1:0] RowReciprocal = {
@@ -96,6 +99,8 @@ module ksc_rx_recon
   logic [KSC_LEN_W+14:0] head_product;
   logic [KSC_COUNT_W-1:0] head_bound;
   logic [KSC_COUNT_W-1:0] head_defects;
+  logic [KSC_ROUND_W-1:0] head_age;
+  logic head_aged;
 
   assign head = seg_i.desc;
   assign head_new = version_i.new_valid && ksc_round_at_or_after(
@@ -104,6 +109,12 @@ module ksc_rx_recon
   assign head_entry = head_new ? map_new_i[head.patch] : map_old_i[head.patch];
   assign head_enabled = (head_new || version_i.old_valid) && head_entry.enable;
   assign head_data = (head.status == REC_DATA) || (head.status == REC_DATA_RESET);
+
+  // A segment 3 rounds old is past its cut-off, and a cell of it could land in
+  // round r + 4 after the 2-bit round slot is reused, so it is dropped here
+  // like a disabled one.
+  assign head_age = round_i - head.round;
+  assign head_aged = head_age >= KSC_ROUND_W'(AgeLimit);
 
   // SPARSE fields are index-width bits, a RICE k code at least k + 1 bits
   assign head_divisor = (head.coding == CODING_SPARSE) ? ksc_index_width(
@@ -135,6 +146,7 @@ module ksc_rx_recon
   ksc_rx_seg_desc_t desc_q;
   ksc_map_entry_t entry_q;
   logic enabled_q;
+  logic aged_q;
   logic data_q;
   logic bitmap_q;
   logic raw_q;
@@ -201,7 +213,8 @@ module ksc_rx_recon
   assign reserve_valid_o = reserve_attempt || (state_q == RECON_OVERFLOW);
   assign reserve_port_o = entry_q.port;
   assign reserve_cells_o = (state_q == RECON_OVERFLOW) ? CellsW'(1) : reserve_cells;
-  assign disabled_o = (state_q == RECON_RESERVE) && !enabled_q;
+  assign disabled_o = (state_q == RECON_RESERVE) && !enabled_q && !aged_q;
+  assign aged_o = (state_q == RECON_RESERVE) && aged_q;
   assign overflow_o = reserve_attempt && !reserve_ok_i;
 
   // Words of a segment that is not decoded are dropped as soon as its head is
@@ -405,6 +418,7 @@ module ksc_rx_recon
       desc_q <= '0;
       entry_q <= '0;
       enabled_q <= 1'b0;
+      aged_q <= 1'b0;
       data_q <= 1'b0;
       bitmap_q <= 1'b0;
       raw_q <= 1'b0;
@@ -486,7 +500,8 @@ module ksc_rx_recon
       if (head_take) begin
         desc_q <= head;
         entry_q <= head_entry;
-        enabled_q <= head_enabled;
+        enabled_q <= head_enabled && !head_aged;
+        aged_q <= head_aged;
         data_q <= head_data;
         bitmap_q <= head_data && head_entry.bitmap;
         raw_q <= head.coding == CODING_RAW;
@@ -519,12 +534,14 @@ module ksc_rx_recon
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})
+  `KSC_ASSERT(HeadRoundKnown, head_take |-> !$isunknown(round_i))
   `KSC_ASSERT(HeldWhileWaiting, (seg_valid_i && !seg_ready_o) |=> seg_valid_i)
   `KSC_ASSERT(HeadFirst, head_take |-> seg_i.first)
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
   `KSC_ASSERT(DecoderFree, decode_start |-> (!decode_active_q || decode_done))
   `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && seg_valid_i))
+  `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
   `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
   `KSC_ASSERT(
@@ -533,5 +550,6 @@ module ksc_rx_recon
   `KSC_ASSERT(PendingBounded, !(status_pending_q == '1 && status_push))
   `KSC_COVER(StatusBehindDecode, status_push && decode_active_q)
   `KSC_COVER(HeadDuringDecode, head_take && decode_active_q)
+  `KSC_COVER(AgedSegment, aged_o)
 
 endmodule

@@ -184,6 +184,9 @@ module ksc_rx_top
     ksc_cell_t enq_cell;
     logic overflow;
     logic disabled;
+    logic aged;
+    logic window_held_d;
+    logic window_held_q;
     logic [NUM_PORTS-1:0][VoqCountW-1:0] occupancy;
     logic [NUM_PORTS-1:0][VoqCountW-1:0] reserved;
     logic [VoqCountW-1:0] unreserved;
@@ -255,6 +258,7 @@ module ksc_rx_top
         .map_old_i      (map_old[l]),
         .map_new_i      (map_new[l]),
         .version_i      (version),
+        .round_i        (round),
         .reserve_valid_o(reserve_valid),
         .reserve_port_o (reserve_port),
         .reserve_cells_o(reserve_cells),
@@ -266,7 +270,8 @@ module ksc_rx_top
         .enq_port_o     (enq_port),
         .enq_cell_o     (enq_cell),
         .overflow_o     (overflow),
-        .disabled_o     (disabled)
+        .disabled_o     (disabled),
+        .aged_o         (aged)
     );
 
     // A commit never maps a patch to a port outside the build, so the port
@@ -298,13 +303,32 @@ module ksc_rx_top
         .unreserved_o     (unreserved)
     );
 
+    // Window events of the segment checker and of reconstruction. A counter
+    // takes one event a cycle, so the second of a pair is held for a cycle.
+    // Reconstruction raises at most one every other cycle and the checker one
+    // per segment, so the hold is empty again before a third can come.
+    assign window_held_d = (segment_count[LCNT_WINDOW] && aged) ||
+        (window_held_q && (segment_count[LCNT_WINDOW] || aged));
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        window_held_q <= 1'b0;
+      end else begin
+        window_held_q <= window_held_d;
+      end
+    end
+
     // Link counters: the segment checker owns all but three
     always_comb begin
       link_count[l] = segment_count;
       link_count[l][LCNT_LANE_DOWN] = lane_down;
       link_count[l][LCNT_OVERFLOW] = overflow;
       link_count[l][LCNT_DISABLED] = disabled;
+      link_count[l][LCNT_WINDOW] = segment_count[LCNT_WINDOW] || aged || window_held_q;
     end
+
+    `KSC_ASSERT_CLK(WindowEventsKept, !(segment_count[LCNT_WINDOW] && aged && window_held_q), clk_i,
+                    rst_n)
 
     logic unused_link;
 

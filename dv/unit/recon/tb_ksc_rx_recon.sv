@@ -30,6 +30,8 @@ module tb_ksc_rx_recon;
   ksc_cell_t enq_cell;
   logic overflow;
   logic disabled;
+  logic [KSC_ROUND_W-1:0] current_round;
+  logic aged;
 
   ksc_rx_recon #(
       .LINK(Link)
@@ -42,6 +44,7 @@ module tb_ksc_rx_recon;
       .map_old_i      (map_old),
       .map_new_i      (map_new),
       .version_i      (version),
+      .round_i        (current_round),
       .reserve_valid_o(reserve_valid),
       .reserve_port_o (reserve_port),
       .reserve_cells_o(reserve_cells),
@@ -53,7 +56,8 @@ module tb_ksc_rx_recon;
       .enq_port_o     (enq_port),
       .enq_cell_o     (enq_cell),
       .overflow_o     (overflow),
-      .disabled_o     (disabled)
+      .disabled_o     (disabled),
+      .aged_o         (aged)
   );
 
   initial clk = 1'b0;
@@ -208,9 +212,12 @@ module tb_ksc_rx_recon;
   int refusals;
   int overflow_count;
   int disabled_count;
+  int aged_count;
   int releases;
   int refused_segments;
   int disabled_segments;
+  int aged_segments;
+  int aged_percent;
 
   always_comb begin
     reserve_ok = 1'b0;
@@ -290,6 +297,7 @@ module tb_ksc_rx_recon;
       end
       overflow_count += int'(overflow);
       disabled_count += int'(disabled);
+      aged_count += int'(aged);
     end
   end
 
@@ -304,7 +312,7 @@ module tb_ksc_rx_recon;
   int segment_cycles;
   int first_cell_latency_max;
 
-  task automatic send_segment(ksc_rx_seg_desc_t desc, byte unsigned bytes[$]);
+  task automatic send_segment(ksc_rx_seg_desc_t desc, byte unsigned bytes[$], int now);
     int words;
     words = (bytes.size() + 7) / 8;
     if (words == 0) words = 1;
@@ -321,6 +329,7 @@ module tb_ksc_rx_recon;
       end
       seg_valid <= 1'b1;
       seg <= item;
+      if (w == 0) current_round <= KSC_ROUND_W'(now);
       @(posedge clk);
       while (!seg_ready) @(posedge clk);
     end
@@ -341,6 +350,8 @@ module tb_ksc_rx_recon;
     bit data;
     bit refused;
     bit final_refused;
+    bit held;
+    int age;
 
     use_new = ksc_round_at_or_after(16'(round_number), version.switch_round);
     entry = use_new ? map_new[patch] : map_old[patch];
@@ -410,21 +421,37 @@ module tb_ksc_rx_recon;
       if (cells == 0) cells = 1;
     end
 
+    // Current round at the head. A held segment is 3 or more rounds old, and
+    // some are far older, so the age wraps past half the round range.
+    held = 1'b0;
+    age  = 0;
+    if (aged_percent > 0) begin
+      held = $urandom_range(99, 0) < aged_percent;
+      if (!held) age = $urandom_range(2, 0);
+      else if ($urandom_range(3, 0) == 0) age = $urandom_range(65535, 3);
+      else age = $urandom_range(6, 3);
+    end
+
     refused = 1'b0;
     final_refused = 1'b0;
-    if (entry.enable && $urandom_range(99, 0) < refuse_percent) begin
+    if (held) begin
+      // Dropped at the head, with no reservation and no cell
+    end else if (entry.enable && $urandom_range(99, 0) < refuse_percent) begin
       refused = 1'b1;
       final_refused = $urandom_range(1, 0);
     end
-    if (entry.enable) begin
+    if (entry.enable && !held) begin
       answers.push_back(!refused);
       if (refused) answers.push_back(!final_refused);
     end
 
     refused_segments += int'(refused);
-    disabled_segments += int'(!entry.enable);
+    disabled_segments += int'(!entry.enable && !held);
+    aged_segments += int'(held);
     written = 0;
-    if (!entry.enable) begin
+    if (held) begin
+      // Discarded and counted as aged
+    end else if (!entry.enable) begin
       // Discarded and counted
     end else if (refused) begin
       if (!final_refused) begin
@@ -520,11 +547,11 @@ module tb_ksc_rx_recon;
         written = used;
       end
     end
-    if (entry.enable && !refused && cells > written) begin
+    if (entry.enable && !held && !refused && cells > written) begin
       expect_release.push_back(cells - written);
     end
 
-    send_segment(desc, bytes);
+    send_segment(desc, bytes, (round_number + age) % 65536);
     segment_number++;
   endtask
 
@@ -535,9 +562,12 @@ module tb_ksc_rx_recon;
   initial begin
     int seed;
     int segments;
+    int round_base;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("segments=%d", segments)) segments = 3000;
     if (!$value$plusargs("refuse=%d", refuse_percent)) refuse_percent = 5;
+    if (!$value$plusargs("aged=%d", aged_percent)) aged_percent = 0;
+    if (!$value$plusargs("round_base=%d", round_base)) round_base = 0;
     void'($urandom(seed));
 
     errors = 0;
@@ -552,6 +582,7 @@ module tb_ksc_rx_recon;
     reserved_open = 0;
     seg_valid = 1'b0;
     seg = '0;
+    current_round = '0;
     for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
       map_old[p].enable = (p != 13);
       map_old[p].bitmap = (p % 4 == 1);
@@ -573,7 +604,7 @@ module tb_ksc_rx_recon;
     @(posedge clk);
 
     for (int s = 0; s < segments; s++) begin
-      run_segment($urandom_range(15, 0), s / 4);
+      run_segment($urandom_range(15, 0), (round_base + s / 4) % 65536);
     end
     // The next segment follows in the same cycle, so valid drops only here
     seg_valid <= 1'b0;
@@ -592,14 +623,18 @@ module tb_ksc_rx_recon;
       fail($sformatf(
            "%0d disabled pulses for %0d disabled segments", disabled_count, disabled_segments));
     end
+    if (aged_count != aged_segments) begin
+      fail($sformatf("%0d aged pulses for %0d aged segments", aged_count, aged_segments));
+    end
 
     $display("segments %0d (status %0d), defects %0d, cells %0d", segments, status_segments,
              defects_total, cells_in);
     $display("codings RAW %0d SPARSE %0d RICE2..6 %0d %0d %0d %0d %0d", coding_seen[0],
              coding_seen[1], coding_seen[2], coding_seen[3], coding_seen[4], coding_seen[5],
              coding_seen[6]);
-    $display("reservations %0d, refused %0d, overflow pulses %0d, disabled %0d, releases %0d",
-             reservations, refusals, overflow_count, disabled_count, releases);
+    $display(
+        "reservations %0d, refused %0d, overflow pulses %0d, disabled %0d, aged %0d, releases %0d",
+        reservations, refusals, overflow_count, disabled_count, aged_count, releases);
     $display("first word to first cell: min %0d, mean %0.1f, max %0d cycles", latency_min,
              real'(latency_sum) / real'(latency_seen), latency_max);
     $display("run %0d cycles for %0d defects and %0d segments", cycle_count, defects_total,

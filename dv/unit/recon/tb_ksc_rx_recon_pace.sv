@@ -33,6 +33,7 @@ module tb_ksc_rx_recon_pace;
   ksc_cell_t enq_cell;
   logic overflow;
   logic disabled;
+  logic aged;
 
   assign reserve_ok = reserve_valid;
 
@@ -47,6 +48,7 @@ module tb_ksc_rx_recon_pace;
       .map_old_i      (map),
       .map_new_i      (map),
       .version_i      (version),
+      .round_i        (seg.desc.round),
       .reserve_valid_o(reserve_valid),
       .reserve_port_o (reserve_port),
       .reserve_cells_o(reserve_cells),
@@ -58,7 +60,8 @@ module tb_ksc_rx_recon_pace;
       .enq_port_o     (enq_port),
       .enq_cell_o     (enq_cell),
       .overflow_o     (overflow),
-      .disabled_o     (disabled)
+      .disabled_o     (disabled),
+      .aged_o         (aged)
   );
 
   initial clk = 1'b0;
