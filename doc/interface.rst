@@ -472,6 +472,8 @@ The receiver counts ``round_strobe_i`` in a 16-bit round counter. After reset it
 
 A segment's 4-bit round is extended to the latest round r at or below the current round whose low bits match. If r is more than 3 rounds old the segment is discarded and counted (``LCNT_WINDOW``). A segment whose round tag matches none of the current round and the three before it but one of the next three is a numbering error: it arrived before its strobe, so it is discarded, counted (``LCNT_NUMBERING``) and raises ``IRQ_NUMBERING``.
 
+Under overload a segment can wait in the segment buffer for more than a round, so reconstruction looks at its round again when it takes the segment's head. If the current round is then r + 3 or later (modulo 2^16), the cut-off of r has passed, because L ≤ 3P, and the segment is discarded without a reservation or a cell and counted (``LCNT_WINDOW``). Its cells could otherwise reach the release store after round r + 4 has taken r's round slot. The release unit then announces the patch round MISSING or LATE by the rules below.
+
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
 A cell carries only the low two bits of its round, so the release unit counts it to the round that holds its round slot. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
