@@ -151,6 +151,7 @@ module ksc_formal_recon
   ksc_cell_t enq_cell;
   logic overflow;
   logic disabled;
+  logic aged;
 
   always_comb begin
     map = '0;
@@ -170,6 +171,7 @@ module ksc_formal_recon
       .map_old_i      (map),
       .map_new_i      (map),
       .version_i      (version),
+      .round_i        (checked.desc.round),
       .reserve_valid_o(reserve_valid),
       .reserve_port_o (reserve_port),
       .reserve_cells_o(reserve_cells),
@@ -181,7 +183,8 @@ module ksc_formal_recon
       .enq_port_o     (enq_port),
       .enq_cell_o     (enq_cell),
       .overflow_o     (overflow),
-      .disabled_o     (disabled)
+      .disabled_o     (disabled),
+      .aged_o         (aged)
   );
 
   // ---------------------------------------------------------------------------
@@ -274,7 +277,7 @@ module ksc_formal_recon
   assign final_exact = !cell_done || done_q ||
       ((final_info.status == REC_DATA) && (final_info.count == expected_total) &&
        (final_info.distance == DIST_CODE) && (enq_port == '0));
-  assign one_round = !(enq_valid && done_q) && !overflow && !disabled;
+  assign one_round = !(enq_valid && done_q) && !overflow && !disabled && !aged;
   assign in_time = done_q || (cycles_q < TimeW'(MAX_CYCLES));
 
 `ifdef FORMAL
