@@ -703,7 +703,7 @@ module tb_rx_control;
     write_reg(12'('h404 + 16 * link), 32'h0000_0002, 1'b0);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
     tag = value[15:8];
-    check(value[0] && value[19:16] == 1, $sformatf("status after the first send 0x%08h", value));
+    tb_check(value[0] && value[19:16] == 1, $sformatf("status after the first send 0x%08h", value));
 
     // The first send is taken; the resend after the time-out is held
     guard = 0;
@@ -711,23 +711,23 @@ module tb_rx_control;
       @(negedge clk);
       guard++;
     end
-    check(!fwd_valid[link], "the first send was not taken");
+    tb_check(!fwd_valid[link], "the first send was not taken");
     fwd_hold = 1;
     guard = 0;
     while (!fwd_valid[link] && guard < 200) begin
       @(negedge clk);
       guard++;
     end
-    check(fwd_valid[link] && fwd_tag[link] == tag, "no resend offered after the time-out");
+    tb_check(fwd_valid[link] && fwd_tag[link] == tag, "no resend offered after the time-out");
     read_reg(12'('h408 + 16 * link), value, 1'b0);
-    check(value[0] && value[2:1] == 2'b00 && value[19:16] == 2, $sformatf(
+    tb_check(value[0] && value[2:1] == 2'b00 && value[19:16] == 2, $sformatf(
           "status while the resend is offered 0x%08h", value));
 
     // The acknowledgement of the first send arrives
     send_ack(link, tag, 8'd0);
     idle(2);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
-    check(value[1] && !value[2] && !value[3] && value[15:8] == tag, $sformatf(
+    tb_check(value[1] && !value[2] && !value[3] && value[15:8] == tag, $sformatf(
           "status after the acknowledgement 0x%08h", value));
 
     // The return lane takes the held offer; the queue is then free
@@ -738,11 +738,11 @@ module tb_rx_control;
       @(posedge clk);
       if (fwd_valid[link] && fwd_ready[link]) sends++;
     end
-    check(sends == 1, $sformatf("%0d sends after the acknowledgement, expected 1", sends));
+    tb_check(sends == 1, $sformatf("%0d sends after the acknowledgement, expected 1", sends));
     read_reg(12'('h408 + 16 * link), value, 1'b0);
-    check(value == {12'd0, 4'd2, tag, 4'd0, 4'b0010}, $sformatf(
+    tb_check(value == {12'd0, 4'd2, tag, 4'd0, 4'b0010}, $sformatf(
           "status after the held resend 0x%08h", value));
-    check(!u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "an acknowledged write raised a failure");
+    tb_check(!u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "an acknowledged write raised a failure");
     write_reg(12'('h400 + 16 * link), 32'h0000_0001, 1'b0);
     write_reg(12'('h404 + 16 * link), 32'h0000_0000, 1'b0);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
