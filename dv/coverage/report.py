@@ -386,13 +386,22 @@ def main():
         path = ROOT / source
         if not path.is_file():
             continue
-        for number, text in enumerate(path.read_text(errors="replace").splitlines(), start=1):
+        lines = path.read_text(errors="replace").splitlines()
+        for number, text in enumerate(lines, start=1):
             if text.lstrip().startswith("`define"):
                 continue
             match = COVER_CALL.search(text)
-            if match:
-                cover_names[(source, number)] = match.group(1)
-                covers.setdefault((source, number), 0)
+            if not match:
+                continue
+            # A call that spans lines is counted on its last line
+            depth = text[match.start():].count("(") - text[match.start():].count(")")
+            last = number
+            while depth > 0 and last < len(lines):
+                last += 1
+                depth += lines[last - 1].count("(") - lines[last - 1].count(")")
+            count = covers.pop((source, number), 0) if last != number else 0
+            cover_names[(source, last)] = match.group(1)
+            covers[(source, last)] = covers.get((source, last), 0) + count
     for key in covers:
         if key not in cover_names:
             problems.append(f"{key[0]}:{key[1]}: cover point in the counts but no KSC_COVER call on its line")
