@@ -33,8 +33,8 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - Defect coder that sizes RAW, SPARSE and RICE k = 2 to 6 in parallel, up to 8 defects per cycle, and emits the shortest payload, or the coding that the per-patch mode forces.
 - Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies.
 - Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests.
-- Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one), a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
-- Reconstruction of all three codings into defect records or dense bitmaps, exact VOQ admission, never stalling.
+- Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one) and also runs beside every parsed header, a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
+- Reconstruction of all three codings into defect records or dense bitmaps, pipelined so that consecutive segments overlap, four codes decoded per cycle, exact VOQ admission, never stalling.
 - 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles.
 - Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule.
 - APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
@@ -49,7 +49,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs these targets in this order, with coverage and formal side by side (`make -j2 coverage formal`), and prints the time of each step. These run outside CI: `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-On 8 cores a run of the test command took 46 minutes, above the half hour aimed for.
+On 8 cores the last clean-clone run of the test command took 58 minutes (3,462 s: lint, test and elab 1,596 s, coverage beside formal 1,369 s, mutants 497 s), on a machine that other runs shared, above the half hour aimed for.
 
 ## Measured results
 
@@ -64,25 +64,29 @@ Each figure names the target that measured it. Targets that are not met are in t
 | targeted header errors: a CRC-7 alias carrying an old and a new number, a segment that relies on its proactive copy, a round's last segment | every hit segment recovered, none delivered twice | `make test TESTS='top_hdr_*'` |
 | outage of 123 sequence numbers, then good originals | exact | `make test TESTS=top_outage_64` |
 | corrupted final segment whose retransmission lands one cycle after the cut-off, and its twin that lands in time | CORRUPTED with a LATE beat, and DATA | `make test TESTS='top_final_replay_*'` |
-| forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects, all distances with bursts on two lanes | exact | `make test TESTS='top_forced_modes top_one_patch_full top_auto_2lane'` |
+| forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects (beside 3 and beside 15 empty patches), all distances with bursts on two lanes | exact | `make test TESTS='top_forced_modes top_one_patch_full* top_auto_2lane'` |
 | full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model | `make test TESTS='top_full_*'` |
 | word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact, 90 of 90 hit segments recovered in the forward-lane case | `make test TESTS='top_link_errors_*'` |
-| use case 1 at full width, 2,000 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes | zero release deviation, every delivered defect set equal to the model, 276 of 276 hit segments recovered | `make test TESTS=top_uc1_short` |
+| use case 1 at full width, 2,000 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes | zero release deviation, every delivered defect set equal to the model, every hit segment recovered | `make test TESTS=top_uc1_short` |
+| use case 1 at full width, 20,000 rounds, same traffic | 160,000 of 160,000 release words at their exact cycle, every delivered defect set equal to the model, no late beat; 2,981 of 2,988 hit segments recovered (99.77%), none delivered as data (on the integrated design before the last release-unit, header-search and age-check changes) | `make accept` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
-| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | 4.0% on two lanes and 2.0% on one lane at 200 rounds per point (4.5% and 2.5% fail). At 2,000 rounds 4.0% on two lanes passes on the design as shipped (the sweep's own point run by `dv/tb/run_case.py --rounds 2000`), and 2.0% on one lane passed before the last reconstruction change. The 500-round tests of both points pass | `make sweep SWEEP_ROUNDS=200`, `make test TESTS='top_density_8l_*'` |
-| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 97, mean 64.0 cycles over 2,000 rounds (target 96) | `make test TESTS=top_latency_8l_2l_010` |
-| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 1%: 100% (192 of 192) over 1,000 rounds; 4%: 44.1% (157 of 356). Corrupted segments delivered as data: 0 in both | `make test TESTS='top_uc4_short_*'` |
+| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | At 2,000 rounds per point, 4.0% on two lanes and 2.0% on one lane pass with every release word on its exact cycle and no late beat, and 0.5% and 1.0% on two lanes pass (RTL before the last release-unit, header-search and age-check changes). Points above the targets were not run at 2,000 rounds; at 200 rounds per point, on the design before the reconstruction pipeline, 4.5% and 2.5% failed. The 500-round tests of both target points pass | `make sweep SWEEP_ROUNDS=2000` (0.5% and 1.0%), `dv/tb/run_case.py --rounds 2000` on the sweep's cases (the target points), `make test TESTS='top_density_8l_*'` |
+| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles over 2,000 rounds (target 96) | `make test TESTS=top_latency_8l_2l_010` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 1,000 rounds: 100% (193 of 193) at 1%, 62.9% (224 of 356) at 4% (target 99%). 10,000 rounds (`make accept`, on the design before the reconstruction pipeline and the new copy policy): 99.95% (1,984 of 1,985) at 1% and 42.55% (1,563 of 3,673) at 4%, every release word on its exact cycle. Corrupted segments delivered as data: 0 in every run | `make test TESTS='top_uc4_short_*'`, `make accept` |
 | register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
-| receive path delay, last byte at the lane pins to the final cell at the release unit, K cells of each of 8 links landing on one port | 20 + 8K cycles (76 at K = 7), stated in `doc/interface.rst` and used as the checker's window | derived from the RTL, probe on `density_2lane_040` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, the window's no double delivery, and the window's E rule under the transmitter's numbering rules, proved unbounded; VOQ order to depth 9, four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
-| release word timing at P = 32, L = 64, without cells | no counterexample to depth 100 (two rounds), 46 minutes | `make formal-open` |
-| mutation table, 30 one-line faults | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason (`dv/mutants/mutants.rst`) | `make mutants` |
-| coverage, 81 of 101 tests, top-level tests at 2 links and 2 ports | lines 97.9%, branches 95.6% overall; every unit at 90% or more but reconstruction's branches (86.6%); 50 of 54 cover points | `make coverage` (collected in groups, see `dv/coverage/README.rst`) |
+| receive path delay, last byte at the lane pins to the final cell at the release unit | 20 + 8K + S + Q cycles (K cells of the port's inputs ahead at the crossbar, S the deskew wait, Q the wait behind earlier segments of the same link), stated in `doc/interface.rst` and used as the checker's window; every patch round of the reconstruction scenarios within it (worst 31 against 39 cycles in `top_recon_mixed`) | `make test TESTS='top_recon_*'` |
+| reconstruction pace: back-to-back short segments, mixed codings with record and bitmap ports on one link, VOQ admission failures, distance changes, forced RICE2 just below and above the stated decode rate, and RICE2 at 20% on 8 links | exact, and 7,200 of 7,200 patch rounds DATA in `top_rice2_pace` | `make test TESTS='top_recon_* top_rice2_pace recon_*'` |
+| header search: a header error equal to the CRC-7 polynomial with a length one byte or 32 bytes too long, false headers inside a clean segment, a lane lost while a candidate is open, a hit header after a transmitter restart, four false candidates over a real header | the real header found, no segment lost or delivered twice | `make test TESTS='rxlink_search_*'` |
+| release of a cell in the cycle its round slot opens | the patch round taken whole | `make test TESTS=release_opening` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, and the release word timing at P = 360, L = 64 and at P = 32, L = 96, proved unbounded; four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
+| release word timing at P = 360, L = 1,080 | proved unbounded by induction, 24 minutes on a loaded machine | `make formal-open` |
+| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`) | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, one run of the test command on a clean clone | lines 98.6% (3,991 of 4,048), branches 97.2% (1,521 of 1,565), every unit at 94% or more; 60 of 67 cover points hit, 1 proved unreachable (on the integration before the final merges, where the control testbenches did not build; see the known issues) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 55,532 cells, 11,623 registers, 9 macros, +23.7 ps (ideal clock +139.2 ps), 49 s; receive build at 8 x 8 968,484 cells, 194,783 registers, 131 macros, +6.9 ps (ideal clock -395.8 ps), 12 minutes | `make synth` |
+| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, +6.9 ps (ideal clock +174.7 ps), 62 s; receive build at 8 x 8 1,054,476 cells, 199,535 registers, 131 macros, +7.6 ps (ideal clock -472.9 ps), 30 minutes, on the RTL before the last release-unit and header-search changes | `make synth` |
 | layout, transmit build whole | every net routed, no DRC violation, setup +618.6 / +1,631.3 ps and hold +62.7 / +15.7 ps at WC / BC on extracted parasitics, routed netlist proved equivalent, netlist passes a back-to-back case and leaves reset from X with every control output known | `make pnr` and `make pnr-gate` (RTL before the last timing changes) |
 | layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +299.2 / +1,253.2 ps and hold +56.1 / +24.6 ps at WC / BC, routed netlist proved equivalent, both netlist simulations pass; the GDS merge ran past the time limit | `make pnr` and `make pnr-gate` (same RTL) |
 
@@ -92,19 +96,18 @@ Every test or check named here still runs where its target runs and is reported 
 
 | issue | reason |
 | --- | --- |
-| reconstruction pace | Reconstruction takes one segment at a time. About 7 cycles of each segment (reservation, first word, end of the code stream, final cell) do not overlap the next segment, which the requirements do not allow where throughput is specified. The 512-byte segment buffer absorbs a round's backlog up to 4%, but the backlog sets the latency. Taking the next segment's head and reservation while the current one drains is the fix, and it is not built. |
-| `top_latency_8l_2l_010`, use case 3 | The worst latency is 97 cycles against 96 (mean 64.0), because of the reconstruction pace. |
-| `top_rice2_pace` | Reconstruction decodes 2 codes per cycle, and two lanes of RICE2 bring up to about 4 defects per cycle, so the backlog grows to hundreds of cycles and 856 of 7,200 patch rounds are released MISSING and 751 LATE in 100 rounds. The specification states the sustained rate. |
-| `top_uc4_short_4pct`, use case 4 | At 4% only 157 of 356 hit segments are recovered (44.1% against 99%), with no clean segment lost to the segment buffer, so the copy and retry policy does not cover the later segments of a dense round. No corrupted segment is delivered as data. |
-| `make accept` not run | The 20,000-round run of use case 1 and the 10,000-round runs of use case 4 exist as a target but were never run to the end, so use cases 1 and 4 have only their 2,000 and 1,000-round figures from `make test`. |
-| density sweep length, use case 2 | `make sweep` reached 4.0% and 2.0% at 200 rounds per point. At the requirement's 2,000 rounds per point only the two target points were run, one at a time, and the whole sweep at 2,000 rounds has not been run. |
-| open proofs (`make formal-open`) | VOQ order unbounded, the release word with cells and with P and L free, and the round trip at d = 5 gave no result within their limits, so they are not counted as proved. Each is a line in `dv/known_issues.txt`. The release timing without cells rests on the port giving the release word priority, which is not proved. |
-| release cell in its slot's opening cycle | A cell of round r that reaches the release unit in the cycle in which r's slot opens is taken as late while the rest of its patch round is not. The pipeline makes such an arrival impossible (a segment before its round's strobe is discarded, and reconstruction and the crossbar add more than 10 cycles), but the release unit does not guard it. |
-| timing margin | Both builds meet 2.78 ns by the layout estimate (+23.7 ps and +6.9 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's reservation pointer, the parser's tracker, the timebase's release times and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-395.8 ps, among others the release store's offer pick and the reconstruction decoder). |
-| `make pnr` | The receive layout's flow ran past its two-hour limit in the GDS merge, after routing and sign-off. The layouts were made from the RTL before the last timing, segment checker and control changes, and `make pnr` was not run end to end with its final recipe. |
-| area | The receive build at 8 x 8 has 968,484 cells and 194,783 registers. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The segment buffer doubled to 512 bytes per link (about 3,300 registers each). The transmit build has 11,623 registers. |
-| coverage not in CI | `make coverage` is ready to join the test command, but no end-to-end run of it finished on the design as shipped (the one in CI stopped on a fault of the test runner that is now fixed, and the rerun had not finished its builds), so it stays out of CI until one does. Its known misses are `coverage:branches:recon` (86.6%: the coverage simulator records no count inside two lookup functions) and `coverage:cover_properties` (4 of 54 not hit). The figures come from tests collected in groups on a loaded machine, and the full-width tests are left out of the coverage run because it builds 2 links and 2 ports. |
-| review of the changes | The segment buffer's size and the header-search rule changed the architecture and have not had an independent review. |
-| receive path bound | The stated bound leaves out the deskew wait (up to 16 cycles) and queueing behind earlier segments of the same link. |
-| CI time | Lint, test, elab, formal and mutants took 46 minutes on 8 cores. The full-width tests and the longer mutant runs are most of it. |
-| transmit reset check | The transmit top has no concurrent assertion that its ports are quiet in reset; the netlist reset test checks it from X. |
+| `top_uc4_short_4pct`, use case 4 at 4% | 224 of 356 hit segments are recovered in 1,000 rounds (62.9% against 99%), none delivered as data. The 10,000-round run at 4% was made only on the design before the new copy policy (42.55%). At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies now go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"), which raised the figure from 44.1%. A faster NAK at the receiver, a larger L or a lower density would raise it further; the policy alone cannot reach 99% in this lane budget. |
+| density sweep, use case 2 | The whole sweep at 2,000 rounds per point did not run to the end: it took 11 minutes per point on the shared machine and was stopped after the pace point and 0.5% and 1.0% on two lanes. The two target points then ran alone at 2,000 rounds (`dv/tb/run_case.py --rounds 2000`, the sweep's own cases) and pass. The highest density that holds over 2,000 rounds above the targets is therefore not measured |
+| open proofs (`make formal-open`) | The release word timing with P and L free within the specification is not decided (it is proved unbounded at P = 360 with L = 64 and L = 1,080, and at P = 32 with L = 96). The coder and reconstruction round trip at d = 5 stalls at depth 23 of the 42 that cover a round, and rests on the simulation runs. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
+| `rxlink_search_length_five` | A header that passes its check with a length exactly five bytes too long ends on the last byte of the next header, which is then lost and NAKed, although it arrived clean. The search beside a parsed header follows one candidate, not two. |
+| aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW), so an aged segment can no longer be written into a round slot that a later round reuses. A segment aged 2 or less must then have its cells in the release store before its slot reopens, at least P cycles later. The stated receive path bound gives that, but no assertion checks it, no top-level test drives a segment to that age, and the new compare has not been timed by synthesis. Strobes closer together than P would drop a segment still in time |
+| relock with lane skew | On two lanes with lane 1 skewed by 4 words, the first block after both lanes relock never reaches the segment checker, and delivery resumes at the next marker pointer. `doc/interface.rst` now states that data is received from the first block start at which every lane of the block's mask is up. No test covers it. |
+| release unit under long stalls | A stall of more than four periods pushes the oldest waiting release word out without a count, and any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), even data that could still go out. The 40-cycle lead is argued from the pipeline, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
+| timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +7.6 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's read pointer into the decoder's RAW path, the transmit scheduler's job header, the parser's tracker (+1.8 ps in a synthesis of the segment checker alone) and the release store's offer pick. With an ideal clock and fan-out wires the receive build is negative (-472.9 ps). The receive figure was taken before the last release-unit and header-search changes. |
+| `make pnr` | The layouts were made from the RTL of an earlier landing, before the reconstruction pipeline, the four-code decoder and the release, search and scheduler changes, and the receive layout's GDS merge ran past its time limit. `make pnr` has not been run on the design as it stands. |
+| area | The receive build at 8 x 8 has 1,054,476 cells and 199,535 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The transmit build has 11,811 registers. |
+| coverage | The figures come from the coverage step of one clean-clone CI run on the integration before the final merges. There the four control unit tests did not build (two testbench changes that did not compile together, since fixed), so their counts are missing, and the report read one cover point written over two lines on the wrong line (since fixed); the run was not repeated. The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they did not finish compiling in 79 minutes (their 2 x 2 twins run). `ksc_rx_recon_pack.QueueFull` is not hit (`coverage:cover_properties`). The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
+| mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
+| receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
+| simulator restarts | In three long runs that then passed (the 10,000-round use case 4 run at 1%, `top_uc1_short` and `top_uc4_short_1pct`), the simulator reported that it started anew after an internal fault. |
+| CI time | The test command took 58 minutes on a shared machine, against the half hour aimed for. The last CI run without coverage took 31 minutes. Coverage adds 23 minutes beside the proofs, and the full-width and use-case tests are most of `make test`. That run was made on the integration before the final merges: its 14 failures came from the control testbench that did not build (fixed; `make test TESTS='control_*'` passes and `make mutants MUTANTS=M29` kills M29 again) and from the cover point read on the wrong line (fixed). The test command was not run again on the final tree |
