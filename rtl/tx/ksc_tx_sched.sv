@@ -1,17 +1,15 @@
-// Segment scheduler of the framer. It keeps the live and replayed flags of the
-// replay index, follows each original onto the lanes to learn when it starts
-// and ends, takes NAKs, and decides which segment goes to the lanes next: NAK
-// replays, new segments (or their DROP notices), proactive copies, write
-// acknowledgements and status, in that order. Copies go out newest first, and
-// a NAK for a copy that has not started takes its place. Index entries are
-// prefetched from the index RAM into one register per source, so a decision
-// needs no RAM read of its own, and spare read cycles sweep the index for
-// passed deadlines.
+// Segment scheduler of the framer. It decides which segment goes to the lanes
+// next: NAK replays, new segments (or their DROP notices), proactive copies,
+// write acknowledgements and status, in that order, from the queue heads and
+// the prefetched index entries. It also keeps the live flags of the replay
+// index and follows each original onto the lanes to learn when it starts and
+// ends, which is what books a proactive copy.
 `include "ksc_assert.svh"
 
 module ksc_tx_sched
   import ksc_pkg::*;
   import ksc_crc_pkg::*;
+  import ksc_tx_sched_pkg::*;
 #(
     parameter int unsigned PTR_W = 13,
     localparam int unsigned IndexW = PTR_W + $bits(
@@ -59,12 +57,6 @@ module ksc_tx_sched
 );
 
   localparam int unsigned Entries = KSC_REPLAY_ENTRIES;
-  localparam int unsigned FifoDepth = 8;
-  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
-  // Room for the copies of a whole round of 16 patches
-  localparam int unsigned CopyDepth = 16;
-  localparam int unsigned CopyPtrW = $clog2(CopyDepth);
-  localparam int unsigned CopyCountW = $clog2(CopyDepth + 1);
   localparam int unsigned CounterW = 16;
   localparam int unsigned StoreBytes = KSC_TXBUF_WORDS * KSC_BYTES_PER_WORD;
   // A replay's protection stalls the writer, so the replay must leave room for
@@ -91,13 +83,6 @@ module ksc_tx_sched
   localparam int unsigned IdleW = $clog2(KSC_STATUS_IDLE_CYCLES);
   localparam logic [IdleW-1:0] IdleLast = IdleW'(KSC_STATUS_IDLE_CYCLES - 1);
 
-  typedef enum logic [1:0] {
-    SourceNak,
-    SourceNew,
-    SourceCopy,
-    SourceSweep
-  } source_e;
-
   // Originals handed to the emitter and not yet started on the lanes, in
   // number order. Offsets count bytes handed to the emitter.
   localparam int unsigned OffsetW = 12;
@@ -110,37 +95,6 @@ module ksc_tx_sched
     logic [KSC_TX_TIME_W-1:0] strobe_time;
     logic drop;
   } original_t;
-
-  // Index entry: start pointer and descriptor with the low round bits
-  typedef struct packed {
-    logic [PTR_W-1:0] start;
-    ksc_tx_seg_desc_t desc;
-  } entry_t;
-
-  function automatic entry_t unpack_entry(input logic [IndexW-1:0] word);
-    entry_t entry;
-    logic [PTR_W-1:0] start;
-    logic [1:0] kind;
-    logic [2:0] coding;
-    logic reset;
-    logic [KSC_PATCH_W-1:0] patch;
-    logic [KSC_DIST_W-1:0] distance;
-    logic [KSC_ROUND_TAG_W-1:0] round;
-    logic [KSC_LEN_W-1:0] length;
-    logic [KSC_TX_TIME_W-1:0] strobe_time;
-    {start, kind, coding, reset, patch, distance, round, length, strobe_time} = word;
-    entry = '0;
-    entry.start = start;
-    entry.desc.kind = ksc_seg_kind_e'(kind);
-    entry.desc.coding = coding;
-    entry.desc.reset = reset;
-    entry.desc.patch = patch;
-    entry.desc.distance = distance;
-    entry.desc.round = KSC_ROUND_W'(round);
-    entry.desc.length = length;
-    entry.desc.strobe_time = strobe_time;
-    return entry;
-  endfunction
 
   function automatic ksc_seg_header_t seal(input ksc_seg_header_t header);
     ksc_seg_header_t sealed;
@@ -159,177 +113,88 @@ module ksc_tx_sched
   assign unsent = ready_seq_i - decided_seq_q;
   assign new_pending = unsent != '0;
 
-  // NAK and copy queues
-  logic nak_push;
-  logic nak_push_ready;
+  // NAK queue, copy stack and replay flags
+  logic [Entries-1:0] live_q;
   logic nak_pending;
   logic nak_pop;
   logic [KSC_SEQ_W-1:0] nak_head;
-  logic [FifoCountW-1:0] nak_count;
-  logic copy_push;
+  logic nak_reject;
+  logic copy_offer;
+  logic [KSC_SEQ_W-1:0] copy_seq;
   logic copy_pending;
   logic copy_pop;
-  logic [KSC_SEQ_W-1:0] copy_seq;
   logic [KSC_SEQ_W-1:0] copy_head;
+  logic [KSC_SEQ_W-1:0] copy_entry_seq;
+  logic copy_entry_booked;
 
-  ksc_fifo #(
-      .WIDTH(KSC_SEQ_W),
-      .DEPTH(FifoDepth)
-  ) u_nak_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(nak_push),
-      .push_ready_o(nak_push_ready),
-      .push_data_i (nak_seq_i),
-      .pop_valid_o (nak_pending),
-      .pop_ready_i (nak_pop),
-      .pop_data_o  (nak_head),
-      .count_o     (nak_count)
+  ksc_tx_sched_queue u_queue (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ret_locked_i       (ret_locked_i),
+      .built_seq_i        (built_seq_i),
+      .start_seq_i        (start_seq_q),
+      .live_i             (live_q),
+      .nak_valid_i        (nak_valid_i),
+      .nak_seq_i          (nak_seq_i),
+      .nak_reject_o       (nak_reject),
+      .copy_offer_i       (copy_offer),
+      .copy_seq_i         (copy_seq),
+      .nak_pending_o      (nak_pending),
+      .nak_head_o         (nak_head),
+      .nak_pop_i          (nak_pop),
+      .copy_pending_o     (copy_pending),
+      .copy_head_o        (copy_head),
+      .copy_pop_i         (copy_pop),
+      .copy_entry_seq_i   (copy_entry_seq),
+      .copy_entry_booked_o(copy_entry_booked)
   );
 
-  // Copy stack. The newest booking is taken first, because the copies of a
-  // round's last segments are the ones no NAK can still save, while an older
-  // booking that runs out of time falls back on its NAK. A push onto a full
-  // stack overwrites the oldest booking, which then keeps only its NAK. The
-  // stack holds numbers only; the booked flags decide what is still wanted.
-  logic [CopyDepth-1:0][KSC_SEQ_W-1:0] copy_stack_q;
-  logic [CopyPtrW-1:0] copy_top_q;
-  logic [CopyCountW-1:0] copy_count_q;
-  logic [CopyPtrW-1:0] copy_head_ptr;
-  logic [Entries-1:0] copy_booked_q;
-
-  assign copy_head_ptr = copy_top_q - 1'b1;
-  assign copy_pending = copy_count_q != '0;
-  assign copy_head = copy_stack_q[copy_head_ptr];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_stack_q <= '0;
-      copy_top_q   <= '0;
-      copy_count_q <= '0;
-    end else if (copy_push && copy_pop) begin
-      copy_stack_q[copy_head_ptr] <= copy_seq;
-    end else if (copy_push) begin
-      copy_stack_q[copy_top_q] <= copy_seq;
-      copy_top_q <= copy_top_q + 1'b1;
-      if (copy_count_q != CopyCountW'(CopyDepth)) begin
-        copy_count_q <= copy_count_q + 1'b1;
-      end
-    end else if (copy_pop) begin
-      copy_top_q   <= copy_head_ptr;
-      copy_count_q <= copy_count_q - 1'b1;
-    end
-  end
-
-  // NAK check
-  logic [KSC_SEQ_W-1:0] copy_entry_seq_q;
-  logic [Entries-1:0] replayed_q;
-  logic [Entries-1:0] live_q;
-  logic [KSC_SEQ_W-1:0] nak_since_started;
-  logic [KSC_SEQ_W-1:0] nak_since_built;
-  logic nak_sent;
-  logic nak_live;
-  logic nak_open;
-  logic nak_reject;
-  logic copy_taking;
-
-  // Sent means the first byte of the original has left for the lanes. The
-  // window check on the built number covers the cycle before the retired
-  // entry's live flag clears.
-  assign nak_since_started = start_seq_q - nak_seq_i;
-  assign nak_since_built = built_seq_i - nak_seq_i;
-  assign nak_sent = nak_since_started != '0 && nak_since_started <= SeqWindow;
-  assign nak_live = live_q[nak_seq_i] && nak_since_built != '0 && nak_since_built <= SeqWindow;
-  // A booked copy that has not been decided yet gives way to the NAK
-  assign nak_open = !replayed_q[nak_seq_i] || copy_booked_q[nak_seq_i];
-  assign nak_push = nak_valid_i && ret_locked_i && nak_live && nak_sent && nak_open &&
-      nak_push_ready && !(copy_push && copy_seq == nak_seq_i) &&
-      !(copy_taking && copy_entry_seq_q == nak_seq_i);
-  assign nak_reject = nak_valid_i && !nak_push;
-
   // Index prefetch
-  logic [2:0] entry_valid_q;
-  entry_t [2:0] entry_q;
-  logic read_busy_q;
-  source_e read_source_q;
-  logic [2:0] need;
-  logic [2:0] consume;
-  source_e read_source;
+  logic [KSC_TX_SOURCES-1:0] consume;
+  logic [KSC_TX_SOURCES-1:0] entry_valid;
+  logic [KSC_TX_SOURCES-1:0][PTR_W-1:0] entry_start;
+  ksc_tx_seg_desc_t [KSC_TX_SOURCES-1:0] entry_desc;
+  logic [KSC_SEQ_W-1:0] nak_entry_seq;
+  logic sweep_expired;
+  logic [KSC_SEQ_W-1:0] sweep_seq;
 
-  always_comb begin
-    need[SourceNak] = nak_pending && !entry_valid_q[SourceNak] &&
-        !(read_busy_q && read_source_q == SourceNak);
-    need[SourceNew] = new_pending && !entry_valid_q[SourceNew] &&
-        !(read_busy_q && read_source_q == SourceNew);
-    need[SourceCopy] = copy_pending && !entry_valid_q[SourceCopy] &&
-        !(read_busy_q && read_source_q == SourceCopy);
-  end
-
-  logic [KSC_SEQ_W-1:0] sweep_seq_q;
-  logic [KSC_SEQ_W-1:0] sweep_read_seq_q;
-  logic [KSC_SEQ_W-1:0] read_seq_q;
-
-  // The index is swept for passed deadlines in cycles that no source reads
-  always_comb begin
-    index_re_o = 1'b1;
-    read_source = SourceSweep;
-    index_raddr_o = sweep_seq_q;
-    if (need[SourceNak]) begin
-      read_source   = SourceNak;
-      index_raddr_o = nak_head;
-    end else if (need[SourceNew]) begin
-      read_source   = SourceNew;
-      index_raddr_o = decided_seq_q;
-    end else if (need[SourceCopy]) begin
-      read_source   = SourceCopy;
-      index_raddr_o = copy_head;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_seq_q <= '0;
-      sweep_read_seq_q <= '0;
-    end else if (read_source == SourceSweep) begin
-      sweep_seq_q <= sweep_seq_q + 1'b1;
-      sweep_read_seq_q <= sweep_seq_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_busy_q <= 1'b0;
-      read_source_q <= SourceNak;
-      read_seq_q <= '0;
-      entry_valid_q <= '0;
-      entry_q <= '0;
-    end else begin
-      read_busy_q   <= index_re_o;
-      read_source_q <= read_source;
-      read_seq_q    <= index_raddr_o;
-      for (int s = 0; s < 3; s++) begin
-        if (consume[s]) begin
-          entry_valid_q[s] <= 1'b0;
-        end else if (read_busy_q && read_source_q == source_e'(s)) begin
-          entry_valid_q[s] <= 1'b1;
-          entry_q[s] <= unpack_entry(index_rdata_i);
-        end
-      end
-    end
-  end
+  ksc_tx_sched_prefetch #(
+      .PTR_W(PTR_W)
+  ) u_prefetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .send_deadline_i (send_deadline_i),
+      .nak_pending_i   (nak_pending),
+      .nak_head_i      (nak_head),
+      .new_pending_i   (new_pending),
+      .new_seq_i       (decided_seq_q),
+      .copy_pending_i  (copy_pending),
+      .copy_head_i     (copy_head),
+      .index_re_o      (index_re_o),
+      .index_raddr_o   (index_raddr_o),
+      .index_rdata_i   (index_rdata_i),
+      .consume_i       (consume),
+      .entry_valid_o   (entry_valid),
+      .entry_start_o   (entry_start),
+      .entry_desc_o    (entry_desc),
+      .nak_entry_seq_o (nak_entry_seq),
+      .copy_entry_seq_o(copy_entry_seq),
+      .sweep_expired_o (sweep_expired),
+      .sweep_seq_o     (sweep_seq)
+  );
 
   // Lane time of a segment behind the queued bytes
   logic job_valid_q;
   logic [AheadW-1:0] job_bytes_q;
   logic two_lane;
   logic [AheadW-1:0] queued;
-  logic [2:0][KSC_TX_TIME_W-1:0] elapsed;
-  logic [2:0] deadline_ok;
+  logic [KSC_TX_SOURCES-1:0][KSC_TX_TIME_W-1:0] elapsed;
+  logic [KSC_TX_SOURCES-1:0] deadline_ok;
   logic [KSC_TX_TIME_W-1:0] start_elapsed;
   logic [AheadW-1:0] queued_cycles;
-  logic [2:0] start_ok;
-  logic [2:0] intact;
+  logic [KSC_TX_SOURCES-1:0] start_ok;
+  logic [KSC_TX_SOURCES-1:0] intact;
   logic copy_room;
 
   // A held job is taken in every cycle that decides, so its bytes count
@@ -338,20 +203,20 @@ module ksc_tx_sched
   assign queued = ahead_i + (job_valid_q ? job_bytes_q : '0);
   assign copy_room = queued <= CopyAheadBytes;
 
-  for (genvar s = 0; s < 3; s++) begin : gen_checks
+  for (genvar s = 0; s < KSC_TX_SOURCES; s++) begin : gen_checks
     logic [ AheadW:0] bytes;
     logic [ AheadW:0] cycles;
     logic [PTR_W-1:0] age;
 
-    assign bytes = {1'b0, queued} + (AheadW + 1)'(entry_q[s].desc.length) +
+    assign bytes = {1'b0, queued} + (AheadW + 1)'(entry_desc[s].length) +
         (AheadW + 1)'(SegmentOverhead);
     assign cycles = two_lane ? ((bytes + 1'b1) >> 1) : bytes;
     assign elapsed[s] = time_i + KSC_TX_TIME_W'(cycles) + KSC_TX_TIME_W'(PipeCycles + MarkerCycles) -
-        entry_q[s].desc.strobe_time;
+        entry_desc[s].strobe_time;
     assign deadline_ok[s] = elapsed[s] < send_deadline_i;
-    assign age = write_ptr_i - entry_q[s].start;
-    assign intact[s] = entry_q[s].desc.length == '0 || age <= IntactLimit;
-    assign start_ok[s] = start_elapsed - entry_q[s].desc.strobe_time < send_deadline_i;
+    assign age = write_ptr_i - entry_start[s];
+    assign intact[s] = entry_desc[s].length == '0 || age <= IntactLimit;
+    assign start_ok[s] = start_elapsed - entry_desc[s].strobe_time < send_deadline_i;
   end
 
   // A replay only has to start before its entry stops being live, which is
@@ -362,7 +227,6 @@ module ksc_tx_sched
       KSC_TX_TIME_W'(PipeCycles + MarkerCycles);
 
   // Decision
-  logic [KSC_SEQ_W-1:0] nak_entry_seq_q;
   logic [KSC_SEQ_W-1:0] nak_since;
   logic [KSC_SEQ_W-1:0] copy_since;
   logic nak_entry_live;
@@ -388,31 +252,15 @@ module ksc_tx_sched
   logic from_ram;
   logic [PTR_W-1:0] start;
 
-  // The NAK and copy entries belong to the queue heads; the sequence number is
-  // not in the entry, so we keep the number that was read beside it. A push
-  // onto the copy stack changes its head, which leaves a stale copy entry.
+  // A push onto the copy stack changes its head, which leaves a stale copy entry
   logic copy_fresh;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nak_entry_seq_q  <= '0;
-      copy_entry_seq_q <= '0;
-    end else begin
-      if (read_busy_q && read_source_q == SourceNak) begin
-        nak_entry_seq_q <= nak_head;
-      end
-      if (read_busy_q && read_source_q == SourceCopy) begin
-        copy_entry_seq_q <= read_seq_q;
-      end
-    end
-  end
+  assign copy_fresh = copy_entry_seq == copy_head;
 
-  assign copy_fresh = copy_entry_seq_q == copy_head;
-
-  assign nak_since = built_seq_i - nak_entry_seq_q;
-  assign copy_since = built_seq_i - copy_entry_seq_q;
-  assign nak_entry_live = nak_since != '0 && nak_since <= SeqWindow && live_q[nak_entry_seq_q];
-  assign copy_entry_live = copy_since != '0 && copy_since <= SeqWindow && live_q[copy_entry_seq_q];
+  assign nak_since = built_seq_i - nak_entry_seq;
+  assign copy_since = built_seq_i - copy_entry_seq;
+  assign nak_entry_live = nak_since != '0 && nak_since <= SeqWindow && live_q[nak_entry_seq];
+  assign copy_entry_live = copy_since != '0 && copy_since <= SeqWindow && live_q[copy_entry_seq];
 
   assign decide = !job_valid_q || job_ready_i;
 
@@ -432,64 +280,64 @@ module ksc_tx_sched
 
     if (decide) begin
       if (nak_pending) begin
-        if (entry_valid_q[SourceNak]) begin
-          consume[SourceNak] = 1'b1;
+        if (entry_valid[SOURCE_NAK]) begin
+          consume[SOURCE_NAK] = 1'b1;
           nak_pop = 1'b1;
-          if (nak_entry_live && intact[SourceNak] && start_ok[SourceNak]) begin
+          if (nak_entry_live && intact[SOURCE_NAK] && start_ok[SOURCE_NAK]) begin
             take_job = 1'b1;
-            from_ram = entry_q[SourceNak].desc.length != '0;
-            start = entry_q[SourceNak].start;
-            header.kind = entry_q[SourceNak].desc.kind;
-            header.coding = entry_q[SourceNak].desc.coding;
+            from_ram = entry_desc[SOURCE_NAK].length != '0;
+            start = entry_start[SOURCE_NAK];
+            header.kind = entry_desc[SOURCE_NAK].kind;
+            header.coding = entry_desc[SOURCE_NAK].coding;
             header.replay = 1'b1;
-            header.reset = entry_q[SourceNak].desc.reset;
-            header.patch = entry_q[SourceNak].desc.patch;
-            header.distance = entry_q[SourceNak].desc.distance;
-            header.round = entry_q[SourceNak].desc.round[KSC_ROUND_TAG_W-1:0];
-            header.seq = nak_entry_seq_q;
-            header.length = entry_q[SourceNak].desc.length;
+            header.reset = entry_desc[SOURCE_NAK].reset;
+            header.patch = entry_desc[SOURCE_NAK].patch;
+            header.distance = entry_desc[SOURCE_NAK].distance;
+            header.round = entry_desc[SOURCE_NAK].round[KSC_ROUND_TAG_W-1:0];
+            header.seq = nak_entry_seq;
+            header.length = entry_desc[SOURCE_NAK].length;
           end else begin
             count_late_nak = 1'b1;
           end
         end
       end else if (new_pending) begin
-        if (entry_valid_q[SourceNew]) begin
-          consume[SourceNew] = 1'b1;
+        if (entry_valid[SOURCE_NEW]) begin
+          consume[SOURCE_NEW] = 1'b1;
           take_job = 1'b1;
-          header.patch = entry_q[SourceNew].desc.patch;
-          header.distance = entry_q[SourceNew].desc.distance;
-          header.round = entry_q[SourceNew].desc.round[KSC_ROUND_TAG_W-1:0];
+          header.patch = entry_desc[SOURCE_NEW].patch;
+          header.distance = entry_desc[SOURCE_NEW].distance;
+          header.round = entry_desc[SOURCE_NEW].round[KSC_ROUND_TAG_W-1:0];
           header.seq = decided_seq_q;
-          if (deadline_ok[SourceNew]) begin
-            from_ram = entry_q[SourceNew].desc.length != '0;
-            start = entry_q[SourceNew].start;
-            header.kind = entry_q[SourceNew].desc.kind;
-            header.coding = entry_q[SourceNew].desc.coding;
-            header.reset = entry_q[SourceNew].desc.reset;
-            header.length = entry_q[SourceNew].desc.length;
+          if (deadline_ok[SOURCE_NEW]) begin
+            from_ram = entry_desc[SOURCE_NEW].length != '0;
+            start = entry_start[SOURCE_NEW];
+            header.kind = entry_desc[SOURCE_NEW].kind;
+            header.coding = entry_desc[SOURCE_NEW].coding;
+            header.reset = entry_desc[SOURCE_NEW].reset;
+            header.length = entry_desc[SOURCE_NEW].length;
           end else begin
             header.kind = SEG_DROP;
             count_drop  = 1'b1;
           end
         end
       end else if (copy_pending) begin
-        if (entry_valid_q[SourceCopy] && copy_room) begin
-          consume[SourceCopy] = 1'b1;
+        if (entry_valid[SOURCE_COPY] && copy_room) begin
+          consume[SOURCE_COPY] = 1'b1;
           copy_pop = copy_fresh;
-          if (copy_fresh && copy_booked_q[copy_entry_seq_q] && copy_entry_live &&
-              intact[SourceCopy] && start_ok[SourceCopy]) begin
+          if (copy_fresh && copy_entry_booked && copy_entry_live &&
+              intact[SOURCE_COPY] && start_ok[SOURCE_COPY]) begin
             take_job = 1'b1;
-            from_ram = entry_q[SourceCopy].desc.length != '0;
-            start = entry_q[SourceCopy].start;
-            header.kind = entry_q[SourceCopy].desc.kind;
-            header.coding = entry_q[SourceCopy].desc.coding;
+            from_ram = entry_desc[SOURCE_COPY].length != '0;
+            start = entry_start[SOURCE_COPY];
+            header.kind = entry_desc[SOURCE_COPY].kind;
+            header.coding = entry_desc[SOURCE_COPY].coding;
             header.replay = 1'b1;
-            header.reset = entry_q[SourceCopy].desc.reset;
-            header.patch = entry_q[SourceCopy].desc.patch;
-            header.distance = entry_q[SourceCopy].desc.distance;
-            header.round = entry_q[SourceCopy].desc.round[KSC_ROUND_TAG_W-1:0];
-            header.seq = copy_entry_seq_q;
-            header.length = entry_q[SourceCopy].desc.length;
+            header.reset = entry_desc[SOURCE_COPY].reset;
+            header.patch = entry_desc[SOURCE_COPY].patch;
+            header.distance = entry_desc[SOURCE_COPY].distance;
+            header.round = entry_desc[SOURCE_COPY].round[KSC_ROUND_TAG_W-1:0];
+            header.seq = copy_entry_seq;
+            header.length = entry_desc[SOURCE_COPY].length;
           end
         end
       end else if (ack_valid_i) begin
@@ -555,9 +403,9 @@ module ksc_tx_sched
         job_start_q <= start;
         job_control_q <= control;
         job_bytes_q <= AheadW'(header.length) + AheadW'(SegmentOverhead);
-        job_original_q <= consume[SourceNew];
-        job_nak_q <= consume[SourceNak];
-        job_strobe_q <= entry_q[SourceNew].desc.strobe_time;
+        job_original_q <= consume[SOURCE_NEW];
+        job_nak_q <= consume[SOURCE_NAK];
+        job_strobe_q <= entry_desc[SOURCE_NEW].strobe_time;
       end
     end else if (job_withdraw) begin
       job_valid_q <= 1'b0;
@@ -640,9 +488,7 @@ module ksc_tx_sched
   // when it ends
   assign end_elapsed = time_i - sending_entry_q.strobe_time;
   assign copy_seq = sending_entry_q.seq;
-  assign copy_push = original_ended && !sending_entry_q.drop && end_elapsed > retry_horizon_i &&
-      live_q[copy_seq] && !replayed_q[copy_seq];
-  assign copy_taking = copy_pop;
+  assign copy_offer = original_ended && !sending_entry_q.drop && end_elapsed > retry_horizon_i;
 
   assign job_valid_o = job_valid_q;
   assign job_header_o = job_header_q;
@@ -655,26 +501,18 @@ module ksc_tx_sched
   logic status_idle;
   logic [KSC_SEQ_W-1:0] built_seen_q;
   logic [KSC_SEQ_W-1:0] retired_seq;
-  logic sweep_check;
-  logic [KSC_TX_TIME_W-1:0] sweep_elapsed;
-  logic sweep_expired;
   logic count_withdrawn;
 
-  assign new_taken = consume[SourceNew];
+  assign new_taken = consume[SOURCE_NEW];
   assign status_idle = idle_armed_q && !new_pending && idle_count_q == IdleLast;
   // Assigning number n retires n - 64, the number 65 below the next one
   assign retired_seq = built_seq_i - KSC_SEQ_W'(KSC_SEQ_WINDOW + 1);
-  assign sweep_check = read_busy_q && read_source_q == SourceSweep;
-  assign sweep_elapsed = time_i - unpack_entry(index_rdata_i).desc.strobe_time;
-  assign sweep_expired = sweep_check && sweep_elapsed >= send_deadline_i;
   assign count_withdrawn = job_withdraw && job_nak_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_seq_q <= '0;
       new_ptr_q <= '0;
-      replayed_q <= '0;
-      copy_booked_q <= '0;
       live_q <= '0;
       built_seen_q <= '0;
       drops_q <= '0;
@@ -687,30 +525,14 @@ module ksc_tx_sched
     end else begin
       if (new_taken) begin
         decided_seq_q <= decided_seq_q + 1'b1;
-        new_ptr_q <= new_ptr_q + PTR_W'(entry_q[SourceNew].desc.length);
-      end
-
-      // The next number to be built is far outside the window, so its flags
-      // can be cleared in every cycle before the entry is written again
-      replayed_q[built_seq_i] <= 1'b0;
-      copy_booked_q[built_seq_i] <= 1'b0;
-      if (copy_pop) begin
-        copy_booked_q[copy_entry_seq_q] <= 1'b0;
-      end
-      if (nak_push) begin
-        replayed_q[nak_seq_i] <= 1'b1;
-        copy_booked_q[nak_seq_i] <= 1'b0;
-      end
-      if (copy_push) begin
-        replayed_q[copy_seq] <= 1'b1;
-        copy_booked_q[copy_seq] <= 1'b1;
+        new_ptr_q <= new_ptr_q + PTR_W'(entry_desc[SOURCE_NEW].length);
       end
 
       // Live flags. The flag of a newly assigned number is set last, so it
       // wins over a sweep that read the entry before it was written.
       live_q[retired_seq] <= 1'b0;
       if (sweep_expired) begin
-        live_q[sweep_read_seq_q] <= 1'b0;
+        live_q[sweep_seq] <= 1'b0;
       end
       if (count_drop) begin
         live_q[decided_seq_q] <= 1'b0;
@@ -759,18 +581,15 @@ module ksc_tx_sched
 
   logic unused;
   assign unused = ^{
-    nak_count,
-    intact[SourceNew],
+    intact[SOURCE_NEW],
     start_count,
     sending_entry_q.start,
-    deadline_ok[SourceNak],
-    deadline_ok[SourceCopy],
-    start_ok[SourceNew]
+    deadline_ok[SOURCE_NAK],
+    deadline_ok[SOURCE_COPY],
+    start_ok[SOURCE_NEW]
   };
 
   // Assertions
-  `KSC_ASSERT_KNOWN(NakValidKnown, nak_valid_i)
-  `KSC_ASSERT(NakSeqKnown, nak_valid_i |-> !$isunknown(nak_seq_i))
   `KSC_ASSERT(JobHeld, job_valid_o && !job_ready_i && !job_withdraw |=> job_valid_o && $stable
                        (job_header_o))
   `KSC_ASSERT(WithdrawOnlyReplays, job_withdraw |-> job_header_q.replay)
@@ -778,30 +597,16 @@ module ksc_tx_sched
   `KSC_ASSERT(OriginalsInOrder, original_started |-> start_head.seq == start_seq_q)
   `KSC_ASSERT(OneOriginalOnLanes, original_started && sending_q |-> original_ended)
   `KSC_ASSERT(StartedBeforeDecided, decided_seq_q - start_seq_q <= KSC_SEQ_W'(StartDepth + 1))
-  `KSC_ASSERT(NakNeedsSentLive, nak_push |-> live_q[nak_seq_i] && nak_sent)
   `KSC_ASSERT(AckTakenOnlyWhenValid, ack_ready_o |-> ack_valid_i)
   `KSC_ASSERT(UnsentBelowWindow, unsent <= SeqWindow)
-  `KSC_ASSERT(OneReplayPerNak, nak_push |-> !replayed_q[nak_seq_i] || copy_booked_q[nak_seq_i])
-  `KSC_ASSERT(BookedIsReplayed, nak_valid_i && copy_booked_q[nak_seq_i] |-> replayed_q[nak_seq_i])
-  `KSC_ASSERT(CopyTakenOnlyBooked,
-              consume[SourceCopy] && take_job |-> copy_booked_q[copy_entry_seq_q])
-  `KSC_ASSERT(NakNotWithTakenCopy, !(nak_push && copy_taking && copy_entry_seq_q == nak_seq_i))
-  `KSC_ASSERT(CopyCountBound, copy_count_q <= CopyCountW'(CopyDepth))
-  `KSC_ASSERT(NakCopyExclusive, !(nak_push && copy_push && nak_seq_i == copy_seq))
-  `KSC_ASSERT(PrefetchMatchesHead,
-              entry_valid_q[SourceNak] |-> nak_pending && nak_entry_seq_q == nak_head)
+  `KSC_ASSERT(CopyTakenOnlyBooked, consume[SOURCE_COPY] && take_job |-> copy_entry_booked)
   `KSC_ASSERT(OneDecisionPerCycle, $onehot0({consume, ack_ready_o, send_status}))
   `KSC_COVER(StatusAfterIdle, status_idle)
   `KSC_COVER(DropSent, count_drop)
-  `KSC_COVER(NakReplay, consume[SourceNak] && take_job)
-  `KSC_COVER(CopyBooked, copy_push)
-  `KSC_COVER(CopySent, consume[SourceCopy] && take_job)
-  `KSC_COVER(NakTakesBookedCopy, nak_push && copy_booked_q[nak_seq_i])
-  `KSC_COVER(CopyStackFull, copy_push && !copy_pop && copy_count_q == CopyCountW'(CopyDepth))
-  `KSC_COVER(CopyEntryStale, consume[SourceCopy] && !copy_fresh)
+  `KSC_COVER(NakReplay, consume[SOURCE_NAK] && take_job)
+  `KSC_COVER(CopySent, consume[SOURCE_COPY] && take_job)
+  `KSC_COVER(CopyEntryStale, consume[SOURCE_COPY] && !copy_fresh)
   `KSC_COVER(ReplayWithdrawn, job_withdraw)
-  `KSC_COVER(DeadlineSwept, sweep_expired && live_q[sweep_read_seq_q])
-  `KSC_COVER(NakBeforeStart, nak_valid_i && live_q[nak_seq_i] && !nak_sent)
-  `KSC_COVER(NakIgnored, nak_reject)
+  `KSC_COVER(DeadlineSwept, sweep_expired && live_q[sweep_seq])
 
 endmodule

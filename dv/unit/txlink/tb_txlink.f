@@ -7,6 +7,9 @@ rtl/common/ksc_ram_1r1w.sv
 rtl/common/ksc_lane_align.sv
 rtl/tx/ksc_tx_regs.sv
 rtl/tx/ksc_tx_return.sv
+rtl/tx/ksc_tx_sched_pkg.sv
+rtl/tx/ksc_tx_sched_queue.sv
+rtl/tx/ksc_tx_sched_prefetch.sv
 rtl/tx/ksc_tx_sched.sv
 rtl/tx/ksc_tx_emit.sv
 rtl/tx/ksc_tx_framer.sv

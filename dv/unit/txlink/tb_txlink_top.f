@@ -16,6 +16,9 @@ rtl/tx/ksc_tx_coder_emit.sv
 rtl/tx/ksc_tx_coder.sv
 rtl/tx/ksc_tx_regs.sv
 rtl/tx/ksc_tx_return.sv
+rtl/tx/ksc_tx_sched_pkg.sv
+rtl/tx/ksc_tx_sched_queue.sv
+rtl/tx/ksc_tx_sched_prefetch.sv
 rtl/tx/ksc_tx_sched.sv
 rtl/tx/ksc_tx_emit.sv
 rtl/tx/ksc_tx_framer.sv
