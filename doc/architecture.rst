@@ -40,7 +40,7 @@ The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the
 
 The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. A 10-word gate holds a segment's words until its last word is in and then passes them on consecutive cycles, so the framer can start a segment on the lanes as soon as its first word is stored (cut-through) without ever running dry. Erased rounds become zero-length ERASURE segments with their cause.
 
-The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
+The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. It has two parts of its own: ``ksc_tx_sched_queue`` holds the NAK queue, the copy stack and the replayed and booked flags of the index, and ``ksc_tx_sched_prefetch`` keeps one prefetched index entry for each of the NAK head, the next new segment and the copy head, and sweeps the index for passed deadlines in the read cycles those leave free. The decision, the job register, the live flags and the tracking of originals on the lanes stay in ``ksc_tx_sched``. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
 
 The **lane transmitter** (``ksc_tx_lane``) inserts the 4-byte markers at every 256-word block on both lanes, stripes bytes over two lanes or sends them all on one, fills idle cycles with ``0xFF`` and changes the lane mask only at a block start. The **return lane** (``ksc_tx_return``) aligns the return lane and parses NAK, WRITE and LANE messages. The **registers** (``ksc_tx_regs``) apply WRITE messages, keep two configuration versions with the switch round, and queue the acknowledgements.
 
