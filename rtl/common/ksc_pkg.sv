@@ -519,7 +519,8 @@ package ksc_pkg;
   localparam int unsigned KSC_IRQ_FWD_FAIL = 4;
   localparam int unsigned KSC_IRQ_CONFIG_ERROR = 5;
   localparam int unsigned KSC_IRQ_NUMBERING = 6;
-  localparam int unsigned KSC_IRQ_W = 7;
+  localparam int unsigned KSC_IRQ_WORD_DROP = 7;
+  localparam int unsigned KSC_IRQ_W = 8;
 
   // Per-link counters, in register order
   typedef enum logic [3:0] {
@@ -548,10 +549,11 @@ package ksc_pkg;
     PCNT_LATE         = 3'd2,
     PCNT_ERASURES     = 3'd3,
     PCNT_DELIVERED    = 3'd4,
-    PCNT_BUDGET       = 3'd5
+    PCNT_BUDGET       = 3'd5,
+    PCNT_WORD_DROP    = 3'd6
   } ksc_port_counter_e;
 
-  localparam int unsigned KSC_PORT_COUNTERS = 6;
+  localparam int unsigned KSC_PORT_COUNTERS = 7;
 
   // ---------------------------------------------------------------------------
   // Helpers for constant use

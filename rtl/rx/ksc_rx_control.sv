@@ -401,6 +401,11 @@ module ksc_rx_control
   logic [ LaneBits-1:0] lane_up_q;
   logic [KSC_IRQ_W-1:0] irq_event;
   logic [KSC_IRQ_W-1:0] irq_clear;
+  logic [NUM_PORTS-1:0] word_drop;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_word_drop
+    assign word_drop[p] = port_count_i[p][PCNT_WORD_DROP];
+  end
 
   always_comb begin
     irq_event = '0;
@@ -411,6 +416,7 @@ module ksc_rx_control
     irq_event[KSC_IRQ_FWD_FAIL] = |fwd_fail;
     irq_event[KSC_IRQ_CONFIG_ERROR] = commit_refuse;
     irq_event[KSC_IRQ_NUMBERING] = |numbering_i;
+    irq_event[KSC_IRQ_WORD_DROP] = |word_drop;
   end
 
   assign irq_clear = (write && target_q == TARGET_IRQ_STATUS) ? pwdata_i[KSC_IRQ_W-1:0] : '0;

@@ -169,6 +169,7 @@ module ksc_rx_release
   // Port
   logic delivered;
   logic late_sent;
+  logic word_drop;
 
   ksc_rx_release_port #(
       .ITEM_DEPTH(ItemDepth)
@@ -196,6 +197,7 @@ module ksc_rx_release
       .drop_o         (port_drop),
       .delivered_o    (delivered),
       .late_o         (late_sent),
+      .word_drop_o    (word_drop),
       .fault_o        (fault)
   );
 
@@ -225,6 +227,7 @@ module ksc_rx_release
     count_o[PCNT_ERASURES] = erasure;
     count_o[PCNT_DELIVERED] = delivered;
     count_o[PCNT_BUDGET] = budget;
+    count_o[PCNT_WORD_DROP] = word_drop;
   end
 
   assign fault_o = fault;

@@ -36,6 +36,7 @@ module ksc_rx_release_port
     output logic                                drop_o,
     output logic                                delivered_o,
     output logic                                late_o,
+    output logic                                word_drop_o,
     output logic                                fault_o
 );
 
@@ -87,6 +88,7 @@ module ksc_rx_release_port
   logic word_ready;
   logic word_pop;
   logic word_push;
+  logic word_lost;
   ksc_release_word_t word_now;
   logic [KSC_ROUND_W-1:0] word_round_now;
 
@@ -203,7 +205,7 @@ module ksc_rx_release_port
   end
 
   // Word queue. A word that finds the queue full pushes the oldest one out,
-  // which takes a stall of more than four periods.
+  // which takes a stall of more than four periods, and the loss is counted.
   assign word_pop  = load && word_waiting;
   assign word_push = word_due_i && !(load && !word_waiting);
 
@@ -211,6 +213,7 @@ module ksc_rx_release_port
     word_d = word_q;
     word_round_d = word_round_q;
     word_count_d = word_count_q;
+    word_lost = 1'b0;
     if (word_pop) begin
       for (int unsigned i = 0; i + 1 < WordDepth; i++) begin
         word_d[i] = word_q[i+1];
@@ -220,6 +223,7 @@ module ksc_rx_release_port
     end
     if (word_push) begin
       if (word_count_d == WordCountW'(WordDepth)) begin
+        word_lost = 1'b1;
         for (int unsigned i = 0; i + 1 < WordDepth; i++) begin
           word_d[i] = word_d[i+1];
           word_round_d[i] = word_round_d[i+1];
@@ -232,15 +236,21 @@ module ksc_rx_release_port
     end
   end
 
+  // The lost word is counted a cycle later to keep the counter off the
+  // word path
+  logic word_lost_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q <= '0;
       word_round_q <= '0;
       word_count_q <= '0;
+      word_lost_q <= 1'b0;
     end else begin
       word_q <= word_d;
       word_round_q <= word_round_d;
       word_count_q <= word_count_d;
+      word_lost_q <= word_lost;
     end
   end
 
@@ -258,6 +268,7 @@ module ksc_rx_release_port
   assign delivered_o = taken && tlast_q &&
       (tuser_q.kind == BEAT_PATCH || tuser_q.kind == BEAT_DEFECT || tuser_q.kind == BEAT_BITMAP);
   assign drop_o = discard && head.last;
+  assign word_drop_o = word_lost_q;
 
   logic unused;
 
@@ -276,5 +287,6 @@ module ksc_rx_release_port
       (head_valid && head.kind == ITEM_DEFECT && !head.last) |-> (head_cell.records == 3'd4))
   `KSC_ASSERT(WordPendingOnlyWhenHeld, word_waiting |-> tvalid_q)
   `KSC_ASSERT(WordQueueInRange, word_count_q <= WordCountW'(WordDepth))
+  `KSC_ASSERT(WordLostOnlyWhenFull, word_lost |-> (word_count_q == WordCountW'(WordDepth)))
 
 endmodule
