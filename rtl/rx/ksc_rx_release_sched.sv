@@ -705,4 +705,28 @@ module ksc_rx_release_sched
   `KSC_ASSERT(SchedulerNotInOpenedSlot,
               strobe_i |-> !((state_q != SCHED_IDLE) && (sched_rs_q == round_i[RsW-1:0])))
 
+`ifndef SYNTHESIS
+  // A round cut for a stall must hold no list once its window is over. The
+  // 40-cycle lead is only argued from the pipeline, and a port discard holds
+  // a drop back, so we check it in every run.
+  logic cut_seen_q;
+  logic [RsW-1:0] cut_rs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_seen_q <= 1'b0;
+      cut_rs_q   <= '0;
+    end else if (drop_event) begin
+      cut_seen_q <= 1'b0;
+    end else if (stall_cut_q) begin
+      cut_seen_q <= 1'b1;
+      cut_rs_q   <= live_round_q[RsW-1:0];
+    end
+  end
+
+  `KSC_ASSERT(
+      StalledRoundFreed,
+      (drop_event && cut_seen_q) |=> ((&list_empty_i[cut_rs_q*KSC_SLOTS+:KSC_SLOTS]) && (drop_pending_q[cut_rs_q*KSC_SLOTS+:KSC_SLOTS] == '0)))
+`endif
+
 endmodule

@@ -426,4 +426,75 @@ module ksc_rx_top
     `KSC_ASSERT(CellLinkMatches, voq_cell_valid[l] |-> voq_cell[l].tag.link == KSC_LINK_W'(l))
   end
 
+`ifndef SYNTHESIS
+  // Own round of every cell. A cell carries only its round slot, so we take
+  // its full round when reconstruction enqueues it, as the latest round with
+  // that slot (reconstruction enqueues only for the current round and the
+  // three before it), and follow it to the port in its (link, port) queue,
+  // which keeps its order. Each cell taken by a release store must then find its
+  // round slot holding its own round, which fails if it arrived after the
+  // slot opened for a round four later.
+  localparam int unsigned RsW = KSC_ROUND_SLOT_W;
+
+  logic [NUM_LINKS-1:0] shadow_enq_valid;
+  logic [NUM_LINKS-1:0][KSC_PORT_W-1:0] shadow_enq_port;
+  logic [NUM_LINKS-1:0][RsW-1:0] shadow_enq_slot;
+  logic [KSC_ROUND_W-1:0] shadow_queue[NUM_LINKS][NUM_PORTS][$];
+  logic [NUM_PORTS-1:0] own_valid_q;
+  logic [NUM_PORTS-1:0] own_known_q;
+  logic [NUM_PORTS-1:0][RsW-1:0] own_slot_q;
+  logic [NUM_PORTS-1:0][KSC_ROUND_W-1:0] own_round_q;
+
+  for (genvar l = 0; l < NUM_LINKS; l++) begin : gen_shadow_taps
+    assign shadow_enq_valid[l] = gen_link[l].enq_valid;
+    assign shadow_enq_port[l]  = gen_link[l].enq_port;
+    assign shadow_enq_slot[l]  = gen_link[l].enq_cell.tag.round_slot;
+  end
+
+  function automatic logic [KSC_ROUND_W-1:0] latest_round(input logic [KSC_ROUND_W-1:0] current,
+                                                          input logic [RsW-1:0] slot);
+    logic [RsW-1:0] back;
+    back = current[RsW-1:0] - slot;
+    return current - KSC_ROUND_W'(back);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          shadow_queue[l][o].delete();
+        end
+      end
+      own_valid_q <= '0;
+      own_known_q <= '0;
+      own_slot_q  <= '0;
+      own_round_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (shadow_enq_valid[l]) begin
+          shadow_queue[l][shadow_enq_port[l]].push_back(latest_round(round, shadow_enq_slot[l]));
+        end
+      end
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        own_valid_q[o] <= out_valid[o];
+        own_known_q[o] <= 1'b0;
+        if (out_valid[o]) begin
+          own_slot_q[o] <= out_cell[o].tag.round_slot;
+          if (shadow_queue[out_cell[o].tag.link][o].size() != 0) begin
+            own_known_q[o] <= 1'b1;
+            own_round_q[o] <= shadow_queue[out_cell[o].tag.link][o].pop_front();
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_own_round_checks
+    `KSC_ASSERT(CellFromReconstruction, own_valid_q[o] |-> own_known_q[o])
+    `KSC_ASSERT(CellInOwnRound,
+                (own_valid_q[o] && own_known_q[o]) |->
+                gen_port[o].u_release.slot_round[own_slot_q[o]] == own_round_q[o])
+  end
+`endif
+
 endmodule
