@@ -4,8 +4,8 @@
 // read out of the cell store in slot order. A round stays live until the
 // next release word falls due or P cycles have passed, and what it has not
 // sent by then is dropped and its lists freed, one list per cycle. If the
-// decoder stalled while the round was live, its unsent lists are dropped
-// earlier, so they are all free before the round slot opens again.
+// decoder stalls while the round is live, its unsent lists are dropped from
+// 40 cycles before the window ends, so they are free before the slot reopens.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_sched
@@ -64,9 +64,9 @@ module ksc_rx_release_sched
   localparam logic [KSC_CYCLE_W-1:0] CutLead = KSC_CYCLE_W'(KSC_CUTOFF_CYCLES + 1);
   localparam logic [KSC_CYCLE_W-1:0] WordLead = KSC_CYCLE_W'(2);
   localparam logic [KSC_SLOT_W-1:0] LastSlot = KSC_SLOT_W'(KSC_SLOTS - 1);
-  // A stalled round is cut this many cycles before its window ends. Sixteen
-  // drops, sixteen walk frees ahead of them in the pick and the pick pipeline
-  // fit in this time.
+  // A stalled round is cut this many cycles before its window ends, or at a
+  // later stall. Sixteen drops, sixteen walk frees ahead of them in the pick
+  // and the pick pipeline fit in this time.
   localparam logic [KSC_PERIOD_W-1:0] StallCutLead = KSC_PERIOD_W'(KSC_STALL_CUT_LEAD);
 
   // Round signed distance a - b
@@ -381,7 +381,9 @@ module ksc_rx_release_sched
   assign window_end = live_q && (window_q == KSC_PERIOD_W'(1));
   assign drop_event = live_q && (word_event || window_end);
 
-  // Stall cut, registered to keep it off the scheduler's abort path
+  // Stall cut, registered to keep it off the scheduler's abort path. A stall
+  // after the 40-cycle point cuts at once, because a round that fills its
+  // budget has beats until T(r + 1), and with L = 3P its slot reopens then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stalled_q   <= 1'b0;
@@ -392,7 +394,7 @@ module ksc_rx_release_sched
       end else if (live_q && stall_i) begin
         stalled_q <= 1'b1;
       end
-      stall_cut_q <= live_q && !word_event && stalled_q && (window_q == StallCutLead + 1'b1);
+      stall_cut_q <= live_q && !drop_event && stalled_q && (window_q <= StallCutLead + 1'b1);
     end
   end
 
