@@ -93,8 +93,9 @@
 #define KSC_RX_IRQ_FWD_FAIL_SHIFT       4
 #define KSC_RX_IRQ_CONFIG_ERROR_SHIFT   5
 #define KSC_RX_IRQ_NUMBERING_SHIFT      6
-#define KSC_RX_IRQ_WIDTH                7
-#define KSC_RX_IRQ_MASK                 0x0000007Fu
+#define KSC_RX_IRQ_WORD_DROP_SHIFT      7
+#define KSC_RX_IRQ_WIDTH                8
+#define KSC_RX_IRQ_MASK                 0x000000FFu
 #define KSC_RX_IRQ_STATUS_RESET         0x00000000u
 #define KSC_RX_IRQ_ENABLE_RESET         0x00000000u
 
@@ -241,7 +242,8 @@
 #define KSC_RX_PCNT_ERASURES     3
 #define KSC_RX_PCNT_DELIVERED    4
 #define KSC_RX_PCNT_BUDGET       5
-#define KSC_RX_PORT_COUNTERS     6
+#define KSC_RX_PCNT_WORD_DROP    6
+#define KSC_RX_PORT_COUNTERS     7
 
 /* ------------------------------------------------------------------------- */
 /* Transmit build: registers written through FWD_DATA and FWD_ADDR            */
