@@ -136,6 +136,7 @@ module tb_regs_header;
     expect_value("KSC_RX_IRQ_FWD_FAIL_SHIFT", KSC_IRQ_FWD_FAIL);
     expect_value("KSC_RX_IRQ_CONFIG_ERROR_SHIFT", KSC_IRQ_CONFIG_ERROR);
     expect_value("KSC_RX_IRQ_NUMBERING_SHIFT", KSC_IRQ_NUMBERING);
+    expect_value("KSC_RX_IRQ_WORD_DROP_SHIFT", KSC_IRQ_WORD_DROP);
     expect_value("KSC_RX_IRQ_WIDTH", KSC_IRQ_W);
     expect_value("KSC_RX_IRQ_MASK", field_mask(0, KSC_IRQ_W));
     expect_value("KSC_RX_IRQ_STATUS_RESET", 0);

@@ -390,7 +390,7 @@ module tb_rx_control;
     read_reg(12'(32'h100 + 64 * NUM_LINKS), value, 1'b1);
     read_reg(12'(32'h400 + 16 * NUM_LINKS), value, 1'b1);
     read_reg(12'h838, value, 1'b1);
-    read_reg(12'hC18, value, 1'b1);
+    read_reg(12'(32'hC00 + 4 * KSC_PORT_COUNTERS), value, 1'b1);
     read_reg(12'(32'h800 + 64 * NUM_LINKS), value, 1'b1);
     read_reg(12'(32'hC00 + 32 * NUM_PORTS), value, 1'b1);
     read_reg(12'hFFC, value, 1'b1);
@@ -788,6 +788,20 @@ module tb_rx_control;
     expect_reg(KSC_REG_IRQ_STATUS, 32'h08, '1);
     tb_check(irq == 1'b1, "irq after set-wins");
     write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
+    // A lost release word on the last port, one cycle long. The counter
+    // driver zeroes port_count on every falling edge, so the pulse is set
+    // just after one.
+    write_reg(KSC_REG_IRQ_ENABLE, 32'(1) << KSC_IRQ_WORD_DROP, 1'b0);
+    tb_check(irq == 1'b0, "no irq before a lost word");
+    @(negedge clk);
+    #0.1 port_count[NUM_PORTS-1][PCNT_WORD_DROP] = 1'b1;
+    @(negedge clk);
+    idle(2);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'(1) << KSC_IRQ_WORD_DROP, '1);
+    tb_check(irq == 1'b1, "irq after a lost word");
+    write_reg(KSC_REG_IRQ_STATUS, 32'(1) << KSC_IRQ_WORD_DROP, 1'b0);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'd0, '1);
+    tb_check(irq == 1'b0, "irq cleared");
     write_reg(KSC_REG_IRQ_ENABLE, 32'h0, 1'b0);
   endtask
 
