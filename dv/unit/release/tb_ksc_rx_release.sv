@@ -77,6 +77,7 @@ module tb_ksc_rx_release;
   int gen_rounds;
   int end_round;
   bit stall_allowed;
+  int words_lost_expected;
 
   bit slot_on[KSC_SLOTS];
   int slot_link[KSC_SLOTS];
@@ -857,6 +858,22 @@ module tb_ksc_rx_release;
         // Slot 12: an erasure on time
         send_status(round_number, 12, random_erasure(), ts + 50);
       end
+      "stall_late": begin
+        // Every fourth round fills its budget of P - 1 beats exactly (twelve
+        // slots of 29 beats and slot 12 with 11), so its beats run until
+        // T(r + 1). The rounds between carry nothing, which leaves the store
+        // to the heavy one.
+        longint at;
+        at = ts + 4;
+        if (index % 4 == 0) begin
+          for (int slot = 0; slot < KSC_SLOTS; slot++) begin
+            int defects;
+            defects = (slot == 12) ? 20 : 56;
+            send_data(round_number, slot, defects, 1'b0, at, 1);
+            at += data_cells(slot, defects);
+          end
+        end
+      end
       "budget": begin
         longint at;
         at = ts + 4;
@@ -911,7 +928,7 @@ module tb_ksc_rx_release;
           end
         end
       end
-      "stall": begin
+      "stall", "stall_words": begin
         for (int slot = 0; slot < 6; slot++) begin
           send_data(round_number, slot, $urandom_range(40, 10), 1'b0, ts + 4 + 12 * slot, 1);
         end
@@ -979,6 +996,7 @@ module tb_ksc_rx_release;
     start_round = 0;
     gen_rounds = 12;
     stall_allowed = 1'b0;
+    words_lost_expected = 0;
     foreach (slot_on[s]) begin
       slot_on[s] = 1'b0;
       slot_link[s] = 0;
@@ -1014,6 +1032,16 @@ module tb_ksc_rx_release;
         map_slot(5, 5, 5, 3, 1'b0);
         map_slot(12, 6, 7, 12, 1'b0);
       end
+      "stall_late": begin
+        // Full budgets with the slot opening again at T(r + 1), so a short
+        // stall after the 40-cycle point leaves lists for the drop at T(r + 1)
+        period = 360;
+        latency = 3 * period;
+        stall_allowed = 1'b1;
+        for (int s = 0; s < KSC_SLOTS; s++) begin
+          map_slot(s, s % 8, s, 12, 1'b0);
+        end
+      end
       "budget": begin
         period  = 360;
         latency = 300;
@@ -1047,7 +1075,7 @@ module tb_ksc_rx_release;
           map_slot(s, s % 8, s, 12, 1'b1);
         end
       end
-      "stall": begin
+      "stall", "stall_words": begin
         latency = 250;
         gen_rounds = 14;
         stall_allowed = 1'b1;
@@ -1110,6 +1138,29 @@ module tb_ksc_rx_release;
       stall_from.push_back(first + 3 * period - 160);
       stall_to.push_back(first + 5 * period + 320);
     end
+    if (scenario == "stall_late") begin
+      longint first;
+      first = ts_of[start_round] + latency;
+      // Low from 39 to 15 cycles before the end of heavy round s + 4, and
+      // for three cycles 20 cycles before the end of round s + 8
+      stall_from.push_back(first + 5 * period - 39);
+      stall_to.push_back(first + 5 * period - 15);
+      stall_from.push_back(first + 9 * period - 20);
+      stall_to.push_back(first + 9 * period - 17);
+    end
+    if (scenario == "stall_words") begin
+      longint first;
+      longint held_due;
+      int held_words;
+      first = ts_of[start_round] + latency;
+      // A beat of round s + 3 is held from the cycle after its word, and
+      // every later word due before the stall ends has to wait
+      held_due = first + 3 * period;
+      stall_from.push_back(held_due + 1);
+      stall_to.push_back(held_due + 6 * period + 200);
+      held_words = int'((stall_to[0] - 1 - held_due) / period);
+      words_lost_expected = (held_words > WordDepth) ? held_words - WordDepth : 0;
+    end
     if (scenario == "stall_store") begin
       longint first;
       first = ts_of[start_round] + latency;
@@ -1131,8 +1182,13 @@ module tb_ksc_rx_release;
     if (pending) begin
       fail("a release word was still waiting at the end");
     end
-    if (words_superseded != 0) begin
-      fail($sformatf("%0d release words pushed out while waiting", words_superseded));
+    if (words_superseded != words_lost_expected) begin
+      fail($sformatf("%0d release words pushed out while waiting, %0d expected from the stall",
+                     words_superseded, words_lost_expected));
+    end
+    if (counted[PCNT_WORD_DROP] != words_lost_expected) begin
+      fail($sformatf("WORD_DROP %0d, %0d expected from the stall", counted[PCNT_WORD_DROP],
+                     words_lost_expected));
     end
     if (live_beats.size() != 0 && !stall_allowed) begin
       fail($sformatf("round %0d left %0d beats unsent", live_round, live_beats.size()));
@@ -1201,9 +1257,10 @@ module tb_ksc_rx_release;
     $display("  cells in their slot's opening cycle %0d, late beats %0d", opening_cells,
              late_beats);
     $display(
-        "  counters: FAULT_CYCLES %0d STALL_DROPS %0d LATE %0d ERASURES %0d DELIVERED %0d BUDGET %0d",
+        "  counters: FAULT_CYCLES %0d STALL_DROPS %0d LATE %0d ERASURES %0d DELIVERED %0d BUDGET %0d WORD_DROP %0d",
         counted[PCNT_FAULT_CYCLES], counted[PCNT_STALL_DROPS], counted[PCNT_LATE],
-        counted[PCNT_ERASURES], counted[PCNT_DELIVERED], counted[PCNT_BUDGET]);
+        counted[PCNT_ERASURES], counted[PCNT_DELIVERED], counted[PCNT_BUDGET],
+        counted[PCNT_WORD_DROP]);
     foreach (near_cases[c]) begin
       $display("  final drive_cell at cut-off %0d with %0d cells: %0d rounds", c / 100 - 2,
                c % 100, near_cases[c]);
