@@ -597,9 +597,9 @@ Data that reaches the release store after its cut-off is freed, and a late beat 
 Decoder stalls
 ~~~~~~~~~~~~~~
 
-A decoder must accept every beat when it comes. When it holds ``TREADY`` low, the port keeps the beat it presents (AXI4-Stream rules), counts fault cycles (``PCNT_FAULT_CYCLES``) and raises ``IRQ_DECODER_FAULT``. Release words that fall due during a stall wait behind the held beat and are presented one after another, in round order, as soon as it is taken. Up to four words can wait. A fifth pushes the oldest waiting word out, which takes a stall of more than four periods.
+A decoder must accept every beat when it comes. When it holds ``TREADY`` low, the port keeps the beat it presents (AXI4-Stream rules), counts fault cycles (``PCNT_FAULT_CYCLES``) and raises ``IRQ_DECODER_FAULT``. Release words that fall due during a stall wait behind the held beat and are presented one after another, in round order, as soon as it is taken. Up to four words can wait. A fifth pushes the oldest waiting word out, which takes a stall of more than four periods. Each word lost this way is counted (``PCNT_WORD_DROP``) one cycle later and raises ``IRQ_WORD_DROP``. For example, a beat held from just after T(r) until T(r) + 6P + 200 keeps the words of rounds r + 1 to r + 6 waiting, so the words of rounds r + 1 and r + 2 are lost, the count rises by 2, and the words of rounds r + 3 to r + 6 are presented one after another when the beat is taken.
 
-Round r's data can go out from its release word until round r + 1's word falls due at T(r + 1) = T(r) + P. Every patch round of round r that has not been sent by then is dropped, freed and counted (``PCNT_STALL_DROPS``), and its beats that are already queued for the port are discarded. If the decoder held ``TREADY`` low at any time after round r's word fell due, the patch rounds of round r that are still in the release store 40 cycles before T(r + 1) are dropped at that point instead. This leaves time to free all 16 lists one per cycle, so round r's data is freed by T(r) + P at the latest and its round slot is empty when it opens again. A group that is cut ends without ``TLAST``. A stalled decoder therefore never holds a round slot, and the other ports keep their exact cycles.
+Round r's data can go out from its release word until round r + 1's word falls due at T(r + 1) = T(r) + P. Every patch round of round r that has not been sent by then is dropped, freed and counted (``PCNT_STALL_DROPS``), and its beats that are already queued for the port are discarded. If the decoder held ``TREADY`` low at any time after round r's word fell due, the patch rounds of round r that are still in the release store 40 cycles before T(r + 1) are dropped at that point instead, and a stall that starts after that point drops them one cycle after its first stall cycle. The 40-cycle lead leaves time to free all 16 lists one per cycle. A later cut has fewer cycles but also fewer lists, because the budget keeps the beats still to send within the cycles that remain. Round r's data is thus freed by T(r) + P at the latest and its round slot is empty when it opens again. This matters most at L = 3P, where round r + 4 takes the slot at T(r + 1) itself while a round that fills its budget sends beats until then. A group that is cut ends without ``TLAST``. A stalled decoder therefore never holds a round slot, and the other ports keep their exact cycles.
 
 The release store can still fill behind a stall, because a round is held until T(r) + P while later rounds arrive. Four rounds of one port must then fit in its 512 cells, or admission sends OVERFLOW and MISSING records for the rounds that arrive during the stall (see Receive datapath rules). For example, 16 bitmap patches at d = 25 on one port need 176 cells a round, and four such rounds need 704 cells.
 
@@ -675,7 +675,7 @@ Software takes the addresses, fields and reset values below, and those of the tr
    * - ``0x024``
      - IRQ_STATUS
      - W1C
-     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error
+     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error, [7] release word lost
      - 0
    * - ``0x028``
      - IRQ_ENABLE
@@ -835,6 +835,9 @@ Counters are 32 bits, start at 0 after reset and saturate. A write of any value 
    * - 5
      - BUDGET
      - patch rounds announced OVERFLOW for lack of port cycles
+   * - 6
+     - WORD_DROP
+     - release words pushed out of the port's word queue by a stall
 
 Where requests meet
 -------------------
