@@ -334,6 +334,8 @@ module ksc_rx_segment_parse
 
   logic end_fire;
   seg_end_t end_record;
+  logic first_fire;
+  seg_end_t first_record;
   logic header_bad;
   logic started;
   logic evicted;
@@ -344,6 +346,9 @@ module ksc_rx_segment_parse
   logic skip_take;
   logic tail_take;
   logic [2:0] tail_now;
+  logic span_close;
+  logic span_failed;
+  logic span_take;
   logic header_take;
   logic lead;
   logic other;
@@ -358,6 +363,8 @@ module ksc_rx_segment_parse
     lead_d = lead_q;
     end_fire = 1'b0;
     end_record = '0;
+    first_fire = 1'b0;
+    first_record = '0;
     header_bad = 1'b0;
     started = 1'b0;
     fresh_slot = '0;
@@ -369,6 +376,9 @@ module ksc_rx_segment_parse
     skip_take = 1'b0;
     tail_take = 1'b0;
     tail_now = tail_q;
+    span_close = 1'b0;
+    span_failed = 1'b0;
+    span_take = 1'b0;
     header_take = 1'b0;
     lead = lead_q;
     other = !lead_q;
@@ -413,7 +423,14 @@ module ksc_rx_segment_parse
         skip_take = 1'b0;
         tail_take = 1'b0;
         tail_now = tail_d;
+        span_close = 1'b0;
+        span_failed = 1'b0;
         header_take = 1'b0;
+        if (j == 1) begin
+          first_fire = end_fire;
+          first_record = end_record;
+          end_fire = 1'b0;
+        end
         if (tail_now != '0) begin
           tail_d = tail_now - 1'b1;
         end
@@ -446,6 +463,13 @@ module ksc_rx_segment_parse
           end
         end
 
+        // A parsed header's span ends here with no candidate left open. Whether
+        // a candidate ending on the same byte may start is known without the
+        // CRC-32, which only decides whether it stays active.
+        span_close = body_byte && done[lead] && !track_d[lead].search &&
+            (!track_d[other].active || done[other]);
+        span_failed = span_close && !pass[lead] && !(track_d[other].active && pass[other]);
+
         // Segment ends, the older tracker first
         if (body_byte) begin
           if (done[lead] && pass[lead]) begin
@@ -464,8 +488,8 @@ module ksc_rx_segment_parse
           end else if (done[lead] && !track_d[lead].search) begin
             // A header that passed its check but whose CRC-32 fails may show a
             // wrong length, so the search goes on from its second byte. An
-            // open candidate takes the lead, and otherwise a header that
-            // started in its last bytes is still taken.
+            // open candidate takes the lead, and otherwise a header that ends
+            // on its last byte or started in its last bytes is still taken.
             end_record = end_of(track_d[lead], lead, 1'b0);
             end_fire = 1'b1;
             track_d[lead].active = 1'b0;
@@ -578,6 +602,23 @@ module ksc_rx_segment_parse
           track_d[region].fits = region_fits[j][region];
           track_d[region].base = region_base[region];
           started = 1'b1;
+        end else if (search_hit[j] && span_close) begin
+          // A header ending on the last byte of a failed span. Its condition
+          // does not wait for the CRC-32, so it comes last in this chain, and
+          // only the active bit and the state take the CRC-32 result.
+          track_d[0] = fresh[j];
+          fresh_slot[0] = 1'b1;
+          track_d[0].active = span_failed;
+          track_d[0].search = 1'b1;
+          track_d[0].fits = region_fits[j][0];
+          track_d[0].base = region_base[0];
+          if (span_failed) begin
+            lead_d = 1'b0;
+            started = 1'b1;
+            span_take = 1'b1;
+            state_d = ParseBody;
+            tail_d = '0;
+          end
         end
       end
     end
@@ -601,13 +642,45 @@ module ksc_rx_segment_parse
     end
   end
 
-  // Segment end and its reservation, one cycle later. A segment ends at most
-  // once a cycle, and the next tracker starts two cycles after it at the
-  // earliest, when the pointer has moved.
+  // Segment end and its reservation, one cycle later. A parsed header that
+  // fails on the first byte of a cycle and the candidate beside it that passes
+  // on the second both end in that cycle. The candidate's end then goes out a
+  // cycle later, which is safe because its successor needs a five-byte header
+  // and four CRC bytes. The next tracker starts two cycles after the end it
+  // follows at the earliest, when the pointer has moved.
   logic end_valid_q;
   seg_end_t end_q;
   logic reserve_valid_q;
   logic [KSC_SEGBUF_INDEX_W-1:0] reserve_words_q;
+  logic late_valid_q;
+  seg_end_t late_q;
+  logic out_fire;
+  seg_end_t out_record;
+
+  always_comb begin
+    if (late_valid_q) begin
+      out_fire   = 1'b1;
+      out_record = late_q;
+    end else if (first_fire) begin
+      out_fire   = 1'b1;
+      out_record = first_record;
+    end else begin
+      out_fire   = end_fire;
+      out_record = end_record;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_q <= '0;
+    end else begin
+      late_valid_q <= first_fire && end_fire;
+      if (first_fire) begin
+        late_q <= end_record;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -616,12 +689,12 @@ module ksc_rx_segment_parse
       reserve_valid_q <= 1'b0;
       reserve_words_q <= '0;
     end else begin
-      end_valid_q <= end_fire;
-      reserve_valid_q <= end_fire && (end_record.words != '0);
-      if (end_fire) begin
-        end_q <= end_record;
-        reserve_words_q <= KSC_SEGBUF_INDEX_W'(end_record.words) +
-            (end_record.skip ? KSC_SEGBUF_INDEX_W'(RegionWords) : '0);
+      end_valid_q <= out_fire;
+      reserve_valid_q <= out_fire && (out_record.words != '0);
+      if (out_fire) begin
+        end_q <= out_record;
+        reserve_words_q <= KSC_SEGBUF_INDEX_W'(out_record.words) +
+            (out_record.skip ? KSC_SEGBUF_INDEX_W'(RegionWords) : '0);
       end
     end
   end
@@ -705,16 +778,19 @@ module ksc_rx_segment_parse
   `KSC_ASSERT(
       WritesApart,
       !(write_valid_o[0][0] && write_valid_o[1][0] && (write_addr_o[0][0] == write_addr_o[1][0])))
-  `KSC_ASSERT(SkipOnlyConfirmed, end_fire && end_record.skip |-> end_record.crc_ok)
+  `KSC_ASSERT(SkipOnlyConfirmed, out_fire && out_record.skip |-> out_record.crc_ok)
+  `KSC_ASSERT(LateEndAlone, late_valid_q |-> !first_fire && !end_fire && !started)
   `KSC_COVER(SearchCover, state_q == ParseSearch)
   `KSC_COVER(SearchTakeCover, (state_q == ParseSearch) && (state_d == ParseBody))
   `KSC_COVER(SkipCover, state_q == ParseSkip)
   `KSC_COVER(SecondCover, track_q[!lead_q].active)
   `KSC_COVER(TakeOverCover, dropped && track_d[lead_d].active)
   `KSC_COVER(EvictCover, evicted)
-  `KSC_COVER(SecondRegionCover, end_fire && end_record.skip)
+  `KSC_COVER(SecondRegionCover, out_fire && out_record.skip)
   `KSC_COVER(BesideParsedCover, track_q[1].active && !track_q[0].search && (lead_q == 1'b0))
   `KSC_COVER(TailTakeCover, (tail_q != '0) && started)
+  `KSC_COVER(SpanEndTakeCover, span_take)
+  `KSC_COVER(LateEndCover, late_valid_q)
   `KSC_COVER(LostCutCover, bytes_q.lost && track_q[lead_q].active)
   `KSC_COVER(RestartSearchCover,
              restart_armed_q && (state_q == ParseSearch) && (state_d == ParseBody))
