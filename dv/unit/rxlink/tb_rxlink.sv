@@ -21,6 +21,9 @@ module tb_rxlink;
   bit enable_test = 1'b0;
   int unsigned good_markers = 2;
   int unsigned bad_markers = 3;
+  // Idle bytes ahead of the length sweep, which move its segments to the other
+  // byte of the cycle on two lanes
+  int unsigned sweep_lead = 0;
 
   // Lane loss and relock: the lanes in use are lost from block outage_first on,
   // by PHY valid low until block valid_block or by bad_markers bad markers, and
@@ -84,8 +87,7 @@ module tb_rxlink;
     SendCut,
     SendHeaderAlias,
     SendLengthAlias,
-    SendLengthFar,
-    SendLengthFive
+    SendLengthLong
   } fate_e;
 
   class segment_c;
@@ -105,6 +107,11 @@ module tb_rxlink;
     bit of_lost;
     // Passes both checks but finds no room in the segment buffer
     bit buffer_lost;
+    // Bytes added to the length of a SendLengthLong header
+    int unsigned length_extra;
+    // A SendLengthLong segment whose span ends after the next segment, so
+    // that it is never framed
+    bit unseen;
 
     function automatic void header_bytes(ref byte unsigned bytes[$], input int unsigned number);
       logic [39:0] header;
@@ -191,14 +198,12 @@ module tb_rxlink;
       bytes[4] = bytes[4] ^ 8'h89;
       if (seg.payload.size() % 2 == 1) header_hits++;
     end
-    if (seg.fate == SendLengthFar || seg.fate == SendLengthFive) begin
-      // A header hit that passes its check with a length 32 bytes too long, so
-      // the next segment lies wholly inside the false span. The segment ends
-      // after the next one and is never seen. Five bytes too long, it ends on
-      // the last byte of the next header, with a bad CRC-32.
+    if (seg.fate == SendLengthLong) begin
+      // A header hit in several bits that still passes its check, with a
+      // length too long by length_extra bytes
       logic [39:0] header;
       for (int i = 0; i < 5; i++) header[8*(4-i)+:8] = bytes[i];
-      header[13:7] = header[13:7] + ((seg.fate == SendLengthFar) ? 7'd32 : 7'd5);
+      header[13:7] = header[13:7] + 7'(seg.length_extra);
       header[6:0]  = ref_crc7(header[39:7]);
       for (int i = 0; i < 5; i++) bytes[i] = header[8*(4-i)+:8];
     end
@@ -206,7 +211,7 @@ module tb_rxlink;
       stream.push_back(bytes[i]);
       boundary.push_back(i == 0);
     end
-    if (seg.fate != SendHeaderHit && seg.fate != SendLengthFar) begin
+    if (seg.fate != SendHeaderHit && !seg.unseen) begin
       event_kind.push_back(EventSegment);
       event_segment.push_back(seg);
     end
@@ -784,7 +789,9 @@ module tb_rxlink;
       send_originals(0, 9);
       pad_to_block_offset(40);
       seg = sparse_original(10, 20);
-      seg.fate = (directed == "search_length_far") ? SendLengthFar : SendLengthFive;
+      seg.fate = SendLengthLong;
+      seg.length_extra = (directed == "search_length_far") ? 32 : 5;
+      seg.unseen = (directed == "search_length_far");
       append_segment(seg);
       seg = sparse_original(11, 12);
       append_segment(seg);
@@ -798,6 +805,41 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = (directed == "search_length_far") ? 1 : 0;
       want_naks = '{10};
+    end else if (directed == "search_length_sweep") begin
+      // Headers of originals that pass their check with a length 1 to 32 bytes
+      // too long, each followed with no idle byte by a clean original of 21
+      // bytes on the lanes and then by its own retransmission. Up to 20 bytes
+      // too long the hit original ends first, as a CRC-32 failure with a
+      // record. From 21 bytes on the clean one ends first and the hit one is
+      // never framed, so its number is missing. Either way the clean one is
+      // delivered once and only the hit number is NAKed.
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      append_idle(sweep_lead);
+      want_deliveries = 10;
+      want_missing = 0;
+      want_naks.delete();
+      for (int unsigned extra = 1; extra <= 32; extra++) begin
+        int unsigned hit;
+        hit = 8 + 2 * extra;
+        seg = sparse_original(hit, 20);
+        seg.fate = SendLengthLong;
+        seg.length_extra = extra;
+        seg.unseen = (extra >= 21);
+        append_segment(seg);
+        seg = sparse_original(hit + 1, 12);
+        append_segment(seg);
+        append_idle(3);
+        send_copy(hit, SendClean, hit);
+        want_naks.push_back(hit);
+        if (extra >= 21) begin
+          want_deliveries += 2;
+          want_missing++;
+        end else begin
+          want_deliveries += 3;
+        end
+      end
+      want_duplicates = 0;
     end else if (directed == "search_beside_clean") begin
       // Three false candidates in the payload of a clean 10. The header of 10
       // was taken at its place, so none of them replaces it.
@@ -1139,7 +1181,7 @@ module tb_rxlink;
       seg = event_segment[e];
 
       // Header check good, CRC-32 fails: E never moves, no NAK of its own
-      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias, SendLengthFive}) begin
+      if (seg.fate inside {SendPayloadHit, SendCut, SendHeaderAlias, SendLengthAlias, SendLengthLong}) begin
         expect_count[LCNT_CRC_BAD]++;
         number = seg.shown_seq;
         if (seg.kind == 3 || restart_pending || !enabled) continue;
@@ -1689,6 +1731,7 @@ module tb_rxlink;
     if ($value$plusargs("offset0=%d", value)) offset[0] = value;
     if ($value$plusargs("offset1=%d", value)) offset[1] = value;
     if ($value$plusargs("ready=%d", value)) ready_percent = value;
+    if ($value$plusargs("sweep_lead=%d", value)) sweep_lead = value;
     errors = $test$plusargs("errors");
     restart_test = $test$plusargs("restart");
     if ($test$plusargs("budget_fail")) budget_fail_slots = 4'hF;
