@@ -104,11 +104,11 @@ A header taken at its expected place can also be false. A byte error equal to th
 
 * A candidate found while such a header is open is followed in the second tracker. A newer candidate replaces it there, and the header taken at its place is never replaced, so a clean segment can't be lost to false headers in its own payload.
 * If the header's CRC-32 passes, it is taken and the candidate is dropped. If the candidate's CRC-32 passes first, the candidate is taken and the header is dropped without a record.
-* If the header's CRC-32 fails, it goes to the window as a CRC-32 failure (its number is kept as the hint). An open candidate then goes on as the search. With none open, the checker expects the next header at the next byte, and a candidate whose header started in the last four bytes of the failed span is still taken.
+* If the header's CRC-32 fails, it goes to the window as a CRC-32 failure (its number is kept as the hint). An open candidate then goes on as the search. With none open, a candidate whose header ends on the last byte of the failed span, or started in its last four bytes, is still taken, and otherwise the checker expects the next header at the next byte.
 
-The real header of the next segment is then found wherever the false length ends: inside the span it is followed beside the false header, across the end of the span it is taken from the last four bytes, and past the end it is found at its place or by the search after a header-check failure. The one position left out is a header whose last byte is the last byte of the false span, which needs a length exactly five bytes too long. We left it out to keep the tail off the CRC-32 check of the byte in which the segment ends, which lies on the parser's slowest path. The bound beside a header taken at its place is one candidate, not two. A real header inside the span is lost if a further candidate starts after it while the false header is still open, or if it is not a candidate, for example a segment more than 15 numbers ahead of E.
+The real header of the next segment is then found wherever the false length ends: inside the span it is followed beside the false header, on the last byte of the span or across its end it is taken when the span ends, and past the end it is found at its place or by the search after a header-check failure. The bound beside a header taken at its place is one candidate, not two. A real header inside the span is lost if a further candidate starts after it while the false header is still open, or if it is not a candidate, for example a segment more than 15 numbers ahead of E.
 
-For example, take E = 10 and segment 10 of 29 bytes with 0x89 on its last header byte, so it shows a length one byte too long and ends on the first byte of segment 11's header. Its CRC-32 fails, 10 becomes the hint, and four bytes later the header of 11 ends and is taken. 11 opens the gap at 10, which becomes pending and is NAKed. No header-check failure is counted.
+For example, take E = 10 and segment 10 of 29 bytes with 0x89 on its last header byte, so it shows a length one byte too long and ends on the first byte of segment 11's header. Its CRC-32 fails, 10 becomes the hint, and four bytes later the header of 11 ends and is taken. 11 opens the gap at 10, which becomes pending and is NAKed. No header-check failure is counted. Had the length been five bytes too long, the span of 10 would end on the last header byte of 11, and 11 would be taken on that byte as 10 fails.
 
 When the lanes drop logical bytes (a lane going down, a lane pair falling out of step, or a block whose mask names a lane that is not streaming), the checker has lost its place. A segment that was cut ends at once as a CRC-32 failure, both candidates are dropped, and the checker waits for the next marker pointer, whatever was open. A marker without a pointer (``0x3FF``, or a marker that failed its check) starts a search there instead.
 
