@@ -6,6 +6,7 @@
 // cycles. While locked, block_start_o pulses with the decoded marker one cycle
 // after the marker's last word (marker_good_o clear if its check failed), and
 // valid_o with data_o then carries the 252 data words of the block.
+// lock_next_o is set while the next good marker will lock the lane, and
 // position_o is the block word index of the newest word in the history.
 `include "ksc_assert.svh"
 
@@ -26,6 +27,7 @@ module ksc_lane_align
     output ksc_marker_t       marker_o,
     output logic              marker_good_o,
     output logic              locked_o,
+    output logic              lock_next_o,
     output logic        [7:0] position_o
 );
 
@@ -218,6 +220,7 @@ module ksc_lane_align
   assign marker_o = marker_q;
   assign marker_good_o = marker_good_q;
   assign locked_o = (state_q == AlignLocked);
+  assign lock_next_o = (state_q == AlignVerify) && (good_count_q + 1'b1 >= good_needed);
   assign position_o = position_q;
 
   `KSC_ASSERT_KNOWN(InputsKnown, {phy_valid_i, bad_markers_i, good_markers_i, invalid_cycles_i})

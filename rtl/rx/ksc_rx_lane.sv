@@ -3,9 +3,10 @@
 // own and the other lane keeps at most its latest block start waiting there.
 // At a block start of the streaming lane we pair the two lanes if the other
 // one holds a block start that is at most 18 words old, or wait up to 18
-// cycles for it, and from then on both buffers are read in lockstep, so the
-// leading lane's buffer absorbs the skew. Each block's marker mask then picks
-// the bytes: both lanes (lane 0 first), or only the active one.
+// cycles for it while it is up or one good marker short of its lock, and from
+// then on both buffers are read in lockstep, so the leading lane's buffer
+// absorbs the skew. Each block's marker mask then picks the bytes: both lanes
+// (lane 0 first), or only the active one.
 `include "ksc_assert.svh"
 
 module ksc_rx_lane
@@ -47,6 +48,7 @@ module ksc_rx_lane
   ksc_marker_t [KSC_NUM_LANES-1:0] align_marker;
   logic [KSC_NUM_LANES-1:0] align_good;
   logic [KSC_NUM_LANES-1:0] lane_up;
+  logic [KSC_NUM_LANES-1:0] lock_next;
   logic [KSC_NUM_LANES-1:0][7:0] unused_position;
 
   for (genvar l = 0; l < KSC_NUM_LANES; l++) begin : gen_align
@@ -64,6 +66,7 @@ module ksc_rx_lane
         .marker_o        (align_marker[l]),
         .marker_good_o   (align_good[l]),
         .locked_o        (lane_up[l]),
+        .lock_next_o     (lock_next[l]),
         .position_o      (unused_position[l])
     );
   end
@@ -136,6 +139,7 @@ module ksc_rx_lane
   logic stream_lane;
   logic other_lane;
   logic other_usable;
+  logic other_locking;
   logic other_ready;
   logic pair_now;
   lane_entry_t marker_entry;
@@ -143,6 +147,8 @@ module ksc_rx_lane
   assign stream_lane = single_q;
   assign other_lane = !single_q;
   assign other_usable = lane_up[other_lane] && !failed_q[other_lane];
+  // A lane that relocks a few words behind this one is still worth the wait
+  assign other_locking = lock_next[other_lane];
   assign other_ready = head_valid[other_lane] && head[other_lane].block_start &&
       (count[other_lane] <= StaleCount);
 
@@ -229,7 +235,7 @@ module ksc_rx_lane
             paired_d = 1'b1;
             pop = '1;
             wait_d = '0;
-          end else if (other_usable && (wait_q < WaitMax) &&
+          end else if ((other_usable || other_locking) && (wait_q < WaitMax) &&
                        ((wait_q != '0) || (count[stream_lane] < WaitRoom))) begin
             wait_d = wait_q + 1'b1;
           end else begin
@@ -354,5 +360,6 @@ module ksc_rx_lane
   `KSC_ASSERT(PairedNeedsBothUp, paired_q |-> $past(lane_up == 2'b11))
   `KSC_COVER(PairedCover, paired_q && bytes_o.valid == 2'b11)
   `KSC_COVER(SkewCover, paired_q && count[0] > PtrW'(8))
+  `KSC_COVER(RelockWaitCover, !paired_q && other_locking && (wait_q != '0))
 
 endmodule

@@ -41,6 +41,7 @@ module ksc_tx_return
   ksc_marker_t align_marker;
   logic align_marker_good;
   logic align_locked;
+  logic align_lock_next;
   logic [KSC_BLOCK_W-1:0] align_position;
 
   ksc_lane_align u_align (
@@ -57,6 +58,7 @@ module ksc_tx_return
       .marker_o        (align_marker),
       .marker_good_o   (align_marker_good),
       .locked_o        (align_locked),
+      .lock_next_o     (align_lock_next),
       .position_o      (align_position)
   );
 
@@ -166,7 +168,8 @@ module ksc_tx_return
 
   // The marker fields and position are not needed on the return lane
   logic unused_align;
-  assign unused_align = ^{align_block_start, align_marker, align_marker_good, align_position};
+  assign unused_align = ^{align_block_start, align_marker, align_marker_good, align_lock_next,
+                          align_position};
 
   // Assertions
   `KSC_ASSERT_KNOWN(PhyValidKnown, ret_rx_valid_i)

@@ -56,6 +56,7 @@ module tb_rxlink_return;
   ksc_marker_t align_marker;
   logic align_good;
   logic align_locked;
+  logic align_lock_next;
   logic [7:0] align_position;
 
   always @(posedge clk) previous <= ret_data;
@@ -75,6 +76,7 @@ module tb_rxlink_return;
       .marker_o        (align_marker),
       .marker_good_o   (align_good),
       .locked_o        (align_locked),
+      .lock_next_o     (align_lock_next),
       .position_o      (align_position)
   );
 
