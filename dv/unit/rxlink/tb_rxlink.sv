@@ -37,6 +37,9 @@ module tb_rxlink;
   int unsigned outage_resume;
   int unsigned down_blocks = 3;
   int unsigned lost_originals = 3;
+  // Idle blocks from outage_resume on; with 0 after a marker outage, data
+  // resumes in the block whose markers lock the lanes again
+  int unsigned relock_idle = 1;
 
   // Mask change: lane 1 is lost and comes back while the return lane steers the
   // transmitter from two lanes to one and back
@@ -463,9 +466,9 @@ module tb_rxlink;
           made++;
         end
 
-        // Idle through the loss and the first block after it; the originals
+        // Idle through the loss and relock_idle blocks after it; the originals
         // sent meanwhile never arrive
-        append_idle((outage_resume + 1) * block_bytes - stream.size());
+        append_idle((outage_resume + relock_idle) * block_bytes - stream.size());
         repeat (lost_originals) begin
           seg = new_segment($urandom_range(0, 2), next_seq);
           next_seq = (next_seq + 1) % 128;
@@ -1703,6 +1706,7 @@ module tb_rxlink;
     if ($value$plusargs("good=%d", value)) good_markers = value;
     if ($value$plusargs("bad=%d", value)) bad_markers = value;
     if ($value$plusargs("down=%d", value)) down_blocks = value;
+    if ($value$plusargs("relock_idle=%d", value)) relock_idle = value;
     begin
       string name;
       if ($value$plusargs("outage=%s", name)) begin
