@@ -271,7 +271,7 @@ The CRC-8 has the polynomial x⁸ + x² + x + 1, initial value 0, no reflection 
 
 The receiver finds markers at any of the 8 bit offsets within a word. Bits are counted least significant first within a word, so a stream shifted by s bits is ``{w[t][7-s:0], w[t-1][7:8-s]}``. A lane is *up* after ``M`` good markers in a row at 256-word spacing and *down* after ``K`` bad or missing markers in a row, or after ``phy_rx_valid_i`` has been low for the set number of cycles (``LANE_CFG``). Deskew between the two lanes of a link covers up to 16 words.
 
-After a relock, data is received from the first block start at which every lane named in the block's mask is up. Each lane comes up at its own ``M``-th good marker, so when both lanes of a link relock together with some skew between them (4 words in the unit test), the lane that locks later is not yet up at the block start of the other one. That block is dropped, and data is received from the next block on. On one lane, and with the lanes in step, the first block after the relock is received. The segments of a dropped block are NAKed as missing by the next segment taken, as after any loss.
+After a relock, data is received from the first block whose markers find every lane named in the block's mask up. Each lane comes up at its own ``M``-th good marker, so when both lanes of a link relock together with some skew between them, the lane that locks later is not yet up at the block start of the other one. The receiver holds that block start while the other lane is one good marker short of its lock, and pairs the two lanes if that marker comes within the deskew range. The block whose markers lock both lanes is then received, as it is on one lane and with the lanes in step. With ``M`` set to 1 a lane locks at the first marker it finds, so the receiver can't tell that the other lane is about to come up. There the block is dropped after a skewed relock, and data is received from the next block on. The segments of a dropped block are NAKed as missing by the next segment taken, as after any loss.
 
 Lane modes
 ~~~~~~~~~~
