@@ -69,24 +69,18 @@ test:
 	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
 	  --timeout-scale $(TIMEOUT_SCALE)
 
-# Acceptance runs of use cases 1 and 4 run outside CI; each prints its model summary
-ACCEPT_JOBS ?= 3
+# Acceptance runs of use cases 1 and 4, outside CI: each prints its figures on lines of its own
+ACCEPT_JOBS ?= $(shell nproc)
 accept:
-	@mkdir -p $(BUILD); \
-	TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
-	python3 dv/run_tests.py --list dv/tb/accept.list --build $(BUILD)/accept/$(SIM) \
-	  --jobs $(ACCEPT_JOBS) $(if $(TESTS),--only '$(TESTS)') > $(BUILD)/accept.log 2>&1; \
-	status=$$?; cat $(BUILD)/accept.log; \
-	for log in $(BUILD)/accept/$(SIM)/*/check.log; do \
-	  [ -f $$log ] && { echo "== $$log"; sed -n '/^[a-z0-9_]*:$$/,$$p' $$log | head -40; }; \
-	done; \
-	if [ $$status -eq 0 ]; then echo "PASS accept"; else echo "FAIL accept"; exit 1; fi
+	python3 dv/tb/sweep.py accept --build $(BUILD)/accept/$(SIM) --jobs $(ACCEPT_JOBS) \
+	  $(if $(TESTS),--only '$(TESTS)')
 
-# Full-width density sweep and latency run, outside CI; at most 3 points run at once
-SWEEP_JOBS ?= 3
+# Full-width density sweep and latency run, outside CI; the sweep runs nproc points at once
+SWEEP_JOBS ?= $(shell nproc)
 SWEEP_ROUNDS ?= 2000
 SWEEP_ARGS ?=
 

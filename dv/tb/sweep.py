@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
-"""Density sweep and latency run at full width (8 links, 8 ports), outside CI.
+"""Density sweep, latency run and acceptance runs at full width (8 links, 8 ports), outside CI.
 
 Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1]
-       sweep.py latency --build DIR
+       sweep.py latency --build DIR [--rounds N]
+       sweep.py accept --build DIR [--jobs N] [--only GLOBS]
        sweep.py write-cases
 
 The simulator command comes from TEST_RUN_CMD (and TEST_BUILD_CMD) as for the test runner, so run
-these through make sweep and make latency. Every line that ends a check is PASS or FAIL.
+these through make sweep, make latency and make accept. Every line that ends a check is PASS or FAIL.
 """
 
 import argparse
@@ -15,9 +16,9 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
-import threading
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
@@ -28,7 +29,9 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import ksc_perf  # noqa: E402
 
 MODEL = ROOT / "dv" / "model" / "ksc_model.py"
+RUNNER = ROOT / "dv" / "run_tests.py"
 CASES = ROOT / "dv" / "tests" / "cases"
+ACCEPT_LIST = "dv/tb/accept.list"
 FILELIST = "dv/tb/tb_top.f"
 TOP = "tb_ksc_top"
 TARGETS = {2: 0.04, 1: 0.02}
@@ -40,6 +43,9 @@ GENERATOR_NOTE = "Written by dv/tb/sweep.py write-cases."
 # Reconstruction pace: RICE2 at the density where it is the shortest coding, nine patches per link
 # so that each port stays inside its beat budget, and a longer period for the same reason
 PACE = {"density": 0.2, "patches": 9, "period": 1000, "latency": 700, "rounds": 100}
+
+# Release records that the sweep table counts
+TABLE_RECORDS = ("LATE", "DROPPED", "MISSING")
 
 
 def density_case(lanes, density, rounds):
@@ -66,9 +72,15 @@ def latency_case(rounds=2000):
         description="Latency at 1% on two lanes, 16 patches at distance 25 per link spread over the 8 ports")
 
 
-def command(template, folder, seed, plusargs):
-    fields = {"filelist": FILELIST, "top": TOP, "seed": str(seed), "dir": str(folder), "compile_args": "",
-              "run_args": " ".join(plusargs), "module": "", "random_init_compile": "", "random_init_run": ""}
+def cores():
+    """CPUs this process may run on, which is what nproc prints."""
+    return len(os.sched_getaffinity(0))
+
+
+def command(template, build, folder, seed, plusargs):
+    fields = {"filelist": FILELIST, "top": TOP, "seed": str(seed), "dir": str(folder), "build_dir": str(build),
+              "compile_args": "", "run_args": " ".join(plusargs), "module": "", "random_init_compile": "",
+              "random_init_run": ""}
     for key, value in fields.items():
         template = template.replace("{" + key + "}", value)
     return shlex.split(template)
@@ -82,26 +94,36 @@ def build_once(folder):
     if not template.strip():
         return
     folder.mkdir(parents=True, exist_ok=True)
-    reason = step(command(template, folder, 1, []), folder / "build.log", POINT_TIMEOUT)
+    reason = step(command(template, folder, folder, 1, []), folder / "build.log", POINT_TIMEOUT)
     if reason:
         raise RuntimeError(f"testbench build: {reason} (log: {folder / 'build.log'})")
 
 
 def step(command, log, timeout):
+    """Runs one command into a log; returns None on exit 0, or the reason it failed."""
     with open(log, "w") as handle:
         try:
-            done = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout)
+            process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            return f"cannot start {command[0]}: {error.strerror}"
+        try:
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            # The simulator may have started helpers of its own, so the whole group goes
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return f"timed out after {timeout} s"
-    return None if done.returncode == 0 else f"exit status {done.returncode}"
+    if code < 0:
+        return f"killed by signal {-code}"
+    return None if code == 0 else f"exit status {code}"
 
 
 def has_line(path, text):
     return text in (line.strip() for line in Path(path).read_text(errors="replace").splitlines())
 
 
-def run_point(scenario, folder, binary, plusargs=()):
+def run_point(scenario, folder, build, plusargs=()):
     """Generates, simulates and checks one scenario; returns (passed, reason, check log lines)."""
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -113,7 +135,7 @@ def run_point(scenario, folder, binary, plusargs=()):
                   POINT_TIMEOUT)
     if reason:
         return False, f"stimulus: {reason}", []
-    run = command(os.environ["TEST_RUN_CMD"], binary, scenario["seed"],
+    run = command(os.environ["TEST_RUN_CMD"], build, folder, scenario["seed"],
                   [shlex.quote(f"+case={case_dir}")] + list(plusargs))
     reason = step(run, folder / "run.log", POINT_TIMEOUT)
     if reason:
@@ -132,38 +154,72 @@ def run_point(scenario, folder, binary, plusargs=()):
     return True, f"[{minutes:.0f} min]", lines
 
 
+def guarded_point(scenario, folder, build, plusargs=()):
+    """run_point, with anything it raises turned into a failed point."""
+    try:
+        return run_point(scenario, folder, build, plusargs)
+    except Exception as error:  # noqa: BLE001
+        return False, f"sweep error: {type(error).__name__}: {error}", []
+
+
 def percent(density):
     return f"{100 * density:.1f}%"
+
+
+def point_figures(lines):
+    """Worst cycles from a last beat in to its segment's end on the lanes, and the LATE, DROPPED and
+    MISSING record counts, from the model summary; None where the summary does not give them."""
+    figures = {"worst": None, "records": None}
+    if not any(line.strip().startswith("DATA delivered") for line in lines):
+        return figures
+    figures["records"] = dict.fromkeys(TABLE_RECORDS, 0)
+    for line in lines:
+        found = re.match(r"^\s+(LATE|DROPPED|MISSING)\s+(\d+)$", line)
+        if found:
+            figures["records"][found.group(1)] = int(found.group(2))
+        found = re.search(r"worst last beat in to segment end on the lanes (\d+) cycles", line)
+        if found:
+            figures["worst"] = int(found.group(1))
+    return figures
+
+
+def print_table(results):
+    print("density  lanes  verdict  worst cycles   late  dropped  missing  note")
+    for (lanes, density) in sorted(results, key=lambda point: (-point[0], point[1])):
+        passed, reason, figures = results[(lanes, density)]
+        records = figures["records"]
+        counts = [str(records[name]) if records else "-" for name in TABLE_RECORDS]
+        worst = str(figures["worst"]) if figures["worst"] is not None else "-"
+        print(f"{percent(density):>7}  {lanes:>5}  {'PASS' if passed else 'FAIL':<7}  {worst:>12}  "
+              f"{counts[0]:>5}  {counts[1]:>7}  {counts[2]:>7}  {reason}")
 
 
 def sweep(arguments):
     build = Path(arguments.build).resolve()
     lanes_list = [int(x) for x in arguments.lanes.split(",")]
-    state = {lanes: {"next": STEP, "failed_at": None, "results": {}} for lanes in lanes_list}
-    lock = threading.Lock()
+    state = {lanes: {"next": STEP, "failed_at": None} for lanes in lanes_list}
+    results = {}
     running = {}
     pace_pending = arguments.pace
     pace_result = None
     build_once(build)
+    print(f"sweep: {arguments.rounds} rounds per point, {arguments.jobs} points at a time", flush=True)
 
+    # Points go in order of density against the lane count's target, so the first nproc points
+    # cover both targets evenly. A lane count stops taking points once one has failed.
     def next_point():
         nonlocal pace_pending
-        with lock:
-            if pace_pending:
-                pace_pending = False
-                return ("pace", 2, None)
-            # The lane count furthest below its target goes next
-            busy = [point[1] for point in running.values() if point[0] == "density"]
-            open_lanes = [lanes for lanes in lanes_list
-                          if state[lanes]["failed_at"] is None and state[lanes]["next"] <= CEILING + 1e-9
-                          and busy.count(lanes) < 2]
-            if open_lanes:
-                lanes = min(open_lanes, key=lambda count: state[count]["next"] / TARGETS[count])
-                entry = state[lanes]
-                density = round(entry["next"], 4)
-                entry["next"] += STEP
-                return ("density", lanes, density)
-        return None
+        if pace_pending:
+            pace_pending = False
+            return ("pace", 2, None)
+        open_lanes = [lanes for lanes in lanes_list
+                      if state[lanes]["failed_at"] is None and state[lanes]["next"] <= CEILING + 1e-9]
+        if not open_lanes:
+            return None
+        lanes = min(open_lanes, key=lambda count: state[count]["next"] / TARGETS[count])
+        density = round(state[lanes]["next"], 4)
+        state[lanes]["next"] += STEP
+        return ("density", lanes, density)
 
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         while True:
@@ -172,13 +228,9 @@ def sweep(arguments):
                 if point is None:
                     break
                 kind, lanes, density = point
-                if kind == "pace":
-                    scenario = pace_case()
-                else:
-                    scenario = density_case(lanes, density, arguments.rounds)
-                folder = build / scenario["name"]
+                scenario = pace_case() if kind == "pace" else density_case(lanes, density, arguments.rounds)
                 print(f"start {scenario['name']}", flush=True)
-                running[pool.submit(run_point, scenario, folder, build)] = point
+                running[pool.submit(guarded_point, scenario, build / scenario["name"], build)] = point
             if not running:
                 break
             done, _ = wait(running, return_when=FIRST_COMPLETED)
@@ -189,29 +241,36 @@ def sweep(arguments):
                     pace_result = (passed, reason, lines)
                     print(f"point RICE2 pace: {'pass' if passed else 'fail'} {reason}", flush=True)
                     continue
-                entry = state[lanes]
-                entry["results"][density] = (passed, reason)
+                figures = point_figures(lines)
+                if passed and (figures["worst"] is None or figures["records"] is None):
+                    passed, reason = False, f"model summary without the sweep's figures {reason}"
+                results[(lanes, density)] = (passed, reason, figures)
                 print(f"point {lanes} lane(s) {percent(density)}: {'pass' if passed else 'fail'} {reason}",
                       flush=True)
+                entry = state[lanes]
                 if not passed and (entry["failed_at"] is None or density < entry["failed_at"]):
                     entry["failed_at"] = density
 
+    print()
+    print_table(results)
+    print()
+    reached = {}
+    for lanes in lanes_list:
+        reached[lanes] = 0.0
+        for density in sorted(density for count, density in results if count == lanes):
+            if not results[(lanes, density)][0]:
+                break
+            reached[lanes] = density
+        stop = state[lanes]["failed_at"]
+        stop_text = (f"first failing point {percent(stop)}: {results[(lanes, stop)][1]}" if stop is not None
+                     else f"no failure up to {percent(CEILING)}")
+        print(f"highest passing density on {lanes} lane(s): {percent(reached[lanes])} ({stop_text})")
     failed = 0
     for lanes in lanes_list:
-        entry = state[lanes]
-        reached = 0.0
-        for density in sorted(entry["results"]):
-            if not entry["results"][density][0]:
-                break
-            reached = density
         target = TARGETS[lanes]
-        stop = entry["failed_at"]
-        stop_text = (f"first failing point {percent(stop)}: {entry['results'][stop][1]}" if stop is not None
-                     else f"no failure up to {percent(CEILING)}")
-        print(f"highest density reached on {lanes} lane(s): {percent(reached)} ({stop_text})")
-        verdict = "PASS" if reached + 1e-9 >= target else "FAIL"
+        verdict = "PASS" if reached[lanes] + 1e-9 >= target else "FAIL"
         failed += verdict == "FAIL"
-        print(f"{verdict} sweep:{lanes}lane (reached {percent(reached)}, target {percent(target)})")
+        print(f"{verdict} sweep:{lanes}lane (reached {percent(reached[lanes])}, target {percent(target)})")
     if arguments.pace:
         passed, reason, lines = pace_result
         for line in lines:
@@ -226,12 +285,111 @@ def latency(arguments):
     build = Path(arguments.build).resolve()
     scenario = latency_case(arguments.rounds)
     build_once(build)
-    passed, reason, lines = run_point(scenario, build / scenario["name"], build, ["+xbar_dump"])
+    passed, reason, lines = guarded_point(scenario, build / scenario["name"], build, ["+xbar_dump"])
     for line in lines:
         if re.search(r"latency|per link round|per round|last beat in|segment on the lane|last byte at|"
                      r"worst patch round|measured|loss counters", line):
             print(line.strip())
+    target = scenario["checks"]["latency_target"]
+    found = next((re.search(r"latency to crossbar exit \(channel delay excluded\): worst (\d+) cycles .*, "
+                            r"mean ([\d.]+),", line) for line in lines if "latency to crossbar exit" in line), None)
+    if found:
+        print(f"latency worst: {found.group(1)} cycles (target {target})")
+        print(f"latency mean: {found.group(2)} cycles")
+    elif passed:
+        passed, reason = False, f"no latency figure in the model summary {reason}"
     print(f"{'PASS' if passed else 'FAIL'} latency:{scenario['name']} ({reason})")
+    return 0 if passed else 1
+
+
+def count_errors(lines, pattern):
+    """Shown ERROR lines matching the pattern, or None when the check listed only some of its errors."""
+    if any(re.match(r"^ERROR: \.\.\. \d+ more$", line) for line in lines):
+        return None
+    return sum(1 for line in lines if line.startswith("ERROR: ") and re.search(pattern, line))
+
+
+def accept_figures(name, lines):
+    """The acceptance figures of one run, each on a line of its own, from its model summary."""
+    text = "\n".join(lines)
+    checked = "MODEL CHECK PASSED" in lines
+    failed = re.search(r"^MODEL CHECK FAILED: (.*)$", text, re.M)
+    releases = re.search(r"release words\s+(\d+) of (\d+) expected", text)
+    delivered = re.search(r"DATA delivered\s+(\d+)", text)
+    recovery = re.search(r"hit segments released (\d+), recovered (\d+) \(recovery rate ([^)]*)\)", text)
+    corrupted = re.search(r"corrupted delivered\s+(\d+)", text)
+    if not (checked or failed):
+        print(f"{name}: no closing line from the model check, so no figure can be given")
+        return False
+    if not (releases and delivered and recovery and corrupted):
+        print(f"{name}: the model summary lacks the acceptance figures")
+        return False
+    shown, expected = int(releases.group(1)), int(releases.group(2))
+    data = int(delivered.group(1))
+    if checked:
+        print(f"{name}: release words on their exact cycle: {shown} of {expected}")
+        print(f"{name}: delivered defect sets equal to the model: {data} of {data}")
+    else:
+        late = count_errors(lines, r"\(deviation -?\d+\)|presented early")
+        wrong = count_errors(lines, r"beat \d+: got kind|beats, the model expects|data beats more than")
+        if late is None:
+            print(f"{name}: release words on their exact cycle: not counted, the model check listed only "
+                  f"some of its errors ({failed.group(1)})")
+        else:
+            print(f"{name}: release words on their exact cycle: {shown - late} of {expected}")
+        if wrong is None:
+            print(f"{name}: delivered defect sets equal to the model: not counted, the model check listed "
+                  f"only some of its errors")
+        else:
+            print(f"{name}: delivered defect sets equal to the model: {data - wrong} of {data}")
+    print(f"{name}: recovery rate: {recovery.group(3)} ({recovery.group(2)} of {recovery.group(1)} hit segments)")
+    print(f"{name}: corrupted segments delivered as data: {corrupted.group(1)}")
+    return True
+
+
+def accept(arguments):
+    """Runs the acceptance list through the test runner, then prints each run's figures."""
+    build = Path(arguments.build)
+    build.mkdir(parents=True, exist_ok=True)
+    runner = [sys.executable, str(RUNNER), "--list", ACCEPT_LIST, "--build", str(build),
+              "--jobs", str(arguments.jobs)]
+    if arguments.only:
+        runner += ["--only", arguments.only]
+    print(f"accept: {arguments.jobs} runs at a time", flush=True)
+    started = time.monotonic()
+    finished = {}
+    with open(build / "accept.log", "w") as log:
+        process = subprocess.Popen(runner, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, text=True, errors="replace")
+        for line in process.stdout:
+            log.write(line)
+            log.flush()
+            found = re.match(r"^(PASS|FAIL|KNOWN) test:([A-Za-z0-9_.-]+)", line)
+            if found:
+                minutes = (time.monotonic() - started) / 60
+                finished[found.group(2)] = (found.group(1), minutes)
+                line = f"{line.rstrip()} [{minutes:.0f} min]\n"
+            print(line, end="", flush=True)
+        status = process.wait()
+
+    missing = 0
+    for name, (verdict, minutes) in finished.items():
+        print()
+        print(f"{name}: {verdict}, ended {minutes:.0f} min after the start of make accept")
+        check = build / name / "check.log"
+        if not check.is_file():
+            print(f"{name}: no model check log, so no figure can be given")
+            missing += 1
+            continue
+        lines = check.read_text(errors="replace").splitlines()
+        summary = [line for line in lines if line.startswith("  ")]
+        for line in summary[:40]:
+            print(line)
+        missing += not accept_figures(name, lines)
+    if not finished:
+        print("accept: the test runner reported no run")
+    passed = status == 0 and finished and not missing
+    print(f"{'PASS' if passed else 'FAIL'} accept")
     return 0 if passed else 1
 
 
@@ -247,19 +405,22 @@ def write_cases(_arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("mode", choices=("density", "latency", "write-cases"))
+    parser.add_argument("mode", choices=("density", "latency", "accept", "write-cases"))
     parser.add_argument("--build", default="build/sweep")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--rounds", type=int, default=2000)
     parser.add_argument("--lanes", default="2,1")
+    parser.add_argument("--only", default="")
     parser.add_argument("--no-pace", dest="pace", action="store_false")
     arguments = parser.parse_args()
-    arguments.jobs = max(1, min(arguments.jobs, 3))
+    arguments.jobs = max(1, arguments.jobs)
     try:
         if arguments.mode == "density":
             return sweep(arguments)
         if arguments.mode == "latency":
             return latency(arguments)
+        if arguments.mode == "accept":
+            return accept(arguments)
         return write_cases(arguments)
     except RuntimeError as error:
         print(f"FAIL {arguments.mode}:setup ({error})")
