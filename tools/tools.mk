@@ -25,13 +25,15 @@ TEST_main_RUN_CMD = poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --se
   {random_init_compile} {compile_args} {run_args}
 TEST_main_RANDOM_INIT_COMPILE = --two-state=random:{seed} --two-state-module {module}
 TEST_main_RANDOM_INIT_RUN =
+TEST_main_PLAIN_INIT_RUN =
 
 # Verilator: the same testbenches as a binary, also used for line and branch coverage
 VERILATOR_EXTRA ?=
 TEST_verilator_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --timescale 1ns/1ps -j 2 -Mdir {build_dir} -o sim -f {filelist} --top-module {top} \
+  --timescale 1ns/1ps -j $(TEST_BUILD_JOBS) -Mdir {build_dir} -o sim -f {filelist} --top-module {top} \
   {random_init_compile} {compile_args} $(VERILATOR_EXTRA)
 TEST_verilator_RUN_CMD = {build_dir}/sim +verilator+seed+{seed} \
   +verilator+coverage+file+{dir}/coverage.dat {random_init_run} {run_args}
 TEST_verilator_RANDOM_INIT_COMPILE = --x-initial unique --x-assign unique
 TEST_verilator_RANDOM_INIT_RUN = +verilator+rand+reset+2
+TEST_verilator_PLAIN_INIT_RUN = +verilator+rand+reset+0
