@@ -16,6 +16,8 @@ TESTS ?=
 CASE_ARGS ?=
 TIMEOUT_SCALE ?= 1
 TEST_JOBS ?= $(shell nproc)
+# Cores per simulator build, a quarter of the jobs; each build holds that many job slots
+TEST_BUILD_JOBS ?= $(shell echo $$(( $(TEST_JOBS) > 7 ? $(TEST_JOBS) / 4 : 1 )))
 
 # Shipped builds: file list, top and parameters
 BUILDS := tx rx
@@ -65,7 +67,8 @@ test:
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
-	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) \
+	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
+	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
 	  --timeout-scale $(TIMEOUT_SCALE)
 

@@ -19,6 +19,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
@@ -94,6 +95,20 @@ def fill(template, fields):
     return shlex.split(fill_text(template, fields))
 
 
+# Processor time of the finished commands of the current job, per worker thread
+processor = threading.local()
+
+
+def reap(process, block=False):
+    """Collects the exit status and processor time of a finished command; None while it runs."""
+    pid, status, usage = os.wait4(process.pid, 0 if block else os.WNOHANG)
+    if not pid:
+        return None
+    processor.seconds = getattr(processor, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode
+
+
 def run_step(command, log_path, timeout, root):
     """Runs one command into a log; returns None on exit 0, or the reason it failed."""
     started = time.monotonic()
@@ -107,18 +122,17 @@ def run_step(command, log_path, timeout, root):
             return f"cannot start {command[0]}: {error.strerror}"
         # Poll rather than wait, so that a run flooding its log is stopped before the disk fills
         while True:
-            try:
-                code = process.wait(timeout=1.0)
+            code = reap(process)
+            if code is not None:
                 break
-            except subprocess.TimeoutExpired:
-                pass
+            time.sleep(0.2)
             if time.monotonic() - started > timeout:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                reap(process, block=True)
                 return f"timed out after {timeout} s"
             if log_path.stat().st_size > LOG_LIMIT_BYTES:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                reap(process, block=True)
                 return f"log passed {LOG_LIMIT_BYTES >> 20} MiB"
     if code < 0:
         return f"killed by signal {-code}"
@@ -138,9 +152,13 @@ def test_fields(test, folder, build_folder, templates):
         "run_args": " ".join(shlex.quote(arg) for arg in test.run_args),
         "module": test.random_init or "",
     }
-    for stage in ("compile", "run"):
-        fragment = templates[f"random_init_{stage}"] if test.random_init else ""
-        fields[f"random_init_{stage}"] = fill_text(fragment, fields)
+    # When the random start state is a run option alone, every test of a testbench is compiled
+    # with it and shares one build, and the others run with the plain start state
+    shared = templates["plain_init_run"].strip() and "{module}" not in templates["random_init_compile"]
+    compile_fragment = templates["random_init_compile"] if test.random_init or shared else ""
+    run_fragment = templates["random_init_run"] if test.random_init else templates["plain_init_run"]
+    fields["random_init_compile"] = fill_text(compile_fragment, fields)
+    fields["random_init_run"] = fill_text(run_fragment, fields)
     return fields
 
 
@@ -295,9 +313,22 @@ def run_test(test, root, build_root, build_folder, templates):
     return test, None, folder
 
 
+def timed(function, *args):
+    """Calls function and appends its wall-clock and processor seconds to the tuple it returns."""
+    processor.seconds = 0.0
+    started = time.monotonic()
+    result = function(*args)
+    return (*result, (time.monotonic() - started, processor.seconds))
+
+
 def has_line(path, text):
     """True when the log holds the text alone on a line."""
     return text in (line.strip() for line in path.read_text(errors="replace").splitlines())
+
+
+def by_length(tests):
+    """The tests with the longest time limits first, so that the long ones do not end the run."""
+    return sorted(tests, key=lambda test: -test.timeout)
 
 
 def read_known_issues(root):
@@ -346,7 +377,9 @@ def main():
     parser.add_argument("--only", default="", help="run only tests whose names match one of these blank-separated globs")
     parser.add_argument("--leave-out", default="",
                         help="leave out tests whose names match one of these blank-separated globs")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build-jobs", type=int, default=1,
+                        help="cores that one build compiles on; it holds as many job slots")
     parser.add_argument("--timeout-scale", type=float, default=1.0,
                         help="factor on every test's timeout, for slower builds such as coverage")
     parser.add_argument("--case-args", default="",
@@ -361,7 +394,8 @@ def main():
     templates = {}
     for key, variable in (("build", "TEST_BUILD_CMD"), ("run", "TEST_RUN_CMD"),
                           ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
-                          ("random_init_run", "TEST_RANDOM_INIT_RUN")):
+                          ("random_init_run", "TEST_RANDOM_INIT_RUN"),
+                          ("plain_init_run", "TEST_PLAIN_INIT_RUN")):
         templates[key] = os.environ.get(variable, "")
     if not templates["run"].strip():
         print(f"FAIL {label}:setup (TEST_RUN_CMD is not set; run the tests through make test)")
@@ -433,48 +467,60 @@ def main():
 
     known = read_known_issues(root)
     tree_before = tree_state(root)
+    started = time.monotonic()
     passed = 0
     known_failed = 0
 
     outcomes = []
 
-    def report(test, reason, folder):
+    def report(test, reason, folder, seconds=(0.0, 0.0)):
+        spent = f"{seconds[0]:.0f} s, {seconds[1]:.0f} s CPU"
         nonlocal passed, failed, known_failed
         outcomes.append((test.name, "PASS" if reason is None else "FAIL"))
         if reason is None:
-            print(f"PASS {label}:{test.name}", flush=True)
+            print(f"PASS {label}:{test.name} ({spent})", flush=True)
             passed += 1
         elif test.name in known:
             log = os.path.relpath(folder, root)
-            print(f"KNOWN {label}:{test.name} ({reason}; logs in {log}; known issue: {known[test.name]})",
-                  flush=True)
+            print(f"KNOWN {label}:{test.name} ({reason}; logs in {log}; {spent}; "
+                  f"known issue: {known[test.name]})", flush=True)
             known_failed += 1
         else:
             log = os.path.relpath(folder, root)
-            print(f"FAIL {label}:{test.name} ({reason}; logs in {log})", flush=True)
+            print(f"FAIL {label}:{test.name} ({reason}; logs in {log}; {spent})", flush=True)
             failed += 1
 
     # A test whose build is done goes ahead of the builds still waiting, so that results come in
     # while the long builds run
     jobs = max(1, arguments.jobs)
+    build_jobs = min(jobs, max(1, arguments.build_jobs))
     waiting_builds = list(groups)
-    ready_tests = [] if groups else [(test, build_root / test.name) for test in tests]
+    ready_tests = [] if groups else [(test, build_root / test.name) for test in by_length(tests)]
+    # A build compiles on --build-jobs cores and holds that many of the job slots
+    slots = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         running = set()
         while True:
-            while len(running) < jobs and (ready_tests or waiting_builds):
+            while ready_tests or waiting_builds:
+                weight = 1 if ready_tests else build_jobs
+                if running and sum(slots[job] for job in running) + weight > jobs:
+                    break
                 if ready_tests:
                     test, build_folder = ready_tests.pop(0)
-                    running.add(pool.submit(run_test, test, root, build_root, build_folder, templates))
+                    job = pool.submit(timed, run_test, test, root, build_root, build_folder, templates)
                 else:
-                    running.add(pool.submit(run_build, waiting_builds.pop(0), root, templates))
+                    job = pool.submit(timed, run_build, waiting_builds.pop(0), root, templates)
+                slots[job] = weight
+                running.add(job)
             if not running:
                 break
             done, running = wait(running, return_when=FIRST_COMPLETED)
             for job in done:
                 result = job.result()
                 if isinstance(result[0], Build):
-                    build, reason = result
+                    build, reason, seconds = result
+                    print(f"NOTE {label}: build {build.folder.name} for {len(build.tests)} tests "
+                          f"({seconds[0]:.0f} s, {seconds[1]:.0f} s CPU)", flush=True)
                     for test in build.tests:
                         if reason:
                             folder = build_root / test.name
@@ -483,12 +529,14 @@ def main():
                             report(test, reason, folder)
                         else:
                             ready_tests.append((test, build.folder))
+                    ready_tests.sort(key=lambda entry: -entry[0].timeout)
                 else:
                     report(*result)
 
     options = f"case-args={shlex.join(case_args)} timeout-scale={arguments.timeout_scale}"
     write_outcomes(root, build_root, tree_before, options, outcomes)
-    print(f"{label}: {passed} passed, {failed} failed, {known_failed} known issues failed as listed")
+    print(f"{label}: {passed} passed, {failed} failed, {known_failed} known issues failed as listed "
+          f"({time.monotonic() - started:.0f} s)")
     return 1 if failed else 0
 
 

@@ -14,6 +14,7 @@ COVERAGE_LEAVE_OUT = rx_top_reset_8x8 regs_header_8x8
 .PHONY: coverage
 
 coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
+coverage: TEST_BUILD_JOBS = $(shell echo $$(( $(COVERAGE_JOBS) > 7 ? $(COVERAGE_JOBS) / 4 : 1 )))
 
 # Result lines are labelled coverage:test, so that they are not taken for those of make test.
 # The builds' own make calls must not join the job server of a make -j that runs this target
@@ -26,7 +27,9 @@ coverage:
 	TEST_RUN_CMD='$(TEST_verilator_RUN_CMD)' \
 	TEST_RANDOM_INIT_COMPILE='$(TEST_verilator_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_verilator_RANDOM_INIT_RUN)' \
-	env -u MAKEFLAGS -u MFLAGS python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator --jobs $(COVERAGE_JOBS) \
+	TEST_PLAIN_INIT_RUN='$(TEST_verilator_PLAIN_INIT_RUN)' \
+	env -u MAKEFLAGS -u MFLAGS python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator \
+	  --jobs $(COVERAGE_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') --case-args '$(COVERAGE_CASE_ARGS)' \
 	  --timeout-scale $(COVERAGE_TIMEOUT_SCALE) --leave-out '$(COVERAGE_LEAVE_OUT)' --label coverage:test || status=1; \
 	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
