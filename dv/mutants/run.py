@@ -9,34 +9,31 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import common  # noqa: E402
 
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN) test:(\S+)(?: \((.*)\))?$")
+KILLER = re.compile(r"^killed by (\S+)")
 
 
 def run_tests(tree, globs, output, jobs, timeout):
-    """Runs make test for each glob in tree; returns name -> (status, reason),
+    """Runs make test on the blank-separated globs in tree; returns name -> (status, reason),
     or a string when the run itself could not finish."""
     results = {}
-    deadline = time.monotonic() + timeout
-    for glob in globs.split():
-        command = ["make", "--no-print-directory", "-C", str(tree), "test", f"TESTS={glob}",
-                   f"BUILD={output}", f"TEST_JOBS={jobs}"]
-        left = deadline - time.monotonic()
-        if left <= 0:
-            return f"wall-clock limit of {timeout} s reached"
-        try:
-            process = subprocess.run(command, capture_output=True, text=True, timeout=left,
-                                     start_new_session=True)
-        except subprocess.TimeoutExpired:
-            return f"wall-clock limit of {timeout} s reached"
-        for line in process.stdout.splitlines():
-            match = RESULT_LINE.match(line.strip())
-            if match:
-                results[match.group(2)] = (match.group(1), match.group(3) or "")
+    command = ["make", "--no-print-directory", "-C", str(tree), "test", f"TESTS={globs}",
+               f"BUILD={output}", f"TEST_JOBS={jobs}"]
+    try:
+        process = subprocess.run(command, capture_output=True, text=True, timeout=timeout,
+                                 start_new_session=True)
+    except subprocess.TimeoutExpired:
+        return f"wall-clock limit of {timeout} s reached"
+    for line in process.stdout.splitlines():
+        match = RESULT_LINE.match(line.strip())
+        if match:
+            results[match.group(2)] = (match.group(1), match.group(3) or "")
     return results
 
 
@@ -75,38 +72,50 @@ def find_line(lines, row):
     return min(copies, key=lambda index: abs(index - number))
 
 
-def run_mutant(row, clean, work, passing, elaborated, jobs, timeout):
-    """Returns (killed, result text)."""
+def recorded_killer(row, wanted):
+    """The test that the table records as the row's first kill, when it still passes clean."""
+    match = KILLER.match(row.get("result", ""))
+    if match and match.group(1) in wanted:
+        return match.group(1)
+    return None
+
+
+def prepare_mutant(row, clean, work, passing, elaborated):
+    """Writes the faulty copy; returns (tree, tests to run) or the reason it can't run."""
     tree = work / row["id"] / "tree"
     shutil.rmtree(work / row["id"], ignore_errors=True)
     shutil.copytree(clean, tree, ignore=lambda folder, names: ["build"] if Path(folder) == clean else [])
 
     path = tree / row["file"]
     if not path.is_file():
-        return False, f"not run: {row['file']} is gone"
+        return f"not run: {row['file']} is gone"
     lines = path.read_text().splitlines()
     index = find_line(lines, row)
     if index is None:
-        return False, f"not run: line gone from {row['file']}"
+        return f"not run: line gone from {row['file']}"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines) + "\n")
 
     builds = common.elaborations(clean, row["tests"], row["file"], elaborated)
     if not builds:
-        return False, "not run: no build elaborates on the clean tree"
+        return "not run: no build elaborates on the clean tree"
     for filelist in {build[0] for build in builds}:
         target = tree / filelist
         target.parent.mkdir(parents=True, exist_ok=True)
         shutil.copy(clean / filelist, target)
     problem = common.elaborates(tree, builds)
     if problem:
-        return False, f"not run: does not build ({problem})"
+        return f"not run: does not build ({problem})"
 
     wanted = [name for name in passing if any(fnmatch.fnmatch(name, glob) for glob in row["tests"].split())]
     if not wanted:
-        return False, f"not run: no test of {row['tests']} passes on the clean tree"
-    results = run_tests(tree, row["tests"], work / row["id"] / "out", jobs, timeout)
+        return f"not run: no test of {row['tests']} passes on the clean tree"
+    return tree, wanted
+
+
+def judge(wanted, results):
+    """Returns (killed, result text) from the results of the wanted tests."""
     if isinstance(results, str):
         return False, f"not run: {results}"
     missing = [name for name in wanted if name not in results]
@@ -124,12 +133,35 @@ def run_mutant(row, clean, work, passing, elaborated, jobs, timeout):
     return False, f"survived {len(wanted)} tests"
 
 
+def first_pass(row, tree, wanted, work, timeout):
+    """Runs the recorded killer alone on one core; returns (killed, text) or None to go on."""
+    killer = recorded_killer(row, wanted)
+    if not killer:
+        return None
+    killed, text = judge([killer], run_tests(tree, killer, work / row["id"] / "first", 1, timeout))
+    if killed or text.startswith("not run"):
+        return killed, text
+    return None
+
+
+def full_pass(row, tree, wanted, work, jobs, timeout):
+    """Runs every wanted test but the recorded killer, which has already passed on the copy."""
+    killer = recorded_killer(row, wanted)
+    rest = [name for name in wanted if name != killer]
+    if not rest:
+        return False, f"survived {len(wanted)} tests"
+    killed, text = judge(rest, run_tests(tree, " ".join(rest), work / row["id"] / "out", jobs, timeout))
+    if not killed and text.startswith("survived"):
+        text = f"survived {len(wanted)} tests"
+    return killed, text
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/mutants", help="work folder")
     parser.add_argument("--only", default="*", help="glob on the mutant ids")
     parser.add_argument("--all", action="store_true", help="also run rows whose share waits")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     parser.add_argument("--record", action="store_true", help="write the results into mutants.tsv")
     parser.add_argument("--baseline", help="results.txt of a make test run; used for the clean tree "
@@ -174,11 +206,39 @@ def main():
     commit = full_commit[:12]
     print(f"clean tree at {commit}: {len(passing)} of {len(baseline)} tests pass ({source})", flush=True)
 
+    # Each row runs its recorded killer first, one core per row, and its other tests only when it
+    # survives that one
+    started = time.monotonic()
     elaborated = {}
+    decided = {}
+    trees = {}
+    for row in selected:
+        prepared = prepare_mutant(row, clean, work, passing, elaborated)
+        if isinstance(prepared, str):
+            decided[row["id"]] = (False, prepared)
+        else:
+            trees[row["id"]] = prepared
+    first_rows = [row for row in selected if row["id"] in trees]
+    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        firsts = {row["id"]: pool.submit(first_pass, row, *trees[row["id"]], work, arguments.timeout)
+                  for row in first_rows}
+        for name, job in firsts.items():
+            if job.result() is not None:
+                decided[name] = job.result()
+    print(f"mutants: recorded killers run in {time.monotonic() - started:.0f} s, "
+          f"{len(trees) - sum(name in decided for name in trees)} rows go on to their other tests",
+          flush=True)
+    for row in first_rows:
+        if row["id"] not in decided:
+            row_started = time.monotonic()
+            decided[row["id"]] = full_pass(row, *trees[row["id"]], work, arguments.jobs, arguments.timeout)
+            print(f"mutants: {row['id']} ran its other tests in {time.monotonic() - row_started:.0f} s",
+                  flush=True)
+
     failures = 0
     results = []
     for row in selected:
-        killed, text = run_mutant(row, clean, work, passing, elaborated, arguments.jobs, arguments.timeout)
+        killed, text = decided[row["id"]]
         # A survivor that the table records as proved equivalent or waived (each with its proof
         # or reason in proofs.rst or mutants.rst) is reported as such, not as a failure
         recorded = row.get("result", "")
@@ -201,7 +261,8 @@ def main():
             if row["id"] in found:
                 row["result"] = found[row["id"]]
         common.write_table(header, rows)
-    print(f"mutants: {len(selected)} run, {failures} survived without a proof or waiver, or not run")
+    print(f"mutants: {len(selected)} run, {failures} survived without a proof or waiver, or not run "
+          f"({time.monotonic() - started:.0f} s)")
     return 1 if failures else 0
 
 
