@@ -218,6 +218,8 @@ module tb_ksc_rx_recon;
   int disabled_segments;
   int aged_segments;
   int aged_percent;
+  // Data segments of 5 to 8 defects on record patches only, so that most close with two cells
+  bit two_cell;
 
   always_comb begin
     reserve_ok = 1'b0;
@@ -301,6 +303,17 @@ module tb_ksc_rx_recon;
     end
   end
 
+  // Cell queue in front of the enqueue port, watched from outside
+  int two_cell_closes;
+  int queue_peak;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      two_cell_closes += int'(dut.u_pack.writes == 2'd2);
+      if (int'(dut.u_pack.queue_count_q) > queue_peak) queue_peak = int'(dut.u_pack.queue_count_q);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Segments
   // ---------------------------------------------------------------------------
@@ -361,7 +374,7 @@ module tb_ksc_rx_recon;
     desc.patch = KSC_PATCH_W'(patch);
     desc.distance = KSC_DIST_W'(code);
     desc.round = 16'(round_number);
-    data = $urandom_range(99, 0) < 80;
+    data = two_cell || ($urandom_range(99, 0) < 80);
 
     if (data) begin
       int density;
@@ -372,6 +385,7 @@ module tb_ksc_rx_recon;
       desc.status = desc.reset ? REC_DATA_RESET : REC_DATA;
       density = $urandom_range(3, 0);
       defects = (density == 0) ? 0 : $urandom_range(n * density / 12, 0);
+      if (two_cell) defects = $urandom_range((n < 8) ? n : 8, 5);
       while (index.size() < defects) begin
         int i;
         i = $urandom_range(n - 1, 0);
@@ -568,6 +582,7 @@ module tb_ksc_rx_recon;
     if (!$value$plusargs("refuse=%d", refuse_percent)) refuse_percent = 5;
     if (!$value$plusargs("aged=%d", aged_percent)) aged_percent = 0;
     if (!$value$plusargs("round_base=%d", round_base)) round_base = 0;
+    two_cell = $test$plusargs("two_cell");
     void'($urandom(seed));
 
     errors = 0;
@@ -604,7 +619,11 @@ module tb_ksc_rx_recon;
     @(posedge clk);
 
     for (int s = 0; s < segments; s++) begin
-      run_segment($urandom_range(15, 0), (round_base + s / 4) % 65536);
+      int patch;
+      patch = $urandom_range(15, 0);
+      // Patches enabled in record mode in both map versions
+      if (two_cell) patch = 4 * $urandom_range(3, 0) + 3 * $urandom_range(1, 0);
+      run_segment(patch, (round_base + s / 4) % 65536);
     end
     // The next segment follows in the same cycle, so valid drops only here
     seg_valid <= 1'b0;
@@ -639,6 +658,7 @@ module tb_ksc_rx_recon;
              real'(latency_sum) / real'(latency_seen), latency_max);
     $display("run %0d cycles for %0d defects and %0d segments", cycle_count, defects_total,
              segments);
+    $display("two-cell closes %0d, cell queue peak %0d of 4", two_cell_closes, queue_peak);
     $display("errors %0d", errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
