@@ -43,9 +43,12 @@ class Test:
         self.run_args = []
         self.random_init = None
         self.case = None
+        self.rounds = None
         for arg in fields[5:]:
             if arg.startswith("case="):
                 self.case = arg.split("=", 1)[1]
+            elif arg.startswith("rounds="):
+                self.rounds = int(arg.split("=", 1)[1])
             elif arg.startswith("random_init="):
                 self.random_init = arg.split("=", 1)[1]
             elif arg.startswith(COMPILE_PREFIXES):
@@ -54,6 +57,8 @@ class Test:
                 self.run_args.append(arg)
             else:
                 raise ValueError(f"unknown argument {arg!r}")
+        if self.rounds is not None and (self.rounds <= 0 or not self.case):
+            raise ValueError("rounds= needs a positive count and a case=")
         if not NAME_PATTERN.match(self.name):
             raise ValueError(f"bad test name {self.name!r}")
         if self.timeout <= 0:
@@ -211,7 +216,8 @@ def scenario_links(root, test):
 
 
 def sized_scenario(test, root, folder):
-    """The scenario, with the receive build's size taken from the test's -G arguments when it has them.
+    """The scenario, with the receive build's size taken from the test's -G arguments when it has them
+    and its length from the test's rounds= when it has one.
 
     Ports beyond the built ones are folded onto them (port p goes to p modulo the port count, and
     its patches take the next free slots there). Links can't be folded, so a scenario that uses
@@ -220,10 +226,14 @@ def sized_scenario(test, root, folder):
     """
     path = root / test.case
     sizes = built_sizes(test)
-    if not sizes:
+    if not sizes and test.rounds is None:
         return path, None
     scenario = json.loads(path.read_text())
     scenario.update(sizes)
+    if test.rounds is not None:
+        scenario["rounds"] = test.rounds
+        scenario["description"] = (scenario.get("description", "") +
+                                   f" (shortened to {test.rounds} rounds)").strip()
     links = scenario.get("links", 1)
     if "num_links" in sizes and links > sizes["num_links"]:
         return path, f"scenario uses {links} links, the build has {sizes['num_links']}"
