@@ -32,7 +32,7 @@ coverage:
 	  --jobs $(COVERAGE_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') --case-args '$(COVERAGE_CASE_ARGS)' \
 	  --timeout-scale $(COVERAGE_TIMEOUT_SCALE) --leave-out '$(COVERAGE_LEAVE_OUT)' --label coverage:test || status=1; \
-	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) || status=1; \
+	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/test/verilator --out $(COVERAGE_BUILD) --contributions || status=1; \
 	rm -rf $(COVERAGE_BUILD)/test/verilator-builds; \
 	echo "coverage: $$(( $$(date +%s) - started )) s"; \
 	exit $$status

@@ -298,12 +298,59 @@ def ranges(numbers):
     return runs
 
 
+def items_of(points):
+    """The lines, branch arms and cover points that a set of counts hits."""
+    hit = set()
+    for (source, at_line, column, point_type, arm, _), (count, lines, kind) in points.items():
+        if not count:
+            continue
+        if kind == "cover":
+            hit.add(("cover", source, at_line))
+            continue
+        hit.update(("line", source, line) for line in lines)
+        if point_type == "branch" or arm in BRANCH_ARMS:
+            hit.add(("arm", source, at_line, column, arm))
+    return hit
+
+
+def write_contributions(tests, path):
+    """Lists the tests whose lines, arms and cover points the other tests all hit as well.
+
+    Tests are dropped one at a time, the one with the fewest points first, and a test stays when
+    one of its points would be lost, so the tests left keep the union of every test.
+    """
+    hits = {}
+    for folder in tests:
+        dat = folder / "coverage.dat"
+        if dat.is_file():
+            points = {}
+            read_coverage(dat, points, [])
+            hits[folder.name] = items_of(points)
+    holders = {}
+    for name, items in hits.items():
+        for item in items:
+            holders[item] = holders.get(item, 0) + 1
+    dropped = []
+    for name in sorted(hits, key=lambda test: (len(hits[test]), test)):
+        if all(holders[item] > 1 for item in hits[name]):
+            dropped.append(name)
+            for item in hits[name]:
+                holders[item] -= 1
+    kept = sorted(set(hits) - set(dropped))
+    lines = [f"# {len(kept)} tests keep every point hit by the {len(hits)} tests; the others add none",
+             *[f"keep {name} {sum(holders[item] == 1 for item in hits[name])}" for name in kept],
+             *[f"drop {name}" for name in sorted(dropped)]]
+    path.write_text("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True, action="append",
                         help="test build folder, one subfolder per test; may be given more than once")
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
     parser.add_argument("--out", required=True, help="folder for the report and the uncovered list")
+    parser.add_argument("--contributions", action="store_true",
+                        help="also write contributions.txt: the tests that add no point to the others")
     arguments = parser.parse_args()
 
     problems = []
@@ -522,6 +569,8 @@ def main():
                       for source, at_line in sorted(proved))
     print(f"{verdict} coverage:cover_properties {covers_hit} of {covers_reachable} hit (target all)"
           + (f"; unreachable by an assertion: {shown}" if proved else ""))
+    if arguments.contributions:
+        write_contributions(tests, out / "contributions.txt")
     print(f"coverage: report in {out / 'report.txt'}, uncovered lines and arms in {out / 'uncovered.txt'}")
     return 1 if failed else 0
 
