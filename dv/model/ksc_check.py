@@ -16,6 +16,13 @@ class CheckError(Exception):
     pass
 
 
+# Cycles added to the latest head time of a copy before its age is taken, because the model
+# knows the receiver's stages only by their bounds
+AGE_SLACK = 8
+# Reconstruction drops a segment of round r once the current round is r + 3 or later
+AGE_DROPPED = 3
+
+
 # File reading
 def read_columns(path, types, required=True):
     """Reads a whitespace-separated file into one list per column, hex where types has 'h'."""
@@ -113,6 +120,11 @@ class Checker:
         self.in_window = False
         self.queue_wait = {}
         self.max_queue_wait = 0
+        self.aged_out = set()
+        self.aged_classes = {}
+        self.window_expected = {}
+        self.release_records = {}
+        self.late_keys = defaultdict(int)
         # A copy's lane positions and bytes are dropped once it is marked, unless a caller needs them
         self.keep_positions = False
 
@@ -629,6 +641,91 @@ class Checker:
         self.max_queue_wait = max(self.max_queue_wait, wait)
         return kf.RX_BOUND_BASE + kf.RX_BOUND_PER_CELL * cells + self.fwd_skew[link] + wait
 
+    # Aged segments
+    def round_at(self, cycle):
+        index = bisect.bisect_right(self.round_starts, cycle) - 1
+        return None if index < 0 else self.rounds[index][0]
+
+    def age_span(self, seg, copy, wait):
+        """Ages of the copy's round from its last byte at the pins to the latest cycle its head can
+        reach reconstruction."""
+        ages = []
+        for cycle in (copy.rx_end, copy.rx_end + kf.RX_HEAD_CYCLES + wait + AGE_SLACK):
+            r = self.round_at(cycle)
+            ages.append(None if r is None else (r - seg.tag) & 0xFFFF)
+        return ages
+
+    def classify_aged(self):
+        """Sorts every copy that passed its checks by the age of its round when reconstruction
+        takes its head, and gives each link the range that LCNT_WINDOW may count."""
+        self.round_starts = [cycle for _r, cycle, _v in self.rounds]
+        versions = {r: version for r, _ts, version in self.rounds}
+        for link in range(self.links):
+            self.window_expected[link] = [0, 0]
+        for (link, patch, tag), seg in self.expected.items():
+            version = versions.get(tag)
+            enabled = bool(version and version[0].get((link, patch), 0) & 1)
+            plain = seg.kind in (kf.KIND_DATA, kf.KIND_ERASURE) and not seg.dropped and enabled
+            copies = sorted((c for c in seg.copies if c.header is not None and c.rx_end is not None),
+                            key=lambda c: c.rx_end)
+            first = next((c for c in copies if c.clean), None)
+            span = self.window_expected[link]
+            for copy in copies:
+                wait = self.queue_wait.get(id(seg), 0) if copy is first else 0
+                low, high = self.age_span(seg, copy, wait)
+                if low is None or high is None:
+                    continue
+                # The 4-bit round of a copy 12 or more rounds old could alias a later round
+                if high >= 12:
+                    span[1] += 1
+                    continue
+                if copy is first and plain:
+                    if low >= AGE_DROPPED:
+                        span[0] += 1
+                        span[1] += 1
+                        if self.sc["checks"]["aged_segments"]:
+                            self.aged_out.add((link, patch, tag))
+                    elif high >= AGE_DROPPED:
+                        span[1] += 1
+                    if low == high and low in (2, 3):
+                        name = f"age {low}"
+                    elif low >= 4:
+                        name = "age 4 or more"
+                    elif low >= AGE_DROPPED:
+                        name = "age 3 or 4"
+                    elif high >= AGE_DROPPED:
+                        name = "age 2 or 3"
+                    else:
+                        continue
+                    self.aged_classes[(link, patch, tag)] = name
+                # A later clean copy may be taken as a duplicate first, and a copy that failed
+                # its CRC-32, a DROP notice or a disabled entry may meet the round check before
+                # the other one, so these widen the range only
+                elif high >= AGE_DROPPED:
+                    span[1] += 1
+
+    def check_aged_cells(self):
+        """No cell of a segment dropped for its age may leave the crossbar before the next round
+        of its round slot can have sent one."""
+        path = self.path("dump_xbar.txt")
+        if not os.path.exists(path):
+            raise CheckError("dump_xbar.txt is missing (an aged-segment case needs +xbar_dump)")
+        cells = defaultdict(list)
+        for cycle, _port, _kind, _last, link, patch, _slot, round_slot in read_rows(path, "dddddddd"):
+            cells[(link, patch, round_slot)].append(cycle)
+        starts = {r: cycle for r, cycle, _v in self.rounds}
+        for link, patch, tag in sorted(self.aged_out):
+            seg = self.expected[(link, patch, tag)]
+            arrival = min(c.rx_end for c in seg.copies if c.clean)
+            reuse = starts.get((tag + 4) & 0xFFFF, self.size)
+            end = reuse + self.fwd_delay[link]
+            seen = [cycle for cycle in cells.get((link, patch, tag % 4), []) if arrival <= cycle < end]
+            self.stats["aged_cells"] += len(seen)
+            if seen:
+                self.error(f"link {link} patch {patch} round {tag}: {len(seen)} cells left the crossbar from "
+                           f"cycle {seen[0]}, after a copy that reached reconstruction 3 or more rounds old "
+                           f"(arrived by {arrival}, round slot reused at {reuse})")
+
     def allowed_records(self, link, seg, T, ts, bitmap=False):
         if seg is None:
             return {kf.REC_MISSING}, "nothing built"
@@ -767,8 +864,12 @@ class Checker:
         if fields["zero"]:
             self.error(f"port {port}: late beat reserved bits set at {beat[1]}")
         key = (fields["link"], fields["patch"], fields["round"])
+        self.late_keys[key] += 1
         if key in self.delivered:
             self.error(f"port {port}: late beat at {beat[1]} for a patch round that was delivered: {key}")
+        if key in self.aged_out:
+            self.error(f"port {port}: late beat at {beat[1]} for a patch round whose segment reached "
+                       f"reconstruction 3 or more rounds old, which must be dropped without a cell: {key}")
 
     def check_round(self, port, r, ts, T, P, entries, records, data_beats, stalled):
         budget = P - 1
@@ -785,7 +886,12 @@ class Checker:
             self.in_window = False
             allowed, reason = self.allowed_records(link, seg, T, ts, bitmap)
             allowed, reason = self.admission(port, seg, bitmap, allowed, reason)
+            # A segment dropped for its age makes no cell, so it can't start a LATE round
+            if (link, patch, r) in self.aged_out and "disturbed" not in reason:
+                allowed = allowed - {kf.REC_LATE}
+                reason += ", dropped at reconstruction for its age"
             name = kf.REC_NAMES[rec] if rec < len(kf.REC_NAMES) else str(rec)
+            self.release_records[(link, patch, r)] = (name, T - kf.CUTOFF, "disturbed" in reason)
             if rec >= len(kf.REC_NAMES) or rec == kf.REC_UNUSED:
                 self.error(f"port {port} round {r} slot {slot}: record {name} is not a used-slot record")
                 continue
@@ -899,6 +1005,7 @@ class Checker:
                            f"segments; first NAK of {seq} at cycle {cycle} (original sent at {start}, "
                            f"arrived by {end})")
             self.check_disabled(link, values, lost)
+            self.check_window(link, values)
             naks = values.get(ks.reg_link_counter(link, 5))
             if naks is not None and naks != self.naks.get(link, 0):
                 self.error(f"link {link}: NAK_SENT counter {naks}, the return lane carried {self.naks.get(link, 0)} NAKs")
@@ -909,6 +1016,19 @@ class Checker:
             elif restart not in (len(self.tx_resets[link]), len(self.tx_resets[link]) + 1):
                 self.error(f"link {link}: RESTART counter {restart}, the run had {len(self.tx_resets[link])} "
                            f"transmitter resets")
+
+    def check_window(self, link, values):
+        counted = values.get(ks.reg_link_counter(link, 8))
+        low, high = self.window_expected.get(link, (0, 0))
+        self.stats["window_counted"] += counted or 0
+        if not self.sc["checks"]["aged_segments"]:
+            return
+        if counted is None:
+            self.error(f"link {link}: WINDOW counter was not read")
+        elif not low <= counted <= high:
+            self.error(f"link {link}: WINDOW counter {counted}, the model expects "
+                       + (f"{low}" if low == high else f"{low} to {high}")
+                       + " segments of rounds 3 or more rounds old")
 
     def check_disabled(self, link, values, lost):
         """DISABLED counts every segment that passed both checks for a disabled map entry, which a
@@ -1010,6 +1130,41 @@ class Checker:
                          f"{s['disabled_counted']}")
         if s["beats_skipped"]:
             lines.append(f"beats skipped         {s['beats_skipped']}")
+        lines += self.aged_lines()
+        return lines
+
+    def aged_lines(self):
+        classes = defaultdict(list)
+        for key, name in self.aged_classes.items():
+            classes[name].append(key)
+        low = sum(span[0] for span in self.window_expected.values())
+        high = sum(span[1] for span in self.window_expected.values())
+        expected = f"{low}" if low == high else f"{low} to {high}"
+        lines = [f"aged segments         first clean copy at reconstruction: "
+                 + (", ".join(f"{name} {len(keys)}" for name, keys in sorted(classes.items())) or "none")
+                 + f"; WINDOW counted {self.stats['window_counted']}, the model expects {expected}"]
+        if self.sc["checks"]["aged_segments"]:
+            lines.append(f"  crossbar cells of segments dropped for their age: {self.stats['aged_cells']}")
+        for name, keys in sorted(classes.items()):
+            records = defaultdict(int)
+            for key in keys:
+                records[self.release_records.get(key, ("not released",))[0]] += 1
+            late = sum(self.late_keys.get(key, 0) for key in keys)
+            lines.append(f"  {name:<19} released " + ", ".join(f"{rec} {count}" for rec, count in
+                                                             sorted(records.items()))
+                         + f", late beats {late}")
+        if self.sc["checks"]["aged_segments"]:
+            # Cells of a segment taken at age 2 after its cut-off still reach the release store
+            for key in classes.get("age 2", []):
+                seg = self.expected[key]
+                release = self.release_records.get(key)
+                arrival = min(c.rx_end for c in seg.copies if c.clean)
+                if release and not release[2] and arrival > release[1] and not self.late_keys.get(key):
+                    self.error(f"patch round {key} reached reconstruction at age 2, {arrival - release[1]} "
+                               f"cycles after its cut-off, but no late beat names it")
+            for age in (2, 3):
+                if not classes.get(f"age {age}"):
+                    self.error(f"no segment reached reconstruction at age {age}, so the case misses its corner")
         return lines
 
     def run(self):
@@ -1020,6 +1175,9 @@ class Checker:
         self.check_lanes()
         self.run_rx_timeline()
         self.queue_waits()
+        self.classify_aged()
         self.check_ports()
+        if self.sc["checks"]["aged_segments"]:
+            self.check_aged_cells()
         self.check_counters()
         return self.summary()

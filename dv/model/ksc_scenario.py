@@ -53,6 +53,7 @@ CHECK_DEFAULTS = {"strict_timing": False, "recovery_target": None, "latency_targ
 LAYOUT_DEFAULTS = {"ports": "spread", "distances": "mixed", "hot_density": None, "hot_distance": 25}
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 CHECK_DEFAULTS.update({"all_delivered": False, "coding": None, "voq_full_ports": [], "rx_delay_bound": False})
+CHECK_DEFAULTS.update({"aged_segments": False})
 TOP_DEFAULTS.update({"write_cycles": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
