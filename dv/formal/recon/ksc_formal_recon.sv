@@ -4,9 +4,12 @@
 // free and fixed in the first cycle. One round of distance code DIST_CODE
 // goes into the coder, and its payload goes straight into reconstruction
 // with the descriptor that the segment checker would forward, RAW defect
-// count included. We count the records that name the tracked stabilizer and
-// all records, and when the round's last cell is out both counts must match
-// the events, and the last cell must come position MAX_CYCLES.
+// count included. With SPEC_SOURCE set, the segment comes from the
+// specification's codings instead, first offered in a free cycle from
+// FIRST_CYCLE to LAST_CYCLE and held until taken. We count the records that
+// name the tracked stabilizer and all records, and when the round's last
+// cell is out both counts must match the events, and the last cell must come
+// by MAX_CYCLES.
 `include "ksc_assert.svh"
 
 module ksc_formal_recon
@@ -15,14 +18,19 @@ module ksc_formal_recon
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     parameter int unsigned MAX_CYCLES = 40,
     // Compression mode of the proof, or -1 to leave it free
-    parameter int MODE = -1
+    parameter int MODE = -1,
+    parameter bit SPEC_SOURCE = 1'b0,
+    parameter int unsigned FIRST_CYCLE = 1,
+    parameter int unsigned LAST_CYCLE = 1
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            init_i,
     input logic           [KSC_WORD_W-1:0] events_i,
     input ksc_comp_mode_e                  comp_mode_i,
-    input logic           [KSC_STAB_W-1:0] track_index_i
+    input logic           [KSC_STAB_W-1:0] track_index_i,
+    input logic                            offer_i,
+    input logic           [KSC_WORD_W-1:0] fill_i
 );
 
   localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
@@ -31,6 +39,7 @@ module ksc_formal_recon
   localparam int unsigned RowWidth = (Distance + 1) / 2;
   localparam int unsigned CountW = KSC_COUNT_W;
   localparam int unsigned TimeW = $clog2(MAX_CYCLES + 2);
+  localparam logic [KSC_WORD_W-1:0] EventMask = KSC_WORD_W'((65'd1 << Stabilizers) - 1);
 
   function automatic logic [KSC_COUNT_W-1:0] ones(input logic [KSC_WORD_W-1:0] bits);
     logic [KSC_COUNT_W-1:0] total;
@@ -41,9 +50,27 @@ module ksc_formal_recon
     return total;
   endfunction
 
+  // The proof takes its choices in the cycle that its first-cycle flag
+  // marks, which is init_i, so that later cycles hold no copy of the
+  // encoder
+  logic capture;
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  assign capture = first_q;
+`else
+  assign capture = init_i;
+`endif
+
   // Choices fixed in the first cycle; one beat holds the whole round at the
   // distances proved here
   logic [KSC_WORD_W-1:0] events_q;
+  logic [KSC_WORD_W-1:0] fill_q;
   ksc_comp_mode_e comp_mode_q;
   logic [KSC_STAB_W-1:0] track_index_q;
   logic [KSC_WORD_W-1:0] events;
@@ -51,60 +78,131 @@ module ksc_formal_recon
   logic [KSC_STAB_W-1:0] track_index;
 
   always_ff @(posedge clk_i) begin
-    if (init_i) begin
+    if (capture) begin
       events_q <= events_i;
+      fill_q <= fill_i;
       comp_mode_q <= comp_mode_i;
       track_index_q <= track_index_i;
     end
   end
 
-  assign events = (init_i ? events_i : events_q) & KSC_WORD_W'((65'd1 << Stabilizers) - 1);
-  assign comp_mode = init_i ? comp_mode_i : comp_mode_q;
-  assign track_index = init_i ? track_index_i : track_index_q;
+  assign events = (capture ? events_i : events_q) & EventMask;
+  assign comp_mode = capture ? comp_mode_i : comp_mode_q;
+  assign track_index = capture ? track_index_i : track_index_q;
 
   // ---------------------------------------------------------------------------
-  // Coder
+  // Segment source
   // ---------------------------------------------------------------------------
 
-  logic sent_q;
-  logic evt_valid;
-  logic evt_ready;
-  ksc_event_beat_t evt;
+  logic [TimeW-1:0] cycles_q;
   logic seg_valid;
   logic seg_ready;
   ksc_tx_payload_t seg;
+  logic started_q;
 
-  always_comb begin
-    evt = '0;
-    evt.events = events;
-    evt.distance = DIST_CODE;
-    evt.comp_mode = comp_mode;
-    evt.first = 1'b1;
-    evt.last = 1'b1;
-    evt.has_events = 1'b1;
-    evt.status = ROUND_OK;
-  end
+  if (!SPEC_SOURCE) begin : gen_coder
 
-  assign evt_valid = !sent_q;
+    // One round into the coder
+    logic sent_q;
+    logic evt_valid;
+    logic evt_ready;
+    ksc_event_beat_t evt;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_q <= 1'b0;
-    end else if (evt_valid && evt_ready) begin
-      sent_q <= 1'b1;
+    always_comb begin
+      evt = '0;
+      evt.events = events;
+      evt.distance = DIST_CODE;
+      evt.comp_mode = comp_mode;
+      evt.first = 1'b1;
+      evt.last = 1'b1;
+      evt.has_events = 1'b1;
+      evt.status = ROUND_OK;
     end
-  end
 
-  ksc_tx_coder u_coder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .evt_valid_i(evt_valid),
-      .evt_ready_o(evt_ready),
-      .evt_i      (evt),
-      .seg_valid_o(seg_valid),
-      .seg_ready_i(seg_ready),
-      .seg_o      (seg)
-  );
+    assign evt_valid = !sent_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_q <= 1'b0;
+      end else if (evt_valid && evt_ready) begin
+        sent_q <= 1'b1;
+      end
+    end
+
+    ksc_tx_coder u_coder (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .evt_valid_i(evt_valid),
+        .evt_ready_o(evt_ready),
+        .evt_i      (evt),
+        .seg_valid_o(seg_valid),
+        .seg_ready_i(seg_ready),
+        .seg_o      (seg)
+    );
+
+    assign started_q = 1'b0;
+
+  end else begin : gen_spec
+
+    // The coder's segment as the coder harness proves it: the payload of the
+    // specification's coding, with any bits above its length
+    logic [2:0] coding;
+    logic [KSC_LEN_W-1:0] length;
+    logic [KSC_WORD_W-1:0] payload;
+    logic [2:0] coding_q;
+    logic [KSC_LEN_W-1:0] length_q;
+    logic [KSC_WORD_W-1:0] payload_q;
+    logic [KSC_WORD_W-1:0] length_mask;
+    logic taken_q;
+
+    ksc_formal_encode #(
+        .DIST_CODE(DIST_CODE)
+    ) u_encode (
+        .events_i (events_i & EventMask),
+        .mode_i   (comp_mode_i),
+        .coding_o (coding),
+        .length_o (length),
+        .payload_o(payload)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (capture) begin
+        coding_q  <= coding;
+        length_q  <= length;
+        payload_q <= payload;
+      end
+    end
+
+    assign length_mask = (length_q >= KSC_LEN_W'(KSC_BYTES_PER_WORD)) ? '1 :
+        ((KSC_WORD_W'(1) << {length_q, 3'b000}) - 1'b1);
+
+    always_comb begin
+      seg = '0;
+      seg.desc.kind = SEG_DATA;
+      seg.desc.coding = coding_q;
+      seg.desc.distance = DIST_CODE;
+      seg.desc.length = length_q;
+      seg.first = 1'b1;
+      seg.last = 1'b1;
+      seg.bytes = 4'(length_q);
+      seg.data = payload_q | (fill_q & ~length_mask);
+    end
+
+    assign seg_valid = !taken_q && (started_q || offer_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        started_q <= 1'b0;
+        taken_q   <= 1'b0;
+      end else begin
+        started_q <= started_q || offer_i;
+        if (seg_valid && seg_ready) begin
+          taken_q <= 1'b1;
+        end
+      end
+    end
+
+  end
 
   // ---------------------------------------------------------------------------
   // Checked segment as the segment checker forwards it
@@ -218,7 +316,6 @@ module ksc_formal_recon
   logic [CountW-1:0] records_q;
   logic [CountW-1:0] hits_q;
   logic done_q;
-  logic [TimeW-1:0] cycles_q;
 
   assign cell_body = ksc_defect_cell_t'(enq_cell.data);
   assign final_info = cell_body.final_info;
@@ -281,12 +378,6 @@ module ksc_formal_recon
   assign in_time = done_q || (cycles_q < TimeW'(MAX_CYCLES));
 
 `ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
   // Reset in the first cycle only, and a stabilizer of the patch
   always_comb begin
     assume (init_i == first_q);
@@ -298,6 +389,14 @@ module ksc_formal_recon
     assume (int'(track_index) < Stabilizers);
     if (MODE >= 0) begin
       assume (comp_mode == ksc_comp_mode_e'(MODE));
+    end
+    // The coder harness proves the segment's first cycle in this window
+    if (SPEC_SOURCE && !started_q) begin
+      if (offer_i) begin
+        assume (cycles_q >= TimeW'(FIRST_CYCLE));
+      end else begin
+        assume (cycles_q < TimeW'(LAST_CYCLE));
+      end
     end
   end
 

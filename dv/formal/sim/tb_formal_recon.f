@@ -12,5 +12,6 @@ rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_decode.sv
 rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon.sv
+dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_recon.sv
 dv/formal/sim/tb_formal_recon.sv

@@ -7,8 +7,11 @@ module tb_formal_recon;
 
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter int unsigned ROUNDS = 400;
+  parameter bit SPEC_SOURCE = 1'b0;
 
   localparam int unsigned MaxCycles = (DIST_CODE == 4'd1) ? 30 : 40;
+  localparam int unsigned FirstCycle = 13;
+  localparam int unsigned LastCycle = (DIST_CODE == 4'd1) ? 13 : 15;
   localparam int unsigned Stabilizers = (2 * DIST_CODE + 1) * (2 * DIST_CODE + 1) - 1;
 
   logic clk;
@@ -17,17 +20,25 @@ module tb_formal_recon;
   logic [KSC_WORD_W-1:0] events;
   ksc_comp_mode_e comp_mode;
   logic [KSC_STAB_W-1:0] track_index;
+  logic offer;
+  logic [KSC_WORD_W-1:0] fill;
+  int unsigned offer_cycle;
 
   ksc_formal_recon #(
-      .DIST_CODE (DIST_CODE),
-      .MAX_CYCLES(MaxCycles)
+      .DIST_CODE  (DIST_CODE),
+      .MAX_CYCLES (MaxCycles),
+      .SPEC_SOURCE(SPEC_SOURCE),
+      .FIRST_CYCLE(FirstCycle),
+      .LAST_CYCLE (LastCycle)
   ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .init_i       (init),
       .events_i     (events),
       .comp_mode_i  (comp_mode),
-      .track_index_i(track_index)
+      .track_index_i(track_index),
+      .offer_i      (offer),
+      .fill_i       (fill)
   );
 
   initial begin
@@ -50,6 +61,11 @@ module tb_formal_recon;
   // Latency of each round, from the end of reset to its last cell
   int unsigned worst;
 
+  // The specification's segment is first offered in the coder's window
+  always @(posedge clk) begin
+    offer <= rst_n && (u_harness.cycles_q + 1 >= offer_cycle);
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_harness.cell_done && !u_harness.done_q && (u_harness.cycles_q > worst)) begin
       worst <= u_harness.cycles_q;
@@ -68,6 +84,8 @@ module tb_formal_recon;
       events <= pick_events();
       comp_mode <= ksc_comp_mode_e'($urandom_range(3));
       track_index <= KSC_STAB_W'($urandom_range(Stabilizers - 1));
+      fill <= {$urandom(), $urandom()};
+      offer_cycle = $urandom_range(LastCycle, FirstCycle);
       @(posedge clk);
       @(posedge clk);
       rst_n <= 1'b1;
