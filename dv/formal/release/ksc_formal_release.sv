@@ -8,6 +8,9 @@
 // cells the way reconstruction and the crossbar send them, and the decoder
 // accepts every beat. We keep our own cycle count and, per round slot, the
 // round that the strobe opened and its T(r).
+// With FREE_DUE set the timebase is left out: the harness hands the release
+// unit its own cycle, round and strobe, and each new round a free due cycle
+// under the rules that the timebase proof shows for the real one.
 `include "ksc_assert.svh"
 
 module ksc_formal_release
@@ -16,22 +19,25 @@ module ksc_formal_release
 #(
     // A fixed period and latency in cycles, or 0 to choose each freely
     // within the specification's limits
-    parameter int unsigned PERIOD  = 0,
-    parameter int unsigned LATENCY = 0
+    parameter int unsigned PERIOD   = 0,
+    parameter int unsigned LATENCY  = 0,
+    parameter bit          FREE_DUE = 1'b0
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             init_i,
-    input logic      [    KSC_PERIOD_W-1:0] period_i,
-    input logic      [   KSC_LATENCY_W-1:0] latency_i,
-    input logic      [       KSC_SLOTS-1:0] slots_i,
-    input logic                             enable_i,
-    input logic                             round_strobe_i,
-    input logic                             round_set_valid_i,
-    input logic      [     KSC_ROUND_W-1:0] round_set_i,
-    input logic                             cell_req_i,
-    input ksc_cell_t                        cell_i,
-    input logic      [KSC_ROUND_SLOT_W-1:0] cell_age_i
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic                                              init_i,
+    input logic      [    KSC_PERIOD_W-1:0]                  period_i,
+    input logic      [   KSC_LATENCY_W-1:0]                  latency_i,
+    input logic      [       KSC_SLOTS-1:0]                  slots_i,
+    input logic                                              enable_i,
+    input logic                                              round_strobe_i,
+    input logic                                              round_set_valid_i,
+    input logic      [     KSC_ROUND_W-1:0]                  round_set_i,
+    input logic                                              cell_req_i,
+    input ksc_cell_t                                         cell_i,
+    input logic      [KSC_ROUND_SLOT_W-1:0]                  cell_age_i,
+    input logic      [   KSC_LATENCY_W-1:0]                  lead_i,
+    input logic      [ KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] spare_due_i
 );
 
   localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
@@ -90,22 +96,92 @@ module ksc_formal_release
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] due;
   logic [Rounds-1:0] slot_valid;
 
-  ksc_rx_timebase u_timebase (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .round_strobe_i     (round_strobe_i),
-      .round_set_valid_i  (round_set_valid_i),
-      .round_set_i        (round_set_i),
-      .version_i          (version),
-      .cycle_o            (cycle),
-      .round_o            (round),
-      .round_valid_o      (round_valid),
-      .round_set_pending_o(set_pending),
-      .strobe_o           (strobe),
-      .ts_o               (ts),
-      .due_o              (due),
-      .slot_valid_o       (slot_valid)
-  );
+  // Timebase state as the invariants see it
+  logic [KSC_CYCLE_W-1:0] base_cycle_q;
+  logic [KSC_ROUND_W-1:0] base_round_q;
+  logic base_set_pending_q;
+  logic [KSC_ROUND_W-1:0] base_set_round_q;
+  logic base_round_valid_q;
+  logic base_strobe_q;
+  logic [Rounds-1:0] base_filled_q;
+  logic [Rounds-1:0] base_slot_valid_q;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] base_ts_q;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] base_due_q;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] base_slot_round_q;
+
+  // Our own cycle count and round numbers
+  logic [KSC_CYCLE_W-1:0] cycle_q;
+  logic [KSC_ROUND_W-1:0] round_q;
+  logic [KSC_ROUND_W-1:0] round_next;
+  logic set_pending_q;
+  logic [KSC_ROUND_W-1:0] set_round_q;
+  logic [KSC_PERIOD_W:0] since_strobe_q;
+  logic strobed_q;
+  logic strobe_q;
+  logic [Rounds-1:0] filled_q;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] release_q;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] owed_round_q;
+
+  if (!FREE_DUE) begin : gen_timebase
+
+    ksc_rx_timebase u_timebase (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .round_strobe_i     (round_strobe_i),
+        .round_set_valid_i  (round_set_valid_i),
+        .round_set_i        (round_set_i),
+        .version_i          (version),
+        .cycle_o            (cycle),
+        .round_o            (round),
+        .round_valid_o      (round_valid),
+        .round_set_pending_o(set_pending),
+        .strobe_o           (strobe),
+        .ts_o               (ts),
+        .due_o              (due),
+        .slot_valid_o       (slot_valid)
+    );
+
+    assign base_cycle_q = u_timebase.cycle_q;
+    assign base_round_q = u_timebase.round_q;
+    assign base_set_pending_q = u_timebase.set_pending_q;
+    assign base_set_round_q = u_timebase.set_round_q;
+    assign base_round_valid_q = u_timebase.round_valid_q;
+    assign base_strobe_q = u_timebase.strobe_q;
+    assign base_filled_q = u_timebase.filled_q;
+    assign base_slot_valid_q = u_timebase.slot_valid_q;
+    assign base_ts_q = u_timebase.ts_q;
+    assign base_due_q = u_timebase.due_q;
+    assign base_slot_round_q = u_timebase.slot_round_q;
+
+  end else begin : gen_free_due
+
+    // Our own counters stand in for the timebase, and a slot that was never
+    // loaded shows any due cycle
+    assign cycle = cycle_q;
+    assign round = round_q;
+    assign round_valid = strobed_q;
+    assign set_pending = set_pending_q;
+    assign strobe = strobe_q;
+    assign ts = '0;
+    assign slot_valid = filled_q;
+
+    for (genvar s = 0; s < Rounds; s++) begin : gen_due
+      assign due[s] = filled_q[s] ? release_q[s] : spare_due_i[s];
+    end
+
+    assign base_cycle_q = cycle_q;
+    assign base_round_q = round_q;
+    assign base_set_pending_q = set_pending_q;
+    assign base_set_round_q = set_round_q;
+    assign base_round_valid_q = strobed_q;
+    assign base_strobe_q = strobe_q;
+    assign base_filled_q = filled_q;
+    assign base_slot_valid_q = filled_q;
+    assign base_ts_q = '0;
+    assign base_due_q = release_q;
+    assign base_slot_round_q = owed_round_q;
+
+  end
 
   // ---------------------------------------------------------------------------
   // Cells as the crossbar delivers them
@@ -226,14 +302,6 @@ module ksc_formal_release
   // Expected release words
   // ---------------------------------------------------------------------------
 
-  // Our own cycle count and round numbers
-  logic [KSC_CYCLE_W-1:0] cycle_q;
-  logic [KSC_ROUND_W-1:0] round_q;
-  logic [KSC_ROUND_W-1:0] round_next;
-  logic set_pending_q;
-  logic [KSC_ROUND_W-1:0] set_round_q;
-  logic [KSC_PERIOD_W:0] since_strobe_q;
-  logic strobed_q;
   logic set_allowed;
 
   assign round_next  = set_pending_q ? set_round_q : round_q + 1'b1;
@@ -250,8 +318,10 @@ module ksc_formal_release
       set_round_q <= '0;
       since_strobe_q <= '1;
       strobed_q <= 1'b0;
+      strobe_q <= 1'b0;
     end else begin
-      cycle_q <= cycle_q + 1'b1;
+      cycle_q  <= cycle_q + 1'b1;
+      strobe_q <= round_strobe_i;
       if (round_strobe_i) begin
         round_q <= round_next;
         since_strobe_q <= (KSC_PERIOD_W + 1)'(1);
@@ -268,10 +338,12 @@ module ksc_formal_release
     end
   end
 
-  // Per round slot: the round, its T(r) and whether its word is still owed
+  // Per round slot: the round, its T(r), whether T(r) is still ahead, and
+  // whether its word is still owed
   logic [Rounds-1:0] owed_q;
-  logic [Rounds-1:0][KSC_CYCLE_W-1:0] release_q;
-  logic [Rounds-1:0][KSC_ROUND_W-1:0] owed_round_q;
+  logic [Rounds-1:0] waiting_q;
+  logic [Rounds-1:0] open_here;
+  logic [KSC_LATENCY_W-1:0] lead;
   logic word_beat;
   logic [RsW-1:0] word_slot;
   logic [Rounds-1:0] missed;
@@ -283,24 +355,29 @@ module ksc_formal_release
   assign word_expected = owed_q[word_slot] && (release_q[word_slot] == cycle_q) &&
       (owed_round_q[word_slot] == tuser.round);
 
-  for (genvar s = 0; s < Rounds; s++) begin : gen_owed
-    logic open_here;
+  assign lead = FREE_DUE ? lead_i : latency;
 
-    assign open_here = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
+  for (genvar s = 0; s < Rounds; s++) begin : gen_owed
+    assign open_here[s] = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
     assign missed[s] = owed_q[s] && (release_q[s] == cycle_q) &&
         !(word_beat && (word_slot == RsW'(s)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         owed_q[s] <= 1'b0;
+        waiting_q[s] <= 1'b0;
+        filled_q[s] <= 1'b0;
         release_q[s] <= '0;
         owed_round_q[s] <= '0;
-      end else if (open_here) begin
+      end else if (open_here[s]) begin
         owed_q[s] <= enable && (slots != '0);
-        release_q[s] <= cycle_q + KSC_CYCLE_W'(latency);
+        waiting_q[s] <= 1'b1;
+        filled_q[s] <= 1'b1;
+        release_q[s] <= cycle_q + KSC_CYCLE_W'(lead);
         owed_round_q[s] <= round_next;
       end else if (release_q[s] == cycle_q) begin
         owed_q[s] <= 1'b0;
+        waiting_q[s] <= 1'b0;
       end
     end
   end
@@ -331,10 +408,17 @@ module ksc_formal_release
   localparam int unsigned CutAge = KSC_LATENCY_MIN / 2;
   // Ages, P and L of an owing slot stay below 2^15, so sums fit in 16 bits
   localparam int unsigned WideW = 16;
+  // With free due cycles there is no common L. A slot's age is then counted
+  // back from its due cycle as if L were 2^14, which leaves every rule below
+  // that compares an age with L unchanged. A lead is at most 3 P_max, below
+  // that value.
+  localparam logic [WideW-1:0] FreeLatency = WideW'(1 << 14);
 
   logic proceeds;
   logic [Rounds-1:0] opening;
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] age;
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] remaining;
+  logic [Rounds-1:0] fresh;
   logic [Rounds-1:0][WideW-1:0] age_wide;
   logic [Rounds-1:0][KSC_ROUND_W-1:0] behind;
   logic [Rounds-1:0][WideW-1:0] behind_periods;
@@ -342,7 +426,7 @@ module ksc_formal_release
   logic [WideW-1:0] period_wide;
 
   assign proceeds = enable && (slots != '0);
-  assign latency_wide = WideW'(latency);
+  assign latency_wide = FREE_DUE ? FreeLatency : WideW'(latency);
   assign period_wide = WideW'(period);
 
   // Global state
@@ -354,13 +438,13 @@ module ksc_formal_release
   logic stage_records;
   logic table_status;
 
-  assign timebase_matches = (cycle_q == u_timebase.cycle_q) && (round_q == u_timebase.round_q) &&
-      (set_pending_q == u_timebase.set_pending_q) && (set_round_q == u_timebase.set_round_q) &&
-      (strobed_q == u_timebase.round_valid_q) && (!strobed_q || !set_pending_q) &&
-      (u_timebase.strobe_q == (since_strobe_q == (KSC_PERIOD_W + 1)'(1))) &&
+  assign timebase_matches = (cycle_q == base_cycle_q) && (round_q == base_round_q) &&
+      (set_pending_q == base_set_pending_q) && (set_round_q == base_set_round_q) &&
+      (strobed_q == base_round_valid_q) && (!strobed_q || !set_pending_q) &&
+      (base_strobe_q == (since_strobe_q == (KSC_PERIOD_W + 1)'(1))) &&
       (since_strobe_q != '0) && (strobed_q || ((since_strobe_q == '1) &&
-      (u_timebase.filled_q == '0) && (owed_q == '0))) &&
-      (u_timebase.slot_valid_q == u_timebase.filled_q);
+      (base_filled_q == '0) && (owed_q == '0))) &&
+      (base_slot_valid_q == base_filled_q);
   assign port_idle = (u_release.u_port.word_count_q == '0) && !u_release.u_sched.stalled_q &&
       !u_release.u_sched.stall_cut_q;
   assign idle_without_slots = proceeds || ((owed_q == '0) && (u_release.u_sched.has_word_q == '0) &&
@@ -426,15 +510,23 @@ module ksc_formal_release
     logic stage_a_here;
 
     assign opening[s] = u_release.u_sched.opening[s];
-    assign age[s] = cycle_q - u_timebase.ts_q[s];
-    assign age_wide[s] = (age[s] > KSC_CYCLE_W'({WideW{1'b1}})) ? '1 : WideW'(age[s]);
+    assign age[s] = cycle_q - base_ts_q[s];
+    assign remaining[s] = release_q[s] - cycle_q;
+    assign fresh[s] = FREE_DUE ? (strobe_q && (round_q[RsW-1:0] == RsW'(s))) : (age[s] == 1);
+
+    if (!FREE_DUE) begin : gen_age
+      assign age_wide[s] = (age[s] > KSC_CYCLE_W'({WideW{1'b1}})) ? '1 : WideW'(age[s]);
+    end else begin : gen_lead
+      assign age_wide[s] = (remaining[s] > KSC_CYCLE_W'(FreeLatency)) ? '1 :
+          FreeLatency - WideW'(remaining[s]);
+    end
     assign behind[s] = round_q - owed_round_q[s];
-    assign due_cycle = u_timebase.due_q[s];
+    assign due_cycle = base_due_q[s];
 
     assign slot_owed_matches[s] = !owed_q[s] || (proceeds && strobed_q &&
-        u_timebase.filled_q[s] && (release_q[s] == due_cycle) &&
-        (due_cycle == u_timebase.ts_q[s] + KSC_CYCLE_W'(latency)) &&
-        (owed_round_q[s] == u_timebase.slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
+        base_filled_q[s] && (release_q[s] == due_cycle) &&
+        (FREE_DUE || (due_cycle == base_ts_q[s] + KSC_CYCLE_W'(latency))) &&
+        (owed_round_q[s] == base_slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
         (age_wide[s] >= 1) && (age_wide[s] <= latency_wide));
 
     // At most three rounds back, so a product is a sum
@@ -447,14 +539,14 @@ module ksc_formal_release
       end
     end
 
-    assign slot_behind[s] = !owed_q[s] || ((behind[s] < KSC_ROUND_W'(Rounds)) &&
+    assign slot_behind[s] = FREE_DUE || !owed_q[s] || ((behind[s] < KSC_ROUND_W'(Rounds)) &&
         (age_wide[s] >= WideW'(since_strobe_q) + behind_periods[s]) && ((behind[s] != '0) ||
         (age_wide[s] == WideW'(since_strobe_q))));
 
     assign walk_here = u_release.u_sched.walk_active_q && (u_release.u_sched.walk_rs_q == RsW'(s));
     assign stage_a_here = u_release.u_sched.stage_a_valid_q &&
         (u_release.u_sched.stage_a_rs_q == RsW'(s));
-    assign slot_opening[s] = !proceeds || ((opening[s] == (owed_q[s] && (age[s] == 1))) &&
+    assign slot_opening[s] = !proceeds || ((opening[s] == (owed_q[s] && fresh[s])) &&
         (!opening[s] || (!u_release.u_sched.cut_now_q[s] && !u_release.u_sched.word_now_q[s] &&
         !u_release.u_sched.cut_pending_q[s] && !walk_here && !stage_a_here)));
     assign in_walk = (age_wide[s] + WideW'(CutAge) >= latency_wide + 1) &&
@@ -462,7 +554,7 @@ module ksc_formal_release
     assign in_stage_a = (age_wide[s] + WideW'(CutAge) >= latency_wide + 2) &&
         (age_wide[s] + 15 <= latency_wide);
 
-    assign slot_phase[s] = !(owed_q[s] && (age[s] != 1)) || (u_release.u_sched.armed_q[s] &&
+    assign slot_phase[s] = !(owed_q[s] && !fresh[s]) || (u_release.u_sched.armed_q[s] &&
         (u_release.u_sched.cut_target_q[s] == due_cycle - KSC_CYCLE_W'(CutAge + 1)) &&
         (u_release.u_sched.word_target_q[s] == due_cycle - KSC_CYCLE_W'(2)) &&
         (u_release.u_sched.cut_now_q[s] == (age_wide[s] + WideW'(CutAge) == latency_wide)) &&
@@ -473,7 +565,7 @@ module ksc_formal_release
         (u_release.u_sched.has_word_q[s] == (age_wide[s] + 14 >= latency_wide)) &&
         (u_release.u_table.round_q[s] == owed_round_q[s]));
 
-    assign slot_walk[s] = !(owed_q[s] && (age[s] != 1)) || ((walk_here == in_walk) &&
+    assign slot_walk[s] = !(owed_q[s] && !fresh[s]) || ((walk_here == in_walk) &&
         (!in_walk || (age_wide[s] + WideW'(CutAge) ==
         latency_wide + 1 + WideW'(u_release.u_sched.walk_slot_q))) && (stage_a_here == in_stage_a) &&
         (!in_stage_a || (age_wide[s] + WideW'(CutAge) ==
@@ -483,7 +575,7 @@ module ksc_formal_release
         !u_release.u_sched.word_now_q[s] && !u_release.u_sched.cut_pending_q[s] && !walk_here &&
         !stage_a_here && (!u_release.u_sched.armed_q[s] ||
         (u_release.u_sched.cut_done_q[s] && u_release.u_sched.word_done_q[s])) &&
-        (u_timebase.filled_q[s] || !u_release.u_sched.armed_q[s]));
+        (base_filled_q[s] || !u_release.u_sched.armed_q[s]));
 
     // A finished walk leaves a whole word
     always_comb begin
@@ -511,6 +603,25 @@ module ksc_formal_release
       end
     end
   end
+
+  // Rules of the due cycles that the timebase proof shows: a new round's due
+  // cycle lies at least a cut-off after that of every round still waiting
+  // for it, and the round slot it takes has passed its old due cycle
+  logic [Rounds-1:0][KSC_CYCLE_W-1:0] new_gap;
+  logic [Rounds-1:0] due_apart;
+  logic [Rounds-1:0] slot_free;
+  logic lead_in_range;
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_due_rules
+    assign new_gap[s] = cycle_q + KSC_CYCLE_W'(lead) - release_q[s];
+    assign due_apart[s] = !(round_strobe_i && waiting_q[s]) ||
+        ((new_gap[s] >= KSC_CYCLE_W'(KSC_CUTOFF_CYCLES)) &&
+        (new_gap[s] < KSC_CYCLE_W'(1 << (WideW - 1))));
+    assign slot_free[s] = !open_here[s] || !waiting_q[s];
+  end
+
+  assign lead_in_range = (lead >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
+      ({1'b0, lead} <= (KSC_LATENCY_W + 1)'(3 * KSC_PERIOD_MAX));
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -551,6 +662,11 @@ module ksc_formal_release
     end
     if (round_strobe_i) begin
       assume (since_strobe_q >= (KSC_PERIOD_W + 1)'(period));
+    end
+    if (FREE_DUE && round_strobe_i) begin
+      assume (lead_in_range);
+      assume (&due_apart);
+      assume (&slot_free);
     end
   end
 
@@ -611,6 +727,8 @@ module ksc_formal_release
   `KSC_ASSERT(SlotRetired, &slot_retired)
   `KSC_ASSERT(SlotWordReady, &slot_word_ready)
   `KSC_ASSERT(SlotsApart, slots_apart)
+  `KSC_ASSERT(DueApart, &due_apart)
+  `KSC_ASSERT(SlotFree, &slot_free)
   if (PERIOD == 0) begin : gen_period_check
     `KSC_ASSUME(
         PeriodInRange,

@@ -9,5 +9,6 @@ rtl/rx/ksc_rx_release_table.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
+dv/formal/release/ksc_formal_timebase.sv
 dv/formal/release/ksc_formal_release.sv
 dv/formal/sim/tb_formal_release.sv

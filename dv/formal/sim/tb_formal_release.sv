@@ -42,8 +42,25 @@ module tb_formal_release;
       .round_set_i      (round_set),
       .cell_req_i       (cell_req),
       .cell_i           (cell_in),
-      .cell_age_i       (cell_age)
+      .cell_age_i       (cell_age),
+      .lead_i           ('0),
+      .spare_due_i      ('0)
   );
+
+  // The timebase proof's harness sees the same strobes where P is within
+  // the specification
+  if (PERIOD == 0) begin : gen_timebase_check
+    ksc_formal_timebase u_timebase_harness (
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .init_i           (init),
+        .period_i         (period),
+        .latency_i        (latency),
+        .round_strobe_i   (round_strobe),
+        .round_set_valid_i(round_set_valid),
+        .round_set_i      (round_set)
+    );
+  end
 
   initial begin
     clk = 1'b0;
