@@ -25,6 +25,8 @@ TEST_main_RUN_CMD = poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --se
   {random_init_compile} {compile_args} {run_args}
 TEST_main_RANDOM_INIT_COMPILE = --two-state=random:{seed} --two-state-module {module}
 TEST_main_RANDOM_INIT_RUN =
+# Second line of a run's log when the simulator has started it again (README.rst)
+TEST_main_RESTART_NOTE = poppy: note: starting anew
 
 # Verilator: the same testbenches as a binary, also used for line and branch coverage
 VERILATOR_EXTRA ?=
