@@ -76,6 +76,7 @@ accept:
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
+	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
 	python3 dv/tb/sweep.py accept --build $(BUILD)/accept/$(SIM) --jobs $(ACCEPT_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)')
 
@@ -87,12 +88,14 @@ SWEEP_ARGS ?=
 sweep:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
 	python3 dv/tb/sweep.py density --build $(BUILD)/sweep/$(SIM) --jobs $(SWEEP_JOBS) \
 	  --rounds $(SWEEP_ROUNDS) $(SWEEP_ARGS)
 
 latency:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
 	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM) --rounds $(SWEEP_ROUNDS)
 
 # Protocol models run outside CI; a missing model checker is a failure

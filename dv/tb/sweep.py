@@ -123,6 +123,20 @@ def has_line(path, text):
     return text in (line.strip() for line in Path(path).read_text(errors="replace").splitlines())
 
 
+def restarts(log):
+    """How often the simulator started the run again after a fault of its own, from the note that
+    TEST_RESTART_NOTE gives; None when the simulator has no such note or the log is missing."""
+    note = os.environ.get("TEST_RESTART_NOTE", "").strip()
+    if not note or not Path(log).is_file():
+        return None
+    return sum(1 for line in Path(log).read_text(errors="replace").splitlines() if line.startswith(note))
+
+
+def restart_text(log):
+    count = restarts(log)
+    return f", simulator restarted {count}x" if count else ""
+
+
 def run_point(scenario, folder, build, plusargs=()):
     """Generates, simulates and checks one scenario; returns (passed, reason, check log lines)."""
     shutil.rmtree(folder, ignore_errors=True)
@@ -139,19 +153,19 @@ def run_point(scenario, folder, build, plusargs=()):
                   [shlex.quote(f"+case={case_dir}")] + list(plusargs))
     reason = step(run, folder / "run.log", POINT_TIMEOUT)
     if reason:
-        return False, f"simulation: {reason}", []
+        return False, f"simulation: {reason}{restart_text(folder / 'run.log')}", []
     if not has_line(folder / "run.log", "TEST PASSED"):
         return False, "no 'TEST PASSED' line from the testbench", []
     reason = step([sys.executable, str(MODEL), "check", str(case), str(case_dir), "--max-errors", "10"],
                   folder / "check.log", POINT_TIMEOUT)
     lines = (folder / "check.log").read_text(errors="replace").splitlines()
-    minutes = (time.monotonic() - started) / 60
+    took = f"[{(time.monotonic() - started) / 60:.0f} min{restart_text(folder / 'run.log')}]"
     if reason and "timed out" in reason:
-        return False, f"model check {reason} [{minutes:.0f} min]", lines
+        return False, f"model check {reason} {took}", lines
     if not has_line(folder / "check.log", "MODEL CHECK PASSED"):
         errors = [line for line in lines if line.startswith(("ERROR", "MODEL CHECK FAILED"))]
-        return False, (errors[0] if errors else "no closing line from the model check") + f" [{minutes:.0f} min]", lines
-    return True, f"[{minutes:.0f} min]", lines
+        return False, (errors[0] if errors else "no closing line from the model check") + f" {took}", lines
+    return True, took, lines
 
 
 def guarded_point(scenario, folder, build, plusargs=()):
@@ -376,6 +390,9 @@ def accept(arguments):
     for name, (verdict, minutes) in finished.items():
         print()
         print(f"{name}: {verdict}, ended {minutes:.0f} min after the start of make accept")
+        count = restarts(build / name / "run.log")
+        if count:
+            print(f"{name}: the simulator started the run again {count}x after a fault of its own")
         check = build / name / "check.log"
         if not check.is_file():
             print(f"{name}: no model check log, so no figure can be given")
