@@ -18,6 +18,10 @@ ROUNDS = 60
 # original, so link 0 brings it back at age 2 and link 1 at age 3.
 DELAYS = {0: 275, 1: 400}
 
+# A zero retry budget lets the receiver NAK every hit original, also those whose retransmission
+# can only come back after the cut-off, which are the ones this case is after
+RETRY_BUDGET = 0
+
 # The retransmissions of a targeted round reach into the next three rounds, so a round between
 # targeted ones keeps the send times that the probe run found
 TARGET_STEP = 4
@@ -37,12 +41,14 @@ def aged_segments():
                                "patch": patch, "byte": 6, "mask": 16})
 
     channels = [{"link": link, "fwd_delay": delay, "ret_delay": delay} for link, delay in DELAYS.items()]
-    description = ("Payload errors on two originals per link every fourth round at P = 360 and L = 3P. "
-                   "Their NAK retransmissions reach reconstruction two rounds old on link 0 and three "
-                   "rounds old on link 1, where they must be dropped and counted in WINDOW. " + NOTE)
+    description = ("Payload errors on two originals per link every fourth round at P = 360 and L = 3P, on "
+                   "one lane. Their NAK retransmissions reach reconstruction two rounds old on link 0 (the "
+                   "last patches of a round near or across the next round) and three rounds old on "
+                   "link 1, where they must be dropped and counted in WINDOW. " + NOTE)
     return {"name": "aged_segments", "description": description, "seed": 251, "rounds": ROUNDS,
             "links": len(DELAYS), "ports": len(DELAYS), "lanes": 1, "density": 0.02,
-            "period": PERIOD, "latency": LATENCY, "send_deadline": 1800, "channels": channels,
+            "period": PERIOD, "latency": LATENCY, "retry_budget": RETRY_BUDGET, "send_deadline": 1800,
+            "channels": channels,
             "patches": patches, "events": events, "checks": {"aged_segments": True}}
 
 
