@@ -6,8 +6,8 @@
 // cycles. While locked, block_start_o pulses with the decoded marker one cycle
 // after the marker's last word (marker_good_o clear if its check failed), and
 // valid_o with data_o then carries the 252 data words of the block.
-// lock_next_o is set while the next good marker will lock the lane, and
-// position_o is the block word index of the newest word in the history.
+// lock_next_o is set while the next good marker, due within the deskew range
+// and a few words, will lock the lane, and position_o is the block word index of the newest word in the history.
 `include "ksc_assert.svh"
 
 module ksc_lane_align
@@ -34,6 +34,7 @@ module ksc_lane_align
   localparam int unsigned History = KSC_MARKER_BYTES + 1;
   localparam int unsigned Offsets = 8;
   localparam logic [KSC_BLOCK_W-1:0] MarkerLastWord = KSC_BLOCK_W'(KSC_MARKER_BYTES - 1);
+  localparam logic [KSC_BLOCK_W-1:0] LockLead = KSC_BLOCK_W'(KSC_MAX_DESKEW_WORDS + 4);
 
   typedef enum logic [1:0] {
     AlignHunt,
@@ -220,7 +221,10 @@ module ksc_lane_align
   assign marker_o = marker_q;
   assign marker_good_o = marker_good_q;
   assign locked_o = (state_q == AlignLocked);
-  assign lock_next_o = (state_q == AlignVerify) && (good_count_q + 1'b1 >= good_needed);
+  // A lane whose locking marker is a block away would only hold the other
+  // lane back, so the flag waits until that marker is near
+  assign lock_next_o = (state_q == AlignVerify) && (good_count_q + 1'b1 >= good_needed) &&
+      (KSC_BLOCK_W'(MarkerLastWord - position_q) <= LockLead);
   assign position_o = position_q;
 
   `KSC_ASSERT_KNOWN(InputsKnown, {phy_valid_i, bad_markers_i, good_markers_i, invalid_cycles_i})
