@@ -383,6 +383,9 @@ module ksc_rx_recon_pack
   `KSC_ASSERT(StatusNotOpen, (stage3_valid_q != '0) |-> !context_head.status_only)
   `KSC_ASSERT(WithinReservation, closing |-> (used <= context_head.cells))
   `KSC_ASSERT(QueueFits, 32'(queue_count_q) + 32'(stored) <= QueueDepth + 32'(queue_pop))
+  // A close with two cells always follows a cycle with no write, in which the
+  // queue drains, so at most one cell ever waits
+  `KSC_ASSERT(QueueHoldsOneCell, queue_count_q <= QueueCountW'(1))
   `KSC_ASSERT(ValidIsPrefix, ((index_valid_i + 1'b1) & index_valid_i) == '0)
   `KSC_COVER(TwoCellClose, writes == 2'd2)
   `KSC_COVER(QueueFull, queue_count_q == QueueCountW'(QueueDepth))
