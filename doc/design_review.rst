@@ -234,7 +234,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
    * - L15
      - Two lanes with lane 1 skewed by 4 words (either sign) are both lost for 3 blocks and relock. The data of the first block after the relock never reaches the checker, while with the lanes in step, and on one lane, it does.
      - low
-     - Changed, with a fault found after the change. Each lane comes up at its own ``M``-th good marker, so the later lane is not yet up at the block start of the other. The aligner now flags a lane that is one good marker short of its lock, and the lane receiver waits for such a lane as it does for one that is up. With ``M`` = 1 there is no such flag and the block is still dropped, as the interface specification states. The wait is also taken when the flagged lane leads, and then its locking marker is a block away. The 18 waited words stay in the streaming lane's buffer, the other lane's block starts are too old to pair with, and blocks sent on both lanes are dropped until the buffer drains at 3 words a block. In ``top_relock_skew_16`` this loses rounds 30 to 39 after lane 0 relocks alone (known issue), and the design before the change passes that case. Setting the flag only in the last 20 words before the expected marker, by a compare on the aligner's position, passes it and the lane unit tests, and is not in the design. In a synthesis of the lane receiver alone the change adds 60 cells (7,420 against 7,360) and no register, and the worst slack, on the aligner's marker check, moved from 614.8 to 564.0 ps by the layout estimate.
-     - ``rxlink_relock_*``, in which data resumes in the block whose markers lock both lanes, at skews of 0, 4, 16 and -16 words and on one lane. The four skewed ones fail on the design before the change. ``top_relock_skew_00``, ``top_relock_skew_04`` and ``top_relock_skew_16`` lose each lane alone and then both together, and every round after the relock must be exact
+     - Changed. Each lane comes up at its own ``M``-th good marker, so the later lane is not yet up at the block start of the other. The aligner now flags a lane that is one good marker short of its lock while that marker is due within the deskew range and four words, and the lane receiver waits for such a lane as it does for one that is up. With ``M`` = 1 there is no such flag and the block is still dropped, as the interface specification states. A first version raised the flag for the whole block before the locking marker. When the flagged lane led, the streaming lane then waited 18 words for a marker a block away, and blocks sent on both lanes were dropped until its buffer drained (rounds 30 to 39 lost in ``top_relock_skew_16``). The window on the aligner's position removed that. In a synthesis of the lane receiver alone the first version added 60 cells (7,420 against 7,360) and no register, and the worst slack, on the aligner's marker check, moved from 614.8 to 564.0 ps by the layout estimate. The window compare was not synthesized alone.
+     - ``rxlink_relock_*``, in which data resumes in the block whose markers lock both lanes, at skews of 0, 4, 16 and -16 words and on one lane. The four skewed ones fail on the design before the change. ``top_relock_skew_00``, ``top_relock_skew_04`` and ``top_relock_skew_16`` lose each lane alone and then both together, and every round after the relock must be exact. All of them pass
 
 In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bounds themselves (two further candidates inside the real segment lose it during a search, one further candidate beside a header taken at its place), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
