@@ -1,0 +1,23 @@
+[tasks]
+queue
+inputs
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -G DECODE_WIDTH=4 --top ksc_formal_pack ksc_pkg.sv ksc_fifo.sv ksc_rx_recon_pkg.sv ksc_rx_recon_pack.sv ksc_formal_pack.sv
+prep -top ksc_formal_pack
+queue: chformal -remove ksc_formal_pack/CloseHasContext ksc_formal_pack/StatusHasNoRecords ksc_formal_pack/RecordsHaveContext ksc_formal_pack/StatusNotOpen ksc_formal_pack/WithinReservation
+inputs: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell
+
+[files]
+rtl/common/ksc_assert.svh
+rtl/common/ksc_pkg.sv
+rtl/common/ksc_fifo.sv
+rtl/rx/ksc_rx_recon_pkg.sv
+rtl/rx/ksc_rx_recon_pack.sv
+dv/formal/pack/ksc_formal_pack.sv
