@@ -80,6 +80,55 @@ def cover_is_negated_assertion(text, cover, assertion):
     return strip_parentheses(cover_text) in wanted
 
 
+def formal_checks():
+    """The names in FORMAL_CHECKS of the proofs' make include, or None when it can't be read."""
+    path = ROOT / "dv/formal/formal.mk"
+    if not path.is_file():
+        return None
+    text = path.read_text(errors="replace").replace("\\\n", " ")
+    match = re.search(r"^FORMAL_CHECKS\s*:?=(.*)$", text, re.M)
+    return set(match.group(1).split()) if match else None
+
+
+def proof_problem(check, assertion):
+    """Why the proof CHECK (FILE.TASK) does not prove ASSERTION, or None when it does.
+
+    The check must be run by make formal, its task must exist, one of its harness files must
+    carry an assertion labelled ASSERTION, and the task must not remove it.
+    """
+    checks = formal_checks()
+    if checks is None:
+        return "dv/formal/formal.mk has no FORMAL_CHECKS"
+    if check not in checks:
+        return f"{check} is not in FORMAL_CHECKS of dv/formal/formal.mk"
+    file, _, task = check.partition(".")
+    sby = ROOT / "dv/formal" / f"{file}.sby"
+    if not sby.is_file():
+        return f"dv/formal/{file}.sby missing"
+    text = sby.read_text(errors="replace")
+    tasks = re.search(r"^\[tasks\]\n(.*?)(?=^\[|\Z)", text, re.M | re.S)
+    if not tasks or task not in tasks.group(1).split():
+        return f"dv/formal/{file}.sby has no task {task}"
+    for line in text.splitlines():
+        scoped = re.match(r"^(\w+):\s*(.*)$", line)
+        if scoped and scoped.group(1) != task:
+            continue
+        words = (scoped.group(2) if scoped else line).split()
+        if words[:2] == ["chformal", "-remove"] and any(
+                name.split("/")[-1] == assertion for name in words[2:]):
+            return f"task {task} removes {assertion}"
+    files = re.search(r"^\[files\]\n(.*?)(?=^\[|\Z)", text, re.M | re.S)
+    label = re.compile(r"^\s*" + re.escape(assertion) + r"\s*:\s*\n?\s*assert\s+property\b", re.M)
+    for entry in (files.group(1).split("\n") if files else []):
+        parts = entry.split()
+        if not parts or not parts[-1].startswith("dv/formal/"):
+            continue
+        harness = ROOT / parts[-1]
+        if harness.is_file() and label.search(harness.read_text(errors="replace")):
+            return None
+    return f"no harness of {check} asserts {assertion}"
+
+
 def unit_of(path):
     for unit, globs in UNITS:
         if any(fnmatch.fnmatch(path, pattern) for pattern in globs):
@@ -229,7 +278,8 @@ def function_lines(text, name):
 def read_exclusions(path, sources, problems, unreachable):
     """Exclusion rules: PATH-GLOB SELECTOR REASON; returns a list of (rule text, {file: lines}).
 
-    A cover:NAME/ASSERTION rule adds (file, NAME) -> (ASSERTION, rule) to unreachable instead.
+    A cover:NAME/ASSERTION or proved:NAME/ASSERTION/CHECK rule adds (file, NAME) -> (reason,
+    rule) to unreachable instead.
     """
     rules = []
     if not path.is_file():
@@ -258,7 +308,27 @@ def read_exclusions(path, sources, problems, unreachable):
                     problems.append(f"{where}: {source} has no cover {cover} that is the negation of "
                                     f"the assertion {assertion}")
                     continue
-                unreachable[(source, cover)] = (assertion, where)
+                unreachable[(source, cover)] = (f"negation of assertion {assertion}", where)
+            continue
+        if kind == "proved":
+            parts = argument.split("/")
+            if len(parts) != 3 or not all(parts):
+                problems.append(f"{where}: {selector} is not proved:COVER/ASSERTION/CHECK")
+                continue
+            cover, assertion, check = parts
+            problem = proof_problem(check, assertion)
+            if problem:
+                problems.append(f"{where}: {problem}")
+                continue
+            for source in matched:
+                body = (ROOT / source).read_text(errors="replace")
+                if macro_argument(body, cover, "KSC_COVER") is None:
+                    problems.append(f"{where}: {source} has no cover {cover}")
+                elif macro_argument(body, assertion, "KSC_ASSERT") is None:
+                    problems.append(f"{where}: {source} has no assertion {assertion}")
+                else:
+                    unreachable[(source, cover)] = (
+                        f"excluded by assertion {assertion}, proved by {check}", where)
             continue
         excluded = {}
         for source in matched:
@@ -500,10 +570,10 @@ def main():
     for (source, at_line), count in sorted(covers.items(), key=lambda item: (unit_of(item[0][0]), item[0])):
         name = f"{Path(source).stem}.{cover_names.get((source, at_line), '?')}"
         if (source, at_line) in proved:
-            shown = f"{count:10} unreachable, negation of assertion {proved[(source, at_line)]}"
+            shown = f"{count:10} unreachable, {proved[(source, at_line)]}"
             if count:
-                problems.append(f"{name}: hit {count} times although its assertion "
-                                f"{proved[(source, at_line)]} forbids it")
+                problems.append(f"{name}: hit {count} times although it is unreachable "
+                                f"({proved[(source, at_line)]})")
         else:
             shown = f"{count:10}" if count else f"{'MISSED':>10}"
         report.append(f"{name:44} {unit_of(source):9} {shown}")
