@@ -17,7 +17,7 @@ FORMAL_CHECKS := \
   release.records \
   release.timing_short \
   release.timing_dense \
-  pack.queue \
+  pack.queue pack.inputs \
   recon.d3
 
 # Checks that are open: undecided within hours, or decided only in a run

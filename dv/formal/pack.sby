@@ -1,6 +1,7 @@
 [tasks]
 queue
 inputs
+reservation
 
 [options]
 mode prove
@@ -12,7 +13,8 @@ abc pdr
 read_slang -D SYNTHESIS -D FORMAL -G DECODE_WIDTH=4 --top ksc_formal_pack ksc_pkg.sv ksc_fifo.sv ksc_rx_recon_pkg.sv ksc_rx_recon_pack.sv ksc_formal_pack.sv
 prep -top ksc_formal_pack
 queue: chformal -remove ksc_formal_pack/CloseHasContext ksc_formal_pack/StatusHasNoRecords ksc_formal_pack/RecordsHaveContext ksc_formal_pack/StatusNotOpen ksc_formal_pack/WithinReservation
-inputs: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell
+inputs: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell ksc_formal_pack/WithinReservation
+reservation: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell ksc_formal_pack/CloseHasContext ksc_formal_pack/StatusHasNoRecords ksc_formal_pack/RecordsHaveContext ksc_formal_pack/StatusNotOpen
 
 [files]
 rtl/common/ksc_assert.svh
