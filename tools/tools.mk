@@ -26,6 +26,7 @@ TEST_main_RUN_CMD = poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --se
 TEST_main_RANDOM_INIT_COMPILE = --two-state=random:{seed} --two-state-module {module}
 TEST_main_RANDOM_INIT_RUN =
 TEST_main_PLAIN_INIT_RUN =
+TEST_main_QUICK_BUILD =
 
 # Verilator: the same testbenches as a binary, also used for line and branch coverage
 VERILATOR_EXTRA ?=
@@ -37,3 +38,5 @@ TEST_verilator_RUN_CMD = {build_dir}/sim +verilator+seed+{seed} \
 TEST_verilator_RANDOM_INIT_COMPILE = --x-initial unique --x-assign unique
 TEST_verilator_RANDOM_INIT_RUN = +verilator+rand+reset+2
 TEST_verilator_PLAIN_INIT_RUN = +verilator+rand+reset+0
+# Builds of unit tests, which run for seconds: the C++ compiled without optimization
+TEST_verilator_QUICK_BUILD = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
