@@ -68,6 +68,7 @@ test:
 	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
+	TEST_QUICK_BUILD='$(TEST_$(SIM)_QUICK_BUILD)' \
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
 	  --timeout-scale $(TIMEOUT_SCALE)

@@ -193,7 +193,11 @@ def run_build(build, root, templates):
     if not (root / test.filelist).is_file():
         return build, f"file list {test.filelist} missing"
     fields = test_fields(test, build.folder, build.folder, templates)
-    reason = run_step(fill(templates["build"], fields), build.folder / "build.log", build.timeout, root)
+    command = fill(templates["build"], fields)
+    # Unit tests run for seconds, so their builds trade run speed for compile time
+    if not any(member.case for member in build.tests):
+        command += shlex.split(templates["quick_build"])
+    reason = run_step(command, build.folder / "build.log", build.timeout, root)
     return build, reason and f"build: {reason} (log in {build.folder / 'build.log'})"
 
 
@@ -405,7 +409,8 @@ def main():
     for key, variable in (("build", "TEST_BUILD_CMD"), ("run", "TEST_RUN_CMD"),
                           ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
                           ("random_init_run", "TEST_RANDOM_INIT_RUN"),
-                          ("plain_init_run", "TEST_PLAIN_INIT_RUN")):
+                          ("plain_init_run", "TEST_PLAIN_INIT_RUN"),
+                          ("quick_build", "TEST_QUICK_BUILD")):
         templates[key] = os.environ.get(variable, "")
     if not templates["run"].strip():
         print(f"FAIL {label}:setup (TEST_RUN_CMD is not set; run the tests through make test)")
