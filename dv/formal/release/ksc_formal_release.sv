@@ -419,6 +419,7 @@ module ksc_formal_release
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] age;
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] remaining;
   logic [Rounds-1:0] fresh;
+  logic [Rounds-1:0] fresh_lead;
   logic [Rounds-1:0][WideW-1:0] age_wide;
   logic [Rounds-1:0][KSC_ROUND_W-1:0] behind;
   logic [Rounds-1:0][WideW-1:0] behind_periods;
@@ -523,11 +524,15 @@ module ksc_formal_release
     assign behind[s] = round_q - owed_round_q[s];
     assign due_cycle = base_due_q[s];
 
-    assign slot_owed_matches[s] = !owed_q[s] || (proceeds && strobed_q &&
-        base_filled_q[s] && (release_q[s] == due_cycle) &&
+    assign fresh_lead[s] = !waiting_q[s] || !fresh[s] || ((owed_round_q[s] == round_q) &&
+        (remaining[s] >= KSC_CYCLE_W'(KSC_LATENCY_MIN - 1)) &&
+        (remaining[s] < KSC_CYCLE_W'(3 * KSC_PERIOD_MAX)));
+    assign slot_owed_matches[s] = (!FREE_DUE || ((!owed_q[s] || waiting_q[s]) &&
+        (!waiting_q[s] || filled_q[s]) && fresh_lead[s])) && (!owed_q[s] ||
+        (proceeds && strobed_q && base_filled_q[s] && (release_q[s] == due_cycle) &&
         (FREE_DUE || (due_cycle == base_ts_q[s] + KSC_CYCLE_W'(latency))) &&
         (owed_round_q[s] == base_slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
-        (age_wide[s] >= 1) && (age_wide[s] <= latency_wide));
+        (age_wide[s] >= 1) && (age_wide[s] <= latency_wide)));
 
     // At most three rounds back, so a product is a sum
     always_comb begin
