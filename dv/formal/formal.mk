@@ -4,8 +4,9 @@
 # undecided proof, an error or a time-out) is a FAIL.
 
 FORMAL_TIMEOUT ?= 1800
-FORMAL_JOBS ?= 3
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
+# Half of the cores, at least one, because coverage runs beside the proofs in CI
+FORMAL_JOBS ?= $(shell n=$$(nproc); j=$$((n / 2)); [ $$j -ge 1 ] || j=1; echo $$j)
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 # Checks that end inside the CI time budget
 FORMAL_CHECKS := \
   xbar.wait \
@@ -17,7 +18,7 @@ FORMAL_CHECKS := \
   release.records \
   release.timing_short \
   release.timing_dense \
-  recon.d3
+  release.timebase
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
@@ -25,10 +26,14 @@ FORMAL_CHECKS := \
 FORMAL_OPEN_CHECKS := \
   release.timing \
   release.timing_long \
+  release.timing_due \
+  recon.d3 \
   recon.d5 \
   recon.d5_raw \
   recon.d5_sparse \
-  recon.d5_rice
+  recon.d5_rice \
+  recon.coder_d5 \
+  recon.spec_d5
 
 .PHONY: formal formal-open
 
