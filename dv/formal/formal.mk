@@ -32,7 +32,10 @@ FORMAL_OPEN_CHECKS := \
   recon.d5_raw \
   recon.d5_sparse \
   recon.d5_rice \
-  recon.coder_d5 \
+  recon.coder_d5_raw \
+  recon.coder_d5_sparse \
+  recon.coder_d5_rice \
+  recon.coder_d5_auto \
   recon.spec_d5
 
 .PHONY: formal formal-open

@@ -4,18 +4,28 @@ d5
 d5_raw
 d5_sparse
 d5_rice
-coder_d5
+coder_d5_raw
+coder_d5_sparse
+coder_d5_rice
+coder_d5_auto
 spec_d5
 
 [options]
 mode bmc
-timeout 900
+d3: timeout 900
+d5: timeout 900
+d5_raw: timeout 900
+d5_sparse: timeout 900
+d5_rice: timeout 900
 d3: depth 32
 d5: depth 42
 d5_raw: depth 42
 d5_sparse: depth 42
 d5_rice: depth 42
-coder_d5: depth 19
+coder_d5_raw: depth 19
+coder_d5_sparse: depth 19
+coder_d5_rice: depth 19
+coder_d5_auto: depth 19
 spec_d5: depth 32
 
 [engines]
@@ -27,14 +37,20 @@ d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 --top ksc_
 d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=1 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_encode.sv ksc_formal_recon.sv
 d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=2 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_encode.sv ksc_formal_recon.sv
 d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=3 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_encode.sv ksc_formal_recon.sv
-coder_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_encode.sv ksc_formal_coder.sv
+coder_d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=1 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_encode.sv ksc_formal_coder.sv
+coder_d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=2 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_encode.sv ksc_formal_coder.sv
+coder_d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=3 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_encode.sv ksc_formal_coder.sv
+coder_d5_auto: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=0 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_encode.sv ksc_formal_coder.sv
 spec_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=30 -G SPEC_SOURCE=1 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon.sv ksc_formal_encode.sv ksc_formal_recon.sv
 d3: prep -top ksc_formal_recon
 d5: prep -top ksc_formal_recon
 d5_raw: prep -top ksc_formal_recon
 d5_sparse: prep -top ksc_formal_recon
 d5_rice: prep -top ksc_formal_recon
-coder_d5: prep -top ksc_formal_coder
+coder_d5_raw: prep -top ksc_formal_coder
+coder_d5_sparse: prep -top ksc_formal_coder
+coder_d5_rice: prep -top ksc_formal_coder
+coder_d5_auto: prep -top ksc_formal_coder
 spec_d5: prep -top ksc_formal_recon
 
 [files]
