@@ -4,7 +4,8 @@
 # undecided proof, an error or a time-out) is a FAIL.
 
 FORMAL_TIMEOUT ?= 1800
-# Half of the cores, at least one, because coverage runs beside the proofs in CI
+# Half of the cores, at least one, so that a target run beside it keeps the rest;
+# .ci/run runs the proofs alone and gives them every core
 FORMAL_JOBS ?= $(shell n=$$(nproc); j=$$((n / 2)); [ $$j -ge 1 ] || j=1; echo $$j)
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 # Checks that end inside the CI time budget
