@@ -36,7 +36,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A d = 25 RAW segment with 25 defects reserves the worst case of 157 cells, which no useful VOQ cap allows.
      - medium
      - The segment checker counts RAW set bits while it stores the segment, so the reservation is exact.
-     - top-level RAW runs at d = 25 (``top_raw_d25``) and forced RAW on two lanes (``top_forced_modes``); the forced-RAW run at 4% is planned
+     - top-level RAW runs at d = 25 (``top_raw_d25``) and forced RAW on two lanes (``top_forced_modes``). A forced-RAW run at 4% on one port is open: no test drives it
    * - 6
      - A header hit sends the receiver to the next marker, losing about six good segments, and a replay landing at the pointer resets E, so segments are delivered twice.
      - high
@@ -56,12 +56,12 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A NAK retry costs three channel trips, so with L = RTT + 384 only about 75% of retries fit at D = 100 and 4%.
      - high
      - The retry-fit condition is stated, and late segments get one proactive copy in spare lane cycles.
-     - ``top_uc4_short_1pct``, ``top_uc4_short_4pct`` print the recovery rate (both below 99%, known issues); ``make accept`` holds the long runs, not yet run
+     - ``top_uc4_short_1pct`` and ``top_uc4_short_4pct`` print the recovery rate, and ``make accept`` runs both at 10,000 rounds. At 1% every hit segment is recovered; at 4% the rate stays below 99% (known issue, with its lane-time budget)
    * - 10
      - One lane at 2% runs at 92% before markers, replays and status, so the worst round takes 422 to 511 cycles.
      - medium
      - Status goes only in idle cycles, lane priority is fixed, and the density sweep sets L near 3P.
-     - ``make sweep`` (one lane reaches 2.0% at 200 rounds per point); ``top_density_8l_1l_020``
+     - ``top_density_8l_1l_020`` (2% on one lane, 200 rounds in CI); ``make sweep`` at 2,000 rounds per point is open on the current design
    * - 11
      - The request, grant and accept loop through the 9-bit VOQ counter takes about 2.55 ns of the 2.78 ns clock before wires.
      - medium
@@ -81,7 +81,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - One corrupted marker drops a lane for good, and the rest of a 4% run becomes drops.
      - high
      - A lane goes down after K bad markers and up after M good ones, and two-lane mode is asked for again automatically.
-     - segment checker unit tests of lane loss and relock; ``top_uc1_short`` (word errors on both lanes of 8 links also hit markers); the 20,000-round run of ``make accept`` is not yet run
+     - segment checker unit tests of lane loss and relock; ``top_uc1_short`` (word errors on both lanes of 8 links also hit markers); the 20,000-round use case 1 run of ``make accept``
    * - 15
      - Remapping a patch onto a port renumbers the ranks, so untouched patches move.
      - medium
@@ -121,7 +121,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - With two patches of every link on each port, about 47 cells reach one port at once at 1%, so the latency budget is exceeded.
      - medium
      - The last defect cell carries the final information, and a separate final cell is sent only for rounds with no defect cells.
-     - ``top_latency_8l_2l_010`` and ``make latency`` (worst 128 cycles against 96, a known issue)
+     - ``top_latency_8l_2l_010`` (worst 66 cycles against 96 over its 300 rounds)
    * - M1
      - After a transmitter reset with a lost restart marker, a NAK left over from the old run is answered before the new segment of that number has gone out. The retransmission is delivered, and the original then arrives behind E and is delivered again.
      - high
@@ -236,5 +236,10 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - low
      - Changed. Each lane comes up at its own ``M``-th good marker, so the later lane is not yet up at the block start of the other. The aligner now flags a lane that is one good marker short of its lock while that marker is due within the deskew range and four words, and the lane receiver waits for such a lane as it does for one that is up. With ``M`` = 1 there is no such flag and the block is still dropped, as the interface specification states. A first version raised the flag for the whole block before the locking marker. When the flagged lane led, the streaming lane then waited 18 words for a marker a block away, and blocks sent on both lanes were dropped until its buffer drained (rounds 30 to 39 lost in ``top_relock_skew_16``). The window on the aligner's position removed that. In a synthesis of the lane receiver alone the first version added 60 cells (7,420 against 7,360) and no register, and the worst slack, on the aligner's marker check, moved from 614.8 to 564.0 ps by the layout estimate. The window compare was not synthesized alone.
      - ``rxlink_relock_*``, in which data resumes in the block whose markers lock both lanes, at skews of 0, 4, 16 and -16 words and on one lane. The four skewed ones fail on the design before the change. ``top_relock_skew_00``, ``top_relock_skew_04`` and ``top_relock_skew_16`` lose each lane alone and then both together, and every round after the relock must be exact. All of them pass
+   * - L16
+     - At P = 360 and L = 3P a round fills its beat budget of P - 1 cycles, and the decoder stalls from T(r + 1) - 39 to T(r + 1) - 15. The stall begins after the 40-cycle cut point, so the round is not cut, and its unsent lists are dropped only from T(r + 1), the cycle in which its slot reopens for round r + 4.
+     - high
+     - Fixed. A stall that begins after the cut point cuts the live round one cycle later. An assertion checks in every run that a round cut for a stall holds no list once its window ends.
+     - ``release_stall_late`` (fails on the design before the fix with the slot-reopen assertions), ``release_stall_words``, ``top_decoder_stall``, ``top_stall_long_bitmap``
 
 In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bounds themselves (two further candidates inside the real segment lose it during a search, one further candidate beside a header taken at its place), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
