@@ -32,11 +32,11 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - Ingest of a 64-bit AXI4-Stream with patch, round tag and readout-erasure flag, XOR against the previous round in a 160 x 64 history RAM, per-patch history reset, and erasures for incomplete, out-of-order and readout-flagged rounds.
 - Defect coder that sizes RAW, SPARSE and RICE k = 2 to 6 in parallel, up to 8 defects per cycle, and emits the shortest payload, or the coding that the per-patch mode forces.
 - Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies.
-- Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests.
-- Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one) and also runs beside every parsed header, a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
+- Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests, and a relock of two skewed lanes that keeps the block whose markers lock them both.
+- Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one) and also runs beside every parsed header, so that a header length error of 1 to 32 bytes loses no clean segment, a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
 - Reconstruction of all three codings into defect records or dense bitmaps, pipelined so that consecutive segments overlap, four codes decoded per cycle, exact VOQ admission, never stalling.
 - 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles.
-- Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule.
+- Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule, with every release word lost to a stall of more than four periods counted.
 - APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
 
 ## Running the checks
@@ -47,9 +47,9 @@ The test command, which `.ci/run` runs on a clean clone:
 make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs these targets in this order, with coverage and formal side by side (`make -j2 coverage formal`), and prints the time of each step. These run outside CI: `make accept` (the long acceptance runs of use cases 1 and 4), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-On 8 cores the last clean-clone run of the test command took 58 minutes (3,462 s: lint, test and elab 1,596 s, coverage beside formal 1,369 s, mutants 497 s), on a machine that other runs shared, above the half hour aimed for.
+__CI_TIMES__
 
 ## Measured results
 
@@ -65,28 +65,32 @@ Each figure names the target that measured it. Targets that are not met are in t
 | outage of 123 sequence numbers, then good originals | exact | `make test TESTS=top_outage_64` |
 | corrupted final segment whose retransmission lands one cycle after the cut-off, and its twin that lands in time | CORRUPTED with a LATE beat, and DATA | `make test TESTS='top_final_replay_*'` |
 | forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects (beside 3 and beside 15 empty patches), all distances with bursts on two lanes | exact | `make test TESTS='top_forced_modes top_one_patch_full* top_auto_2lane'` |
-| full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model | `make test TESTS='top_full_*'` |
-| word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact, 90 of 90 hit segments recovered in the forward-lane case | `make test TESTS='top_link_errors_*'` |
-| use case 1 at full width, 2,000 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes | zero release deviation, every delivered defect set equal to the model, every hit segment recovered | `make test TESTS=top_uc1_short` |
-| use case 1 at full width, 20,000 rounds, same traffic | 160,000 of 160,000 release words at their exact cycle, every delivered defect set equal to the model, no late beat; 2,981 of 2,988 hit segments recovered (99.77%), none delivered as data (on the integrated design before the last release-unit, header-search and age-check changes) | `make accept` |
+| full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model, at the CI lengths (300, 200 and 200 rounds) and at full length (1,000, 400 and 400 rounds) | `make test TESTS='top_full_*'`, `make accept` (`accept_full_*`) |
+| word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact at the CI lengths (300, 300 and 400 rounds) and at full length (600 rounds each) | `make test TESTS='top_link_errors_*'`, `make accept` (`accept_link_errors_*`) |
+| use case 1 at full width, 300 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes (CI length) | zero release deviation, every delivered defect set equal to the model, every hit segment recovered (48 of 48) | `make test TESTS=top_uc1_short` |
+| use case 1 at full width, 20,000 rounds, same traffic | __ACCEPT_UC1__ | `make accept` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
-| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | At 2,000 rounds per point, 4.0% on two lanes and 2.0% on one lane pass with every release word on its exact cycle and no late beat, and 0.5% and 1.0% on two lanes pass (RTL before the last release-unit, header-search and age-check changes). Points above the targets were not run at 2,000 rounds; at 200 rounds per point, on the design before the reconstruction pipeline, 4.5% and 2.5% failed. The 500-round tests of both target points pass | `make sweep SWEEP_ROUNDS=2000` (0.5% and 1.0%), `dv/tb/run_case.py --rounds 2000` on the sweep's cases (the target points), `make test TESTS='top_density_8l_*'` |
-| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles over 2,000 rounds (target 96) | `make test TESTS=top_latency_8l_2l_010` |
+| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | The 200-round CI versions of the two target points (4% on two lanes, 2% on one lane) pass with every release word on its exact cycle. `make sweep` at 2,000 rounds per point was not run on this design. On the design before the last release-unit, header-search, relock and age-check changes, 4.0% on two lanes and 2.0% on one lane passed at 2,000 rounds (`dv/tb/run_case.py --rounds 2000` on the sweep's cases) | `make test TESTS='top_density_8l_*'`; `make sweep` (not run) |
+| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 66, mean 51.2 cycles over the 300 rounds of the CI version (target 96). The 2,000-round run of `make latency` was not made on this design; on the design before the last release-unit, header-search, relock and age-check changes it gave worst 68, mean 51.2 | `make test TESTS=top_latency_8l_2l_010`; `make latency` |
 | recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 1,000 rounds: 100% (193 of 193) at 1%, 62.9% (224 of 356) at 4% (target 99%). 10,000 rounds (`make accept`, on the design before the reconstruction pipeline and the new copy policy): 99.95% (1,984 of 1,985) at 1% and 42.55% (1,563 of 3,673) at 4%, every release word on its exact cycle. Corrupted segments delivered as data: 0 in every run | `make test TESTS='top_uc4_short_*'`, `make accept` |
-| register header against the RTL, 8 x 8 and 2 x 2 | 253 names equal to the RTL packages, every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
+| register header against the RTL, 8 x 8 and 2 x 2 | every name of the header equal to the RTL packages (PCNT_WORD_DROP and IRQ_WORD_DROP included), every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
 | receive path delay, last byte at the lane pins to the final cell at the release unit | 20 + 8K + S + Q cycles (K cells of the port's inputs ahead at the crossbar, S the deskew wait, Q the wait behind earlier segments of the same link), stated in `doc/interface.rst` and used as the checker's window; every patch round of the reconstruction scenarios within it (worst 31 against 39 cycles in `top_recon_mixed`) | `make test TESTS='top_recon_*'` |
 | reconstruction pace: back-to-back short segments, mixed codings with record and bitmap ports on one link, VOQ admission failures, distance changes, forced RICE2 just below and above the stated decode rate, and RICE2 at 20% on 8 links | exact, and 7,200 of 7,200 patch rounds DATA in `top_rice2_pace` | `make test TESTS='top_recon_* top_rice2_pace recon_*'` |
-| header search: a header error equal to the CRC-7 polynomial with a length one byte or 32 bytes too long, false headers inside a clean segment, a lane lost while a candidate is open, a hit header after a transmitter restart, four false candidates over a real header | the real header found, no segment lost or delivered twice | `make test TESTS='rxlink_search_*'` |
+| header search: a header error equal to the CRC-7 polynomial with a length 1 to 32 bytes too long, on one lane and on two lanes with both byte alignments, false headers inside a clean segment, a lane lost while a candidate is open, a hit header after a transmitter restart, four false candidates over a real header | the real header found, no segment lost or delivered twice, no NAK of the clean segment | `make test TESTS='rxlink_search_*'` |
 | release of a cell in the cycle its round slot opens | the patch round taken whole | `make test TESTS=release_opening` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, and the release word timing at P = 360, L = 64 and at P = 32, L = 96, proved unbounded; four stores with the crossbar to depth 8, coder and reconstruction round trip at d = 3 to depth 32 (bounded) | `make formal` |
-| release word timing at P = 360, L = 1,080 | proved unbounded by induction, 24 minutes on a loaded machine | `make formal-open` |
+| decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
+| relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
+| segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound and context rules, proved unbounded; four stores with the crossbar to depth 8 (bounded) | `make formal` |
+| release word timing at P = 360, L = 1,080 | proved unbounded by induction, 24 minutes on a loaded machine (not rerun after the harness changes) | `make formal-open` |
+| coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE and the free mode: depth 14, no answer at depth 15; reconstruction: depth 20 of 32 | `make formal-open` |
 | mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`) | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, one run of the test command on a clean clone | lines 98.6% (3,991 of 4,048), branches 97.2% (1,521 of 1,565), every unit at 94% or more; 60 of 67 cover points hit, 1 proved unreachable (on the integration before the final merges, where the control testbenches did not build; see the known issues) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, +6.9 ps (ideal clock +174.7 ps), 62 s; receive build at 8 x 8 1,054,476 cells, 199,535 registers, 131 macros, +7.6 ps (ideal clock -472.9 ps), 30 minutes, on the RTL before the last release-unit and header-search changes | `make synth` |
+| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, +6.9 ps (ideal clock +174.7 ps), 2 minutes; receive build at 8 x 8 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps (ideal clock -363.7 ps), 31 minutes, on the RTL of this landing (commit 9445fa4) | `make synth` |
 | layout, transmit build whole | every net routed, no DRC violation, setup +618.6 / +1,631.3 ps and hold +62.7 / +15.7 ps at WC / BC on extracted parasitics, routed netlist proved equivalent, netlist passes a back-to-back case and leaves reset from X with every control output known | `make pnr` and `make pnr-gate` (RTL before the last timing changes) |
 | layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +299.2 / +1,253.2 ps and hold +56.1 / +24.6 ps at WC / BC, routed netlist proved equivalent, both netlist simulations pass; the GDS merge ran past the time limit | `make pnr` and `make pnr-gate` (same RTL) |
 
@@ -96,13 +100,11 @@ Every test or check named here still runs where its target runs and is reported 
 
 | issue | reason |
 | --- | --- |
-| `top_uc4_short_4pct`, use case 4 at 4% | 224 of 356 hit segments are recovered in 1,000 rounds (62.9% against 99%), none delivered as data. The 10,000-round run at 4% was made only on the design before the new copy policy (42.55%). At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies now go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"), which raised the figure from 44.1%. A faster NAK at the receiver, a larger L or a lower density would raise it further; the policy alone cannot reach 99% in this lane budget. |
-| density sweep, use case 2 | The whole sweep at 2,000 rounds per point did not run to the end: it took 11 minutes per point on the shared machine and was stopped after the pace point and 0.5% and 1.0% on two lanes. The two target points then ran alone at 2,000 rounds (`dv/tb/run_case.py --rounds 2000`, the sweep's own cases) and pass. The highest density that holds over 2,000 rounds above the targets is therefore not measured |
-| open proofs (`make formal-open`) | The release word timing with P and L free within the specification is not decided (it is proved unbounded at P = 360 with L = 64 and L = 1,080, and at P = 32 with L = 96). The coder and reconstruction round trip at d = 5 stalls at depth 23 of the 42 that cover a round, and rests on the simulation runs. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
-| `rxlink_search_length_five` | A header that passes its check with a length exactly five bytes too long ends on the last byte of the next header, which is then lost and NAKed, although it arrived clean. The search beside a parsed header follows one candidate, not two. |
-| aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW), so an aged segment can no longer be written into a round slot that a later round reuses. A segment aged 2 or less must then have its cells in the release store before its slot reopens, at least P cycles later. The stated receive path bound gives that, but no assertion checks it, no top-level test drives a segment to that age, and the new compare has not been timed by synthesis. Strobes closer together than P would drop a segment still in time |
-| relock with lane skew | On two lanes with lane 1 skewed by 4 words, the first block after both lanes relock never reaches the segment checker, and delivery resumes at the next marker pointer. `doc/interface.rst` now states that data is received from the first block start at which every lane of the block's mask is up. No test covers it. |
-| release unit under long stalls | A stall of more than four periods pushes the oldest waiting release word out without a count, and any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), even data that could still go out. The 40-cycle lead is argued from the pipeline, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
+| `top_uc4_short_4pct`, use case 4 at 4% | __UC4_4PCT__ At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
+| density sweep, use case 2 | `make sweep` now runs every point to the first failing one on each lane count, nproc points at a time, but it was not run at 2,000 rounds per point on this design, because the machine's memory was taken by the synthesis and acceptance runs. The highest density that holds over 2,000 rounds is therefore not measured here. |
+| open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The packer's WithinReservation had no answer from pdr in 25 minutes and rests on simulation. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
+| aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
+| release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
 | timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +7.6 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's read pointer into the decoder's RAW path, the transmit scheduler's job header, the parser's tracker (+1.8 ps in a synthesis of the segment checker alone) and the release store's offer pick. With an ideal clock and fan-out wires the receive build is negative (-472.9 ps). The receive figure was taken before the last release-unit and header-search changes. |
 | `make pnr` | The layouts were made from the RTL of an earlier landing, before the reconstruction pipeline, the four-code decoder and the release, search and scheduler changes, and the receive layout's GDS merge ran past its time limit. `make pnr` has not been run on the design as it stands. |
 | area | The receive build at 8 x 8 has 1,054,476 cells and 199,535 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The transmit build has 11,811 registers. |
