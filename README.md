@@ -105,11 +105,11 @@ Every test or check named here still runs where its target runs and is reported 
 | open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The packer's WithinReservation had no answer from pdr in 25 minutes and rests on simulation. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
-| timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +7.6 ps), but neither has the 100 ps margin aimed for. The worst paths are the segment buffer's read pointer into the decoder's RAW path, the transmit scheduler's job header, the parser's tracker (+1.8 ps in a synthesis of the segment checker alone) and the release store's offer pick. With an ideal clock and fan-out wires the receive build is negative (-472.9 ps). The receive figure was taken before the last release-unit and header-search changes. |
+| timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +0.3 ps), but neither has the 100 ps margin aimed for. The worst paths are the decoder's bit buffer and the segment buffer's read pointer into the decoder's RAW path, the patch map's old version behind the round counter, and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-363.7 ps, decoder bit buffer; release scheduler's offer register -347.9 ps; parser's tracker -215.3 ps). |
 | `make pnr` | The layouts were made from the RTL of an earlier landing, before the reconstruction pipeline, the four-code decoder and the release, search and scheduler changes, and the receive layout's GDS merge ran past its time limit. `make pnr` has not been run on the design as it stands. |
-| area | The receive build at 8 x 8 has 1,054,476 cells and 199,535 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The transmit build has 11,811 registers. |
+| area | The receive build at 8 x 8 has 1,062,607 cells and 202,265 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue has four entries, but a proof (`pack.queue`) shows that it never holds more than one cell, so three entries of each link's queue (about 2,000 flops over 8 links, estimated, not synthesized) are never used. The transmit build has 11,811 registers. |
 | coverage | The figures come from the coverage step of one clean-clone CI run on the integration before the final merges. There the four control unit tests did not build (two testbench changes that did not compile together, since fixed), so their counts are missing, and the report read one cover point written over two lines on the wrong line (since fixed); the run was not repeated. The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they did not finish compiling in 79 minutes (their 2 x 2 twins run). `ksc_rx_recon_pack.QueueFull` is not hit (`coverage:cover_properties`). The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
 | mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
-| simulator restarts | In three long runs that then passed (the 10,000-round use case 4 run at 1%, `top_uc1_short` and `top_uc4_short_1pct`), the simulator reported that it started anew after an internal fault. |
+| simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
 | CI time | The test command took 58 minutes on a shared machine, against the half hour aimed for. The last CI run without coverage took 31 minutes. Coverage adds 23 minutes beside the proofs, and the full-width and use-case tests are most of `make test`. That run was made on the integration before the final merges: its 14 failures came from the control testbench that did not build (fixed; `make test TESTS='control_*'` passes and `make mutants MUTANTS=M29` kills M29 again) and from the cover point read on the wrong line (fixed). The test command was not run again on the final tree |
