@@ -11,6 +11,24 @@ COVERAGE_TIMEOUT_SCALE = 3
 # 79 minutes, so coverage takes their 2 x 2 twins only; make test still runs both sizes
 COVERAGE_LEAVE_OUT = rx_top_reset_8x8 regs_header_8x8
 
+# Runs whose lines, arms and cover points the other runs all hit as well, measured on a complete
+# run (dv/coverage/README.rst); make test still runs every one of them
+COVERAGE_LEAVE_OUT += \
+  cell_store_random_init cell_store_release cell_store_voq coder_long coder_random coder_random_2 \
+  coder_random_init control_8x8 control_8x8_random_init counters_160 formal_recon_d3 \
+  formal_recon_d5 formal_release formal_release_dense formal_release_seed2 formal_release_short \
+  formal_switch formal_switch_seed2 formal_window_once recon_decode_4 recon_decode_4_random_init \
+  recon_decode_4_rate recon_decode_4_rice2_dense recon_decode_4_rice2_pace recon_decode_4_stall \
+  recon_pace_erasures recon_pace_raw recon_pace_sparse16 recon_pace_sparse8 regs_header_2x2 \
+  rxlink_return_lane rxlink_return_lane_2 top_auto_2lane top_config_change top_copies_1l_020 \
+  top_copies_2l_040 top_decoder_stall top_density_2l_010 top_failover_2l_040 \
+  top_final_replay_in_time top_final_replay_late top_forced_modes top_hdr_crc7_old_seq \
+  top_hdr_last_segment top_hdr_proactive_copy top_lane0_loss_mid top_lane1_loss_mid \
+  top_one_patch_full top_one_patch_full_16 top_outage_64 top_raw_d25 top_raw_d3 top_raw_d5 \
+  top_raw_mixed top_recon_distance top_recon_rice2_above top_recon_short top_recon_voq_cap \
+  top_recon_voq_store top_rx_reset top_stall_long_bitmap top_wrap txlink_top_density xbar_n2 \
+  xbar_n4 xbar_n8 xbar_n8_random_init xbar_n8_seed2
+
 .PHONY: coverage
 
 coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
