@@ -72,7 +72,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | The 200-round CI versions of the two target points (4% on two lanes, 2% on one lane) pass with every release word on its exact cycle. `make sweep` at 2,000 rounds per point was not run on this design. On the design before the last release-unit, header-search, relock and age-check changes, 4.0% on two lanes and 2.0% on one lane passed at 2,000 rounds (`dv/tb/run_case.py --rounds 2000` on the sweep's cases) | `make test TESTS='top_density_8l_*'`; `make sweep` (not run) |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 66, mean 51.2 cycles over the 300 rounds of the CI version (target 96). The 2,000-round run of `make latency` was not made on this design; on the design before the last release-unit, header-search, relock and age-check changes it gave worst 68, mean 51.2 | `make test TESTS=top_latency_8l_2l_010`; `make latency` |
-| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 1,000 rounds: 100% (193 of 193) at 1%, 62.9% (224 of 356) at 4% (target 99%). 10,000 rounds (`make accept`, on the design before the reconstruction pipeline and the new copy policy): 99.95% (1,984 of 1,985) at 1% and 42.55% (1,563 of 3,673) at 4%, every release word on its exact cycle. Corrupted segments delivered as data: 0 in every run | `make test TESTS='top_uc4_short_*'`, `make accept` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). __ACCEPT_UC4_4__ Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
 | register header against the RTL, 8 x 8 and 2 x 2 | every name of the header equal to the RTL packages (PCNT_WORD_DROP and IRQ_WORD_DROP included), every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
@@ -100,7 +100,7 @@ Every test or check named here still runs where its target runs and is reported 
 
 | issue | reason |
 | --- | --- |
-| `top_uc4_short_4pct`, use case 4 at 4% | __UC4_4PCT__ At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
+| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 98 hit segments are recovered in the 300 rounds of the CI version (61.2% against 99%). __UC4_4PCT__At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
 | density sweep, use case 2 | `make sweep` now runs every point to the first failing one on each lane count, nproc points at a time, but it was not run at 2,000 rounds per point on this design, because the machine's memory was taken by the synthesis and acceptance runs. The highest density that holds over 2,000 rounds is therefore not measured here. |
 | open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The packer's WithinReservation had no answer from pdr in 25 minutes and rests on simulation. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
