@@ -49,7 +49,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-__CI_TIMES__
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. One clean-clone run on two cores (`taskset -c 0,1 .ci/run` with an empty HOME, commit 10a7f44), made while other jobs loaded the other six cores and the machine's memory ran short, took 510 s for lint and elab, 2,638 s for test, 282 s for formal, 4,807 s for coverage and __MUT__ for mutants, __TOTAL__ in all. Coverage was most of it: the back-to-back testbench's Verilator build took 824 s and its 36 top-level runs about 3,300 s of processor time. Since that run, coverage leaves out 68 runs that add no line, arm or cover point to the others (measured on that run's counts, listed in `dv/coverage/coverage.mk`), unit-test builds compile their C++ without optimization, and lint and elab run side by side. Their effect on the two-core time has not been measured. The test command has not been run on eight cores on this tree; the last such run took 1,794 s on commit 4faa14b.
 
 ## Measured results
 
@@ -88,11 +88,11 @@ Each figure names the target that measured it. Targets that are not met are in t
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction, 24 minutes on a loaded machine (not rerun after the harness changes) | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE and the free mode: depth 14, no answer at depth 15; reconstruction: depth 20 of 32 | `make formal-open` |
 | mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`) | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, one run of the test command on a clean clone | lines 98.6% (3,991 of 4,048), branches 97.2% (1,521 of 1,565), every unit at 94% or more; 60 of 67 cover points hit, 1 proved unreachable (on the integration before the final merges, where the control testbenches did not build; see the known issues) | `make coverage` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, the test command on two cores on a clean clone (commit 10a7f44) | lines 98.7% (4,002 of 4,056), branches 97.7% (1,531 of 1,567), every unit at 94% or more; 66 of 67 cover points hit and `ksc_tx_framer.SegmentGap` unreachable by its assertion. The one missed, `ksc_rx_recon_pack.QueueFull`, is now proved unreachable (`pack.queue`) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, +6.9 ps (ideal clock +174.7 ps), 2 minutes; receive build at 8 x 8 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps (ideal clock -363.7 ps), 31 minutes, on the RTL of this landing (commit 9445fa4) | `make synth` |
 | layout, transmit build whole | every net routed, no DRC violation, setup +618.6 / +1,631.3 ps and hold +62.7 / +15.7 ps at WC / BC on extracted parasitics, routed netlist proved equivalent, netlist passes a back-to-back case and leaves reset from X with every control output known | `make pnr` and `make pnr-gate` (RTL before the last timing changes) |
-| layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +299.2 / +1,253.2 ps and hold +56.1 / +24.6 ps at WC / BC, routed netlist proved equivalent, both netlist simulations pass; the GDS merge ran past the time limit | `make pnr` and `make pnr-gate` (same RTL) |
+| layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +490.9 / +1,301.5 ps and hold +42.1 / +22.9 ps at WC / BC, routed netlist proved equivalent, GDS merged in 2 minutes; netlist simulations not run (RTL of commit 4faa14b, before the relock, search, release and age-check changes) | `make pnr` (flow, sign-off and equivalence steps) |
 
 ## Known issues
 
@@ -106,10 +106,10 @@ Every test or check named here still runs where its target runs and is reported 
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
 | timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +0.3 ps), but neither has the 100 ps margin aimed for. The worst paths are the decoder's bit buffer and the segment buffer's read pointer into the decoder's RAW path, the patch map's old version behind the round counter, and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-363.7 ps, decoder bit buffer; release scheduler's offer register -347.9 ps; parser's tracker -215.3 ps). |
-| `make pnr` | The layouts were made from the RTL of an earlier landing, before the reconstruction pipeline, the four-code decoder and the release, search and scheduler changes, and the receive layout's GDS merge ran past its time limit. `make pnr` has not been run on the design as it stands. |
+| `make pnr` | `make pnr` has not been run on the RTL of this landing. The receive build's layout flow, run alone at 2 x 2 on the RTL of commit 4faa14b with four threads, reached GDS in 81 minutes, and its GDS merge took 2 minutes 8 seconds. The earlier run had stopped in the merge only because the steps before it had used up its time limit. The transmit layout and both netlist simulations were last made on earlier landings. |
 | area | The receive build at 8 x 8 has 1,062,607 cells and 202,265 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue has four entries, but a proof (`pack.queue`) shows that it never holds more than one cell, so three entries of each link's queue (about 2,000 flops over 8 links, estimated, not synthesized) are never used. The transmit build has 11,811 registers. |
-| coverage | The figures come from the coverage step of one clean-clone CI run on the integration before the final merges. There the four control unit tests did not build (two testbench changes that did not compile together, since fixed), so their counts are missing, and the report read one cover point written over two lines on the wrong line (since fixed); the run was not repeated. The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they did not finish compiling in 79 minutes (their 2 x 2 twins run). `ksc_rx_recon_pack.QueueFull` is not hit (`coverage:cover_properties`). The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
+| coverage | The figures come from the coverage step of the two-core run on commit 10a7f44, before the relock, search, release and age-check changes. The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they did not finish compiling in 79 minutes (their 2 x 2 twins run). Since then 68 runs that add no count are left out too. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
 | mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | The test command took 58 minutes on a shared machine, against the half hour aimed for. The last CI run without coverage took 31 minutes. Coverage adds 23 minutes beside the proofs, and the full-width and use-case tests are most of `make test`. That run was made on the integration before the final merges: its 14 failures came from the control testbench that did not build (fixed; `make test TESTS='control_*'` passes and `make mutants MUTANTS=M29` kills M29 again) and from the cover point read on the wrong line (fixed). The test command was not run again on the final tree |
+| CI time | On two cores the test command took __TOTAL__ (commit 10a7f44, on a loaded machine short of memory), over the 90-minute target and over CI's 120-minute limit, so a machine with two cores could not land a change. Coverage took 80 minutes of it. The coverage leave-out list and the quicker unit-test builds that followed have not been measured on two cores, and the eight-core time of this tree is not measured. |
