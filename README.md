@@ -49,7 +49,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. One clean-clone run on two cores (`taskset -c 0,1 .ci/run` with an empty HOME, commit 10a7f44), made while other jobs loaded the other six cores and the machine's memory ran short, took 510 s for lint and elab, 2,638 s for test, 282 s for formal, 4,807 s for coverage and __MUT__ for mutants, __TOTAL__ in all. Coverage was most of it: the back-to-back testbench's Verilator build took 824 s and its 36 top-level runs about 3,300 s of processor time. Since that run, coverage leaves out 68 runs that add no line, arm or cover point to the others (measured on that run's counts, listed in `dv/coverage/coverage.mk`), unit-test builds compile their C++ without optimization, and lint and elab run side by side. Their effect on the two-core time has not been measured. The test command has not been run on eight cores on this tree; the last such run took 1,794 s on commit 4faa14b.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. One clean-clone run on two cores (`taskset -c 0,1 .ci/run` with an empty HOME, commit 10a7f44), made while other jobs loaded the other six cores and the machine's memory ran short, took 510 s for lint and elab, 2,638 s for test, 282 s for formal, 4,807 s for coverage and 786 s for mutants, 9,023 s (150 minutes) in all. Coverage was most of it: the back-to-back testbench's Verilator build took 824 s and its 36 top-level runs about 3,300 s of processor time. Since that run, coverage leaves out 68 runs that add no line, arm or cover point to the others (measured on that run's counts, listed in `dv/coverage/coverage.mk`), unit-test builds compile their C++ without optimization, and lint and elab run side by side. Their effect on the two-core time has not been measured. The test command has not been run on eight cores on this tree; the last such run took 1,794 s on commit 4faa14b.
 
 ## Measured results
 
@@ -68,11 +68,11 @@ Each figure names the target that measured it. Targets that are not met are in t
 | full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model, at the CI lengths (300, 200 and 200 rounds) and at full length (1,000, 400 and 400 rounds) | `make test TESTS='top_full_*'`, `make accept` (`accept_full_*`) |
 | word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact at the CI lengths (300, 300 and 400 rounds) and at full length (600 rounds each) | `make test TESTS='top_link_errors_*'`, `make accept` (`accept_link_errors_*`) |
 | use case 1 at full width, 300 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes (CI length) | zero release deviation, every delivered defect set equal to the model, every hit segment recovered (48 of 48) | `make test TESTS=top_uc1_short` |
-| use case 1 at full width, 20,000 rounds, same traffic | __ACCEPT_UC1__ | `make accept` |
+| use case 1 at full width, 20,000 rounds, same traffic | 160,000 of 160,000 release words at their exact cycle, every delivered defect set equal to the model, no late beat; 2,981 of 2,988 hit segments recovered (99.77%), none delivered as data. Run on the RTL of this landing (commit 9445fa4); the simulator started the simulation anew once, which rewrites every dump | `make accept` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | The 200-round CI versions of the two target points (4% on two lanes, 2% on one lane) pass with every release word on its exact cycle. `make sweep` at 2,000 rounds per point was not run on this design. On the design before the last release-unit, header-search, relock and age-check changes, 4.0% on two lanes and 2.0% on one lane passed at 2,000 rounds (`dv/tb/run_case.py --rounds 2000` on the sweep's cases) | `make test TESTS='top_density_8l_*'`; `make sweep` (not run) |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 66, mean 51.2 cycles over the 300 rounds of the CI version (target 96). The 2,000-round run of `make latency` was not made on this design; on the design before the last release-unit, header-search, relock and age-check changes it gave worst 68, mean 51.2 | `make test TESTS=top_latency_8l_2l_010`; `make latency` |
-| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). __ACCEPT_UC4_4__ Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on the RTL of this landing (commit 9445fa4). Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
 | register header against the RTL, 8 x 8 and 2 x 2 | every name of the header equal to the RTL packages (PCNT_WORD_DROP and IRQ_WORD_DROP included), every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
@@ -87,7 +87,7 @@ Each figure names the target that measured it. Targets that are not met are in t
 | proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound and context rules, proved unbounded; four stores with the crossbar to depth 8 (bounded) | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction, 24 minutes on a loaded machine (not rerun after the harness changes) | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE and the free mode: depth 14, no answer at depth 15; reconstruction: depth 20 of 32 | `make formal-open` |
-| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`) | `make mutants` |
+| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`), in the two-core run on commit 10a7f44. Since then M09, M11, M16, M26, M29 and M32 were rerun on their moved lines and are killed, and M36 survives as waived; M23 was rerun after its line moved again and is killed | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, the test command on two cores on a clean clone (commit 10a7f44) | lines 98.7% (4,002 of 4,056), branches 97.7% (1,531 of 1,567), every unit at 94% or more; 66 of 67 cover points hit and `ksc_tx_framer.SegmentGap` unreachable by its assertion. The one missed, `ksc_rx_recon_pack.QueueFull`, is now proved unreachable (`pack.queue`) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, +6.9 ps (ideal clock +174.7 ps), 2 minutes; receive build at 8 x 8 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps (ideal clock -363.7 ps), 31 minutes, on the RTL of this landing (commit 9445fa4) | `make synth` |
@@ -100,7 +100,7 @@ Every test or check named here still runs where its target runs and is reported 
 
 | issue | reason |
 | --- | --- |
-| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 98 hit segments are recovered in the 300 rounds of the CI version (61.2% against 99%). __UC4_4PCT__At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
+| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 98 hit segments are recovered in the 300 rounds of the CI version (61.2% against 99%). Over 10,000 rounds (`make accept`, commit 9445fa4) 2,275 of 3,671 are recovered (61.97%), up from 42.55% before the copy policy of the previous landing.At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
 | density sweep, use case 2 | `make sweep` now runs every point to the first failing one on each lane count, nproc points at a time, but it was not run at 2,000 rounds per point on this design, because the machine's memory was taken by the synthesis and acceptance runs. The highest density that holds over 2,000 rounds is therefore not measured here. |
 | open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The packer's WithinReservation had no answer from pdr in 25 minutes and rests on simulation. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
@@ -112,4 +112,4 @@ Every test or check named here still runs where its target runs and is reported 
 | mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took __TOTAL__ (commit 10a7f44, on a loaded machine short of memory), over the 90-minute target and over CI's 120-minute limit, so a machine with two cores could not land a change. Coverage took 80 minutes of it. The coverage leave-out list and the quicker unit-test builds that followed have not been measured on two cores, and the eight-core time of this tree is not measured. |
+| CI time | On two cores the test command took 9,023 s, 150 minutes (commit 10a7f44, on a loaded machine short of memory), over the 90-minute target and over CI's 120-minute limit, so a machine with two cores could not land a change. Coverage took 80 minutes of it. The coverage leave-out list and the quicker unit-test builds that followed have not been measured on two cores, and the eight-core time of this tree is not measured. |
