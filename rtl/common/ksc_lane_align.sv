@@ -7,7 +7,8 @@
 // after the marker's last word (marker_good_o clear if its check failed), and
 // valid_o with data_o then carries the 252 data words of the block.
 // lock_next_o is set while the next good marker, due within the deskew range
-// and a few words, will lock the lane, and position_o is the block word index of the newest word in the history.
+// and a few words, will lock the lane, and position_o is the block word index
+// of the newest word in the history.
 `include "ksc_assert.svh"
 
 module ksc_lane_align
