@@ -220,7 +220,7 @@ The round tags number the rounds. The deadline reference of a patch round is the
 
 Each patch keeps a history state: *reset* (the next round is XORed against zero), *valid* or *invalid*. Every patch is in *reset* after a transmit reset. The outcome of a patch round is decided in this order:
 
-1. A beat for a patch that is disabled in the configuration version of its round tag is discarded and counted. Nothing is sent, and the beat does not end another patch's open round.
+1. A beat for a patch that is disabled in the configuration version of its round tag is discarded. Nothing is sent, and the beat does not end another patch's open round. The transmitter keeps no count of discarded beats.
 2. The round is *incomplete* if ``TLAST`` comes before beat ceil(n/64) − 1, if the expected last beat comes without ``TLAST``, if a beat of another patch or another round tag arrives before the round ends, or if ``round_strobe_i`` pulses while the round is open. An incomplete round is sent as an ERASURE segment with cause INCOMPLETE and leaves the history *invalid*. After a missing ``TLAST``, further beats of the same patch and tag up to and including ``TLAST`` are discarded.
 3. If the history was *invalid*, or the round tag is not the previous tag of the patch plus one (modulo 2^16) while the history is *valid*, the round is sent as an ERASURE with cause HISTORY. Its results are written to the history, which becomes *valid*, unless a beat of the round carried the readout erasure flag, in which case the history stays *invalid*.
 4. If any beat carried the readout erasure flag, the round is sent as an ERASURE with cause READOUT. Its results are written to the history, which becomes *invalid*, so the next round of the patch is an ERASURE with cause HISTORY. The results of a flagged round can't be trusted, and without this rule the next round would be delivered as data computed from them.
@@ -393,7 +393,7 @@ DATA carries a patch round. ERASURE reports a round that can't be trusted, with 
      - content
    * - STATUS
      - 8
-     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored, counting also each booked retransmission that was dropped before it started. Bytes 6 and 7: retransmissions sent. Counters are 16 bits and wrap.
+     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored, counting also each booked retransmission that was dropped before it started. Bytes 6 and 7: replays sent, NAK retransmissions and proactive copies together. Counters are 16 bits and wrap.
    * - WRITE_ACK
      - 4
      - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused), byte 3: 0
@@ -470,7 +470,7 @@ Timebase and release
 
 The receiver counts ``round_strobe_i`` in a 16-bit round counter. After reset it holds ``0xFFFF``, so the first strobe starts round 0. Software sets it through ``ROUND``: the written number is given to the next strobe. The receiver also keeps a free-running 24-bit cycle counter and the strobe cycle ts(r) of the last four rounds.
 
-A segment's 4-bit round is extended to the latest round r at or below the current round whose low bits match. If r is more than 3 rounds old the segment is discarded and counted (``LCNT_WINDOW``). A segment whose round tag matches none of the current round and the three before it but one of the next three is a numbering error: it arrived before its strobe, so it is discarded, counted (``LCNT_NUMBERING``) and raises ``IRQ_NUMBERING``.
+A segment's 4-bit round is extended to the latest round r at or below the current round whose low bits match. If r is more than 3 rounds old the segment is discarded and counted (``LCNT_WINDOW``). A segment whose round tag matches none of the current round and the three before it but one of the next three is a numbering error: it arrived before its strobe, so it is discarded, counted (``LCNT_NUMBERING``) and raises ``IRQ_NUMBERING``. Until the first strobe after a receiver reset there is no current round, so every segment that would be delivered is a numbering error.
 
 Under overload a segment can wait in the segment buffer for more than a round, so reconstruction looks at its round again when it takes the segment's head. If the current round is then r + 3 or later (modulo 2^16), the cut-off of r has passed, because L ≤ 3P, and the segment is discarded without a reservation or a cell and counted (``LCNT_WINDOW``). Its cells could otherwise reach the release store after round r + 4 has taken r's round slot. The release unit then announces the patch round MISSING or LATE by the rules below.
 
@@ -608,7 +608,7 @@ Receive datapath rules
 
 The segment checker forwards only segments that passed both checks. The window rules decide which segments are delivered (see the replay protocol document). Each link's checker holds 512 payload bytes and 32 segment descriptors, two of which are kept for segments still arriving, which absorbs a burst that arrives faster than reconstruction takes it. A segment that finds no room is discarded and counted (``LCNT_BUFFER``), its number is NAKed like a lost one, and if its copy finds no room either, the release shows an erasure, never wrong data. A segment that passes is looked up by (link, patch) in the map version of its round. If the entry is disabled the segment is discarded and counted (``LCNT_DISABLED``).
 
-Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded, only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent, the segment is counted (``LCNT_OVERFLOW``), and the release shows MISSING.
+Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded and counted (``LCNT_OVERFLOW``), only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent and the release shows MISSING. The count rises once per segment in both cases.
 
 Status that reaches the release store for one patch round is combined: DATA or DATA_RESET overrides every erasure cause, and among erasure causes the latest one wins.
 
@@ -722,7 +722,7 @@ A read returns the staged value. Every entry is 0 after reset.
 Commits
 ~~~~~~~
 
-A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. It is refused if two enabled patches share a slot on one port, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
+A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
 
 Forwarding to the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -755,7 +755,7 @@ Each link has a one-deep forwarding queue at ``0x400`` + 16 x link.
 
 Every forwarding register reads 0 after reset. The refused bit is set by any WRITE_ACK status other than 0 (done).
 
-A write to FWD_ADDR takes a new tag and sends a WRITE message. The transmitter applies the write before it sends the acknowledgement, so once the acknowledged bit is set the write has taken effect. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set.
+A write to FWD_ADDR takes a new tag and sends a WRITE message. The transmitter applies the write before it sends the acknowledgement, so once the acknowledged bit is set the write has taken effect. If no WRITE_ACK with that tag arrives within the timeout, it is sent again, up to the retry limit, and then the failed bit and ``IRQ_FWD_FAIL`` are set. A write is thus sent at most retry limit + 1 times, and the attempts field counts the sends, up to 15.
 
 Counters
 ~~~~~~~~
