@@ -1,7 +1,7 @@
 Kagu-SCL replay protocol
 ========================
 
-Every link runs its own replay loop. The transmitter keeps each segment in its transmit store until the segment's deadline has passed, and the receiver tracks sequence numbers in a window below the next number it expects. When a number goes missing or a segment fails its CRC-32, the receiver sends a NAK on the return lane and the transmitter answers it with one retransmission. Segments that end late in their round are also sent a second time without being asked. A segment is never sent more than twice, and one that still does not arrive becomes an erasure at release. It is never delivered twice.
+Every link runs its own replay loop. The transmitter can replay a segment from its transmit store until the segment's deadline has passed or newer segments have been written over it, and the receiver tracks sequence numbers in a window below the next number it expects. When a number goes missing or a segment fails its CRC-32, the receiver sends a NAK on the return lane and the transmitter answers it with one retransmission. Segments that end late in their round are also sent a second time without being asked. A segment is never sent more than twice, and one that still does not arrive becomes an erasure at release. It is never delivered twice.
 
 The rules below are the ones the RTL must implement. We model-checked them before the RTL was written, and the checker found three ways in which the first version of the rules could deliver a segment twice. The rules here already contain the fixes, and the section *What the models found* shows each failing case. Frame formats, registers and the timing of STATUS segments are in *Kagu-SCL interface specification*.
 
@@ -29,7 +29,9 @@ DATA, ERASURE and DROP segments are numbered in the order they are built, from 0
    * - live
      - the entry can still be retransmitted. It stops being live when its deadline reference plus ``SEND_DEADLINE`` has passed, when it was sent as a DROP, or when 64 newer numbers have been assigned.
 
-A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live and sent, and either not yet replayed or replayed only by a copy that is still booked. In the second case the copy is withdrawn and the retransmission goes out in its place, at NAK priority. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload. A booked retransmission or copy that has not started when its entry stops being live is dropped, and a dropped retransmission is counted there as well, as an ignored NAK. So a replay is taken for the lanes only if its first byte can leave before the deadline reference plus ``SEND_DEADLINE``.
+A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live and sent, and either not yet replayed or replayed only by a copy that is still booked. In the second case the copy is withdrawn and the retransmission goes out in its place, at NAK priority. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload, and so is a NAK that finds the transmitter's queue of 8 NAKs full. A booked retransmission or copy that has not started when its entry stops being live is dropped, and a dropped retransmission is counted there as well, as an ignored NAK. So a replay is taken for the lanes only if its first byte can leave before the deadline reference plus ``SEND_DEADLINE``.
+
+The transmit store is a circular store of 2,048 bytes, and the writer waits only for segments that have not yet gone out and for the replay being read. A replay is therefore also given up when more than 1,930 bytes have been written since its segment's first byte, because the writer could overtake it while it is read. A retransmission given up this way is counted as an ignored NAK. On two busy lanes 1,930 bytes take about 965 cycles, so with a ``SEND_DEADLINE`` near its default of 1,024 the store, not the deadline, can end a segment's replays.
 
 A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. A copy is taken for the lanes only once 16 bytes or fewer are queued ahead of it, which still keeps copies back to back, so a NAK that arrives while copies go out waits behind one copy at most. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
 
@@ -40,7 +42,7 @@ The lanes carry, in this priority: NAK retransmissions, new segments, proactive 
 Recovery budget
 ---------------
 
-A hit segment is saved either by a NAK retransmission or by its proactive copy, and at the densest point of use case 4 both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission can therefore start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. We measured 62.9% of the hit segments recovered at 4% and 100% at 1% over 1,000 rounds (``make test TESTS='top_uc4_short_*'``), with none delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
+A hit segment is saved either by a NAK retransmission or by its proactive copy, and at the densest point of use case 4 both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission can therefore start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. Over 10,000 rounds (``make accept``) 61.97% of the hit segments were recovered at 4% and 99.90% at 1%, and the 300 rounds of ``make test TESTS='top_uc4_short_*'`` gave 61.2% and 100%. None was delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
 
 Receive side
 ------------
