@@ -16,17 +16,17 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - Two d = 25 patches from two links share a bitmap port. With one list per round the crossbar interleaves their words, and a bitmap beat has no patch tag, so each patch's bitmap is half the other's.
      - high
      - The release store keeps one list per (round slot, patch slot) and drains them in slot order.
-     - release unit test, bitmap case with two links
+     - ``release_bitmap`` (two d = 25 bitmap patches from two links on one port)
    * - 2
      - Input 0 asks ports 1 and 2, both grant, it accepts port 1. Decrementing at grant leaves VOQ(0,2) at zero with its final cell still stored, so that pair erases every round from then on.
      - high
      - Occupancy is decremented only for the accepted match, and an assertion ties each counter to its list length.
-     - crossbar unit test, multi-grant cycles; the cell store assertions
+     - ``xbar_*`` (multi-grant cycles counted); ``cell_store_*`` and the cell store assertions in every run
    * - 3
      - Sixteen patches on one port are released at T to T + 15, not at exactly L.
      - high
      - One release word at exactly T(r) with a 4-bit record per slot. Counts move to the patch beats.
-     - release unit test; release-cycle check of the top-level runs, at full width in ``top_full_width``, ``top_full_hot`` and ``top_full_pairs``
+     - ``release_basic``; release-cycle check of the top-level runs, at full width in ``top_full_width``, ``top_full_hot`` and ``top_full_pairs``
    * - 4
      - The marker at a block start would have to point at a header the coder has not sized yet, so the transmitter would hold a whole block.
      - medium
@@ -46,7 +46,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - The single LANE message is corrupted, so the transmitter keeps striping over a dead lane, and an inactive lane sends nothing, so it never comes back.
      - high
      - LANE repeats every return-lane block while the marker mask differs, and inactive lanes carry markers and idle.
-     - segment checker unit test of a mask change with the first LANE messages ignored; ``top_lane_loss``, ``top_lane0_loss_mid``, ``top_lane1_loss_mid``; ``top_link_errors_return`` (LANE messages lost while a lane is down)
+     - ``rxlink_mask_change`` and ``rxlink_mask_change_skew`` (the first two LANE messages ignored); ``top_lane_loss``, ``top_lane0_loss_mid``, ``top_lane1_loss_mid``; ``top_link_errors_return`` (LANE messages lost while a lane is down)
    * - 8
      - With a 300-cycle channel the forwarded round number reaches the transmitter one strobe late, so rounds are labelled one low and wrong data is released.
      - high
@@ -56,7 +56,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A NAK retry costs three channel trips, so with L = RTT + 384 only about 75% of retries fit at D = 100 and 4%.
      - high
      - The retry-fit condition is stated, and late segments get one proactive copy in spare lane cycles.
-     - ``top_uc4_short_1pct`` and ``top_uc4_short_4pct`` print the recovery rate, and ``make accept`` runs both at 10,000 rounds. At 1% every hit segment is recovered; at 4% the rate stays below 99% (known issue, with its lane-time budget)
+     - ``top_uc4_short_1pct`` and ``top_uc4_short_4pct`` print the recovery rate, and ``make accept`` runs both at 10,000 rounds. At 1% 99.90% of the hit segments are recovered over 10,000 rounds and all of them over the 300 rounds of ``make test``. At 4% the rate stays below 99% (known issue, with its lane-time budget)
    * - 10
      - One lane at 2% runs at 92% before markers, replays and status, so the worst round takes 422 to 511 cycles.
      - medium
@@ -71,27 +71,27 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A header byte error equal to the CRC-7 polynomial passes the check with an old sequence number. The CRC-32 fails, the old number is set pending, and its replay delivers it twice.
      - high
      - A CRC failure may only touch E, numbers ahead of E or missing entries. A received entry never returns to pending.
-     - protocol model; proof ``window-once``; ``rxlink_case2``; no-duplicate check of the top-level checker
+     - protocol model; proof ``window.once`` (``make formal``); ``rxlink_case2``; no-duplicate check of the top-level checker
    * - 13
      - Decoder 0 holds TREADY low, its VOQs fill, reconstruction stalls, and every other port of that link loses data.
      - high
      - A stall holds one beat, passed patch rounds are dropped and counted, round r is freed by T(r) + P, and reconstruction never stalls.
-     - release unit test, stall case; ``top_decoder_stall``
+     - ``release_stall``; ``top_decoder_stall``
    * - 14
      - One corrupted marker drops a lane for good, and the rest of a 4% run becomes drops.
      - high
      - A lane goes down after K bad markers and up after M good ones, and two-lane mode is asked for again automatically.
-     - segment checker unit tests of lane loss and relock; ``top_uc1_short`` (word errors on both lanes of 8 links also hit markers); the 20,000-round use case 1 run of ``make accept``
+     - ``rxlink_phy_loss*``, ``rxlink_marker_loss*`` and ``rxlink_slow_relock``; ``top_uc1_short`` (word errors on both lanes of 8 links also hit markers); the 20,000-round use case 1 run of ``make accept``
    * - 15
      - Remapping a patch onto a port renumbers the ranks, so untouched patches move.
      - medium
      - Every patch has a programmed slot, unique on its port, and a clash refuses the commit.
-     - control unit test (slot clash refused); ``top_config_change``
+     - ``control_*`` (slot clash refused); ``top_config_change``
    * - 16
      - A second commit inside the four open rounds of the first needs a third map version.
      - medium
      - A new commit is held, with a pending bit, until the previous switch round is four rounds old.
-     - control unit test (second commit held)
+     - ``control_*`` (second commit held four rounds)
    * - R1
      - A readout-flagged round is an erasure, but its untrusted results become the history, so the next round's events are computed from them and released as DATA.
      - high
@@ -101,12 +101,12 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - Sixteen d = 25 patches on one port in an 8% burst need 416 beats after their release word, but only 359 cycles remain before the next one, so the last slots are cut off.
      - medium
      - At the cut-off the release unit adds up the beats in slot order and announces every slot that can't finish as OVERFLOW.
-     - release unit test, beat budget case
+     - ``release_budget``
    * - R3
      - After an outage of 64 or more numbers, good new originals fall behind E and are discarded as duplicates for many rounds.
      - high
      - Originals are sent once, so a good original behind E is delivered, E moves past it and the window is cleared without NAKs.
-     - protocol model; segment checker window tests; ``top_outage_64``
+     - ``top_outage_64``; protocol model, which reaches an outage of a whole window only across a transmitter reset
    * - R4
      - A proactive copy arrives intact after its original's header was destroyed. The entry is neither pending nor missing, so the copy is discarded and the round erases.
      - high
