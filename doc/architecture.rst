@@ -71,7 +71,7 @@ The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is aske
 
 The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed.
 
-**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 160 counters live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds.
+**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 168 counters (14 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds.
 
 Verification
 ------------
