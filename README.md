@@ -1,5 +1,7 @@
 # Kagu-SCL
 
+Version 1.0.
+
 Kagu-SCL is a syndrome compression link for surface-code error correction, delivered as SystemVerilog RTL in two builds that share one package. The transmit build (`ksc_tx_top`) takes the measurement results of up to 16 surface-code patches, turns them into detection events and sends each patch round as one CRC-protected segment over one or two 8-bit lanes. The receive build (`ksc_rx_top`) terminates up to 8 such links, checks and rebuilds every segment, and releases each patch round on one of 8 decoder ports exactly L cycles after the round's strobe, or an erasure record in that same cycle.
 
 ```text
@@ -7,7 +9,7 @@ Kagu-SCL is a syndrome compression link for surface-code error correction, deliv
  (64 bit)            history   RAW/       CRC-32,        markers,        (channel)      deskew    CRC, window,       cells     8 queues   │
                      XOR       SPARSE/    replay index   striping                                 NAK decision                          │
                                RICE k          ^                                                        │                               v
-                                               └──── NAK, WRITE, LANE ◄═══ return lane ◄═══ return tx ◄─┘          decoders ◄── release ◄── SBRG crossbar
+                                               └ return ◄ NAK, WRITE, LANE ◄═ return lane ◄ return tx ◄─┘          decoders ◄── release ◄── SBRG crossbar
                                                                                                                   (AXI4-S)    at T(r)     8 x 8
 ```
 
@@ -32,9 +34,9 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - Ingest of a 64-bit AXI4-Stream with patch, round tag and readout-erasure flag, XOR against the previous round in a 160 x 64 history RAM, per-patch history reset, and erasures for incomplete, out-of-order and readout-flagged rounds.
 - Defect coder that sizes RAW, SPARSE and RICE k = 2 to 6 in parallel, up to 8 defects per cycle, and emits the shortest payload, or the coding that the per-patch mode forces.
 - Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies.
-- Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests, and a relock of two skewed lanes that keeps the block whose markers lock them both.
+- Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests, and a relock of two skewed lanes that keeps the block whose markers lock them both when M is 2 or more.
 - Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one) and also runs beside every parsed header, so that a header length error of 1 to 32 bytes loses no clean segment, a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
-- Reconstruction of all three codings into defect records or dense bitmaps, pipelined so that consecutive segments overlap, four codes decoded per cycle, exact VOQ admission, never stalling.
+- Reconstruction of all three codings into defect records or dense bitmaps, pipelined so that consecutive segments overlap, four codes decoded per cycle, and VOQ admission that reserves a segment's cells before the first one is written (exact for RAW and bitmaps, bounded by the length for SPARSE and RICE), so that a full store or a stalled decoder never holds it up.
 - 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles.
 - Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule, with every release word lost to a stall of more than four periods counted.
 - APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
