@@ -113,5 +113,12 @@ model:
 	    timeout $(MODEL_TIMEOUT) $(BUILD)/model/$(basename $(notdir $(m)))')) \
 	exit $$failed
 
+# Register tables, packed layouts and the tests, targets and proofs that the documents name
+.PHONY: docs
+docs:
+	@failed=0; \
+	$(call check,docs,$(BUILD)/docs/check_docs.log,python3 dv/docs/check_docs.py) \
+	exit $$failed
+
 clean:
 	rm -rf $(BUILD)

@@ -49,7 +49,7 @@ The test command, which `.ci/run` runs on a clean clone:
 make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
 The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. One clean-clone run on two cores (`taskset -c 0,1 .ci/run` with an empty HOME, commit 10a7f44), made while other jobs loaded the other six cores and the machine's memory ran short, took 510 s for lint and elab, 2,638 s for test, 282 s for formal, 4,807 s for coverage and 786 s for mutants, 9,023 s (150 minutes) in all. Coverage was most of it: the back-to-back testbench's Verilator build took 824 s and its 36 top-level runs about 3,300 s of processor time. Since that run, coverage leaves out 68 runs that add no line, arm or cover point to the others (measured on that run's counts, listed in `dv/coverage/coverage.mk`), unit-test builds compile their C++ without optimization, and lint and elab run side by side. Their effect on the two-core time has not been measured. The test command has not been run on eight cores on this tree; the last such run took 1,794 s on commit 4faa14b.
 
