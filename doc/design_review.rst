@@ -170,7 +170,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Lane 1 of a link at 4% is lost for 3,000 cycles. The transmitter falls behind on one lane, and when both lanes return it drains its backlog over two saturated lanes. Segments then arrive every 14.5 cycles and leave every 19.5, so the queue grows by a quarter of a segment per segment until the backlog is gone, and by the stated rate the 64 words fill once the transmitter is about 29 segments behind.
      - low
      - None. The lost segment is counted, NAKed and retransmitted like any other loss. The margin comes back with a faster reconstruction.
-     - ``top_failover_2l_040``: one clean segment lost to the buffer in 40 rounds. The model check passes, because the specification allows such a loss, so the figure is read from its summary
+     - ``top_failover_2l_040``: no clean segment lost to the buffer in 40 rounds on the pipelined reconstruction, against one on the design before it. The model check would pass with such a loss, because the specification allows it, so the figure is read from its summary
    * - L3
      - Segment 10 arrives with 0x89, the CRC-7 polynomial, on its last header byte, so its header passes the check and shows a length one byte too long. Segment 11 follows with no idle byte. The checker follows the false length, the CRC-32 fails, the next header is framed one byte late and fails its check, and the search starts behind the real header of 11, which is lost and NAKed although it arrived clean. The two-candidate rule never sees it, because a header that passed its check is followed outside the search.
      - medium
@@ -230,7 +230,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Budget of the 512-byte buffer at 4% on two lanes and at 2% on one lane, as worked out above.
      - holds
      - None needed.
-     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds) and ``top_copies_1l_020`` (2% on one lane, 449 in 300 rounds): no segment lost to the buffer. Outside a search a segment needs only its own words, and queued segments fill all 64 (``rxlink_buffer_last_word``)
+     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds) and ``top_copies_1l_020`` (2% on one lane, 455 in 300 rounds): no segment lost to the buffer. Outside a search a segment needs only its own words, and queued segments fill all 64 (``rxlink_buffer_last_word``)
    * - L15
      - Two lanes with lane 1 skewed by 4 words (either sign) are both lost for 3 blocks and relock. The data of the first block after the relock never reaches the checker, while with the lanes in step, and on one lane, it does.
      - low
