@@ -37,7 +37,7 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests, and a relock of two skewed lanes that keeps the block whose markers lock them both when M is 2 or more.
 - Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one) and also runs beside every parsed header, so that a header length error of 1 to 32 bytes loses no clean segment, a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
 - Reconstruction of all three codings into defect records or dense bitmaps, pipelined so that consecutive segments overlap, four codes decoded per cycle, and VOQ admission that reserves a segment's cells before the first one is written (exact for RAW and bitmaps, bounded by the length for SPARSE and RICE), so that a full store or a stalled decoder never holds it up.
-- 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles.
+- 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles while the port's release store has credit.
 - Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule, with every release word lost to a stall of more than four periods counted.
 - APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
 
