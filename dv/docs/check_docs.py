@@ -221,7 +221,6 @@ def check_interface(checker, package, control):
             checker.expect(listed == rtl, where, f"IRQ_STATUS bits {listed} differ from {rtl}")
 
     # Forwarding registers
-    rows = find_table(checker, tables, "", where)
     for name, rows in tables:
         if rows and rows[0][:2] == ["offset", "name"]:
             listed = {row[1]: int(literal(row[0]), 16) for row in rows[1:]}
