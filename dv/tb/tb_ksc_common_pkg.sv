@@ -104,14 +104,22 @@ package tb_ksc_common_pkg;
     end
   endfunction
 
+  // A fault that the testbench's own monitors found, counted as a failed check
+  function automatic void tb_error(input string what);
+    tb_check(1'b0, what);
+  endfunction
+
+  // A failed run also ends with a non-zero exit status, so that a runner
+  // that reads only the status sees it
   function automatic void tb_finish();
     $display("tb: %0d checks, %0d failed", tb_checks, tb_errors);
     if (tb_errors == 0) begin
       $display("TEST PASSED");
+      $finish;
     end else begin
       $display("TEST FAILED with %0d errors", tb_errors);
+      $fatal(1, "tb: %0d checks failed", tb_errors);
     end
-    $finish;
   endfunction
 
 endpackage
