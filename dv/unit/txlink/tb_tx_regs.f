@@ -2,4 +2,6 @@
 rtl/common/ksc_pkg.sv
 rtl/common/ksc_fifo.sv
 rtl/tx/ksc_tx_regs.sv
+dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
 dv/unit/txlink/tb_tx_regs.sv

@@ -5,24 +5,18 @@
 
 module tb_tx_regs;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned AckDepth = 4;
   localparam int unsigned Extra = 3;
-  localparam realtime ClockPeriod = 2.78ns;
 
   logic clk;
   logic rst_n;
-  int unsigned errors;
 
-  initial clk = 1'b0;
-  always #(ClockPeriod / 2) clk = ~clk;
-
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
 
   logic wr_valid;
   logic [KSC_TAG_W-1:0] wr_tag;
@@ -71,26 +65,22 @@ module tb_tx_regs;
   task automatic expect_ack(input logic [KSC_TAG_W-1:0] tag,
                             input logic [KSC_TX_ADDR_W-1:0] address, input logic [7:0] status);
     if (acks.size() == 0) begin
-      check(1'b0, $sformatf("no WRITE_ACK for tag %h", tag));
+      tb_check(1'b0, $sformatf("no WRITE_ACK for tag %h", tag));
     end else begin
       logic [23:0] ack;
       ack = acks.pop_front();
-      check(ack == {tag, address, status}, $sformatf(
+      tb_check(ack == {tag, address, status}, $sformatf(
             "WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status));
     end
   endtask
 
   initial begin
-    errors = 0;
     wr_valid = 1'b0;
     wr_tag = '0;
     wr_addr = '0;
     wr_data = '0;
     ack_ready = 1'b0;
-    rst_n = 1'b1;
-    #0.5ns rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    u_clock.release_reset(5);
     repeat (2) @(posedge clk);
 
     // The framer takes no acknowledgement: four writes fill the queue, and
@@ -102,18 +92,18 @@ module tb_tx_regs;
     write(8'h31, KSC_TX_REG_RETRY_HORIZON, 32'h0000_0654);
     write(8'h32, KSC_TX_REG_CTRL, 32'h0000_0001);
     repeat (4) @(posedge clk);
-    check(acks.size() == 0, "WRITE_ACK taken while the framer was not ready");
+    tb_check(acks.size() == 0, "WRITE_ACK taken while the framer was not ready");
 
     // Only the four queued writes are acknowledged, in order
     @(negedge clk);
     ack_ready = 1'b1;
     repeat (20) @(posedge clk);
-    check(acks.size() == AckDepth, $sformatf(
+    tb_check(acks.size() == AckDepth, $sformatf(
           "%0d WRITE_ACKs for %0d queued writes", acks.size(), AckDepth));
     for (int i = 0; i < AckDepth; i++) begin
       expect_ack(KSC_TAG_W'(8'h20 + i), KSC_TX_REG_PATCH_BASE + KSC_TX_ADDR_W'(i), 8'd0);
     end
-    check(acks.size() == 0, "a dropped write was acknowledged");
+    tb_check(acks.size() == 0, "a dropped write was acknowledged");
 
     // Sent again with the same tags, as the receiver's retry does, the dropped
     // writes are applied and acknowledged
@@ -124,7 +114,7 @@ module tb_tx_regs;
     expect_ack(8'h30, KSC_TX_REG_SEND_DEADLINE, 8'd0);
     expect_ack(8'h31, KSC_TX_REG_RETRY_HORIZON, 8'd0);
     expect_ack(8'h32, KSC_TX_REG_CTRL, 8'd0);
-    check(cfg.send_deadline == 16'h0321 && cfg.retry_horizon == 16'h0654 && cfg.enable, $sformatf(
+    tb_check(cfg.send_deadline == 16'h0321 && cfg.retry_horizon == 16'h0654 && cfg.enable, $sformatf(
           "repeated writes not applied: %p", cfg));
 
     // The queued patch writes took effect: a COMMIT makes them the new version
@@ -132,21 +122,19 @@ module tb_tx_regs;
     repeat (4) @(posedge clk);
     expect_ack(8'h33, KSC_TX_REG_COMMIT, 8'd0);
     for (int i = 0; i < AckDepth; i++) begin
-      check(8'(cfg.patch_new[i]) == 8'(2 * i + 3), $sformatf(
+      tb_check(8'(cfg.patch_new[i]) == 8'(2 * i + 3), $sformatf(
             "patch %0d configuration %h", i, cfg.patch_new[i]));
     end
-    check(cfg.switch_round == 16'd7 && cfg.switch_valid, "switch round not applied");
-    check(acks.size() == 0, "WRITE_ACKs left over");
+    tb_check(cfg.switch_round == 16'd7 && cfg.switch_valid, "switch round not applied");
+    tb_check(acks.size() == 0, "WRITE_ACKs left over");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    tb_finish();
   end
 
   initial begin
     #1ms;
-    $display("TEST FAILED: time-out");
-    $finish;
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule

@@ -5,6 +5,7 @@
 
 module tb_tx_sched;
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned PtrW = $clog2(KSC_TXBUF_WORDS * KSC_BYTES_PER_WORD) + 2;
   localparam int unsigned IndexW = PtrW + $bits(ksc_tx_seg_desc_t) - KSC_ROUND_W + KSC_ROUND_TAG_W;
@@ -12,21 +13,14 @@ module tb_tx_sched;
   localparam int unsigned Overhead = KSC_HEADER_BYTES + KSC_CRC_BYTES;
   localparam int unsigned SweepBound = 2 * KSC_REPLAY_ENTRIES;
   localparam logic [KSC_TX_TIME_W-1:0] Deadline = KSC_TX_TIME_W'(KSC_SEND_DEADLINE_DEFAULT);
-  localparam realtime ClockPeriod = 2.78ns;
 
   logic clk;
   logic rst_n;
-  int unsigned errors;
 
-  initial clk = 1'b0;
-  always #(ClockPeriod / 2) clk = ~clk;
-
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
 
   // ---------------------------------------------------------------------------
   // Design
@@ -165,7 +159,7 @@ module tb_tx_sched;
       if (held_q && !job_valid) begin
         seen_withdraw = 1'b1;
         withdrawn_at  = now;
-        check(held_header_q.replay, $sformatf(
+        tb_check(held_header_q.replay, $sformatf(
               "a job that is not a replay was withdrawn: %p", held_header_q));
       end
       held_q <= job_valid && !job_ready;
@@ -199,7 +193,7 @@ module tb_tx_sched;
       @(posedge clk);
       guard++;
       if (guard > 1000) begin
-        check(1'b0, $sformatf("segment %0d never started", number));
+        tb_check(1'b0, $sformatf("segment %0d never started", number));
         return;
       end
     end
@@ -223,7 +217,7 @@ module tb_tx_sched;
       start = taken.size();
       guard++;
       if (guard > 2 * KSC_STATUS_INTERVAL) begin
-        check(1'b0, "no STATUS segment");
+        tb_check(1'b0, "no STATUS segment");
         status = '0;
         return;
       end
@@ -236,7 +230,6 @@ module tb_tx_sched;
     logic [KSC_TX_TIME_W-1:0] strobe;
     logic [KSC_WORD_W-1:0] status;
 
-    errors = 0;
     nak_valid = 1'b0;
     nak_seq = '0;
     built_seq = '0;
@@ -244,10 +237,7 @@ module tb_tx_sched;
     job_ready = 1'b1;
     lanes_run = 1'b1;
     foreach (index_store[i]) index_store[i] = '0;
-    rst_n = 1'b1;
-    #0.5ns rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    u_clock.release_reset(5);
     repeat (5) @(posedge clk);
 
     // A NAK retransmission that waits behind a stalled emitter until its
@@ -261,14 +251,14 @@ module tb_tx_sched;
     lanes_run = 1'b0;
     send_nak(first);
     repeat (4) @(posedge clk);
-    check(
+    tb_check(
         job_valid && job_header.replay && job_header.seq == KSC_SEQ_W'(first), $sformatf(
         "the NAK of %0d booked no retransmission: valid %b header %p", first, job_valid, job_header
         ));
     repeat (Deadline + SweepBound) @(posedge clk);
-    check(seen_withdraw, "the retransmission still waits after its deadline and a full sweep");
+    tb_check(seen_withdraw, "the retransmission still waits after its deadline and a full sweep");
     if (seen_withdraw) begin
-      check(KSC_TX_TIME_W'(withdrawn_at - strobe) >= Deadline, $sformatf(
+      tb_check(KSC_TX_TIME_W'(withdrawn_at - strobe) >= Deadline, $sformatf(
             "retransmission dropped %0d cycles after the deadline reference, before the deadline",
             KSC_TX_TIME_W'(withdrawn_at - strobe)
             ));
@@ -277,12 +267,12 @@ module tb_tx_sched;
     job_ready = 1'b1;
     lanes_run = 1'b1;
     repeat (200) @(posedge clk);
-    check(!replay_taken(first), $sformatf("segment %0d was retransmitted after its deadline", first
+    tb_check(!replay_taken(first), $sformatf("segment %0d was retransmitted after its deadline", first
           ));
     next_status(status);
-    check(status[63:48] == 16'd0, $sformatf(
+    tb_check(status[63:48] == 16'd0, $sformatf(
           "STATUS counts %0d retransmissions, expected 0", status[63:48]));
-    check(status[31:16] == 16'd0, $sformatf(
+    tb_check(status[31:16] == 16'd0, $sformatf(
           "STATUS counts %0d DROP notices, expected 0", status[31:16]));
     $display(
         "withdrawn: retransmission of %0d dropped %0d cycles after its deadline reference, STATUS %h",
@@ -294,20 +284,18 @@ module tb_tx_sched;
     repeat (20) @(posedge clk);
     send_nak(second);
     repeat (100) @(posedge clk);
-    check(replay_taken(second), $sformatf("the NAK of %0d was not answered", second));
+    tb_check(replay_taken(second), $sformatf("the NAK of %0d was not answered", second));
     next_status(status);
-    check(status[63:48] == 16'd1, $sformatf(
+    tb_check(status[63:48] == 16'd1, $sformatf(
           "STATUS counts %0d retransmissions, expected 1", status[63:48]));
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    tb_finish();
   end
 
   initial begin
     #5ms;
-    $display("TEST FAILED: time-out");
-    $finish;
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule
