@@ -7,6 +7,7 @@
 module tb_ksc_rx_recon;
 
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Link = 5;
 
@@ -60,15 +61,10 @@ module tb_ksc_rx_recon;
       .aged_o         (aged)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  int errors;
-
-  function automatic void fail(string text);
-    errors++;
-    $error("%s", text);
-  endfunction
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
 
   // ---------------------------------------------------------------------------
   // Layout and codings
@@ -181,6 +177,13 @@ module tb_ksc_rx_recon;
     return made;
   endfunction
 
+  // Cell expected on the entry's port for the segment being sent
+  function automatic void expect_cell(ksc_cell_kind_e kind, bit last, ksc_map_entry_t entry,
+                                      int patch, int round_number, logic [63:0] data);
+    expected.push_back('{tag_cell(kind, last, patch, entry.slot, round_number, data), entry.port,
+                       segment_number});
+  endfunction
+
   function automatic logic [63:0] final_word(ksc_release_rec_e status, int count_value, int code,
                                              bit reset);
     ksc_final_info_t info;
@@ -236,19 +239,19 @@ module tb_ksc_rx_recon;
           reservations++;
           reserved_open += int'(reserve_cells);
           if (expect_reserve.size() == 0) begin
-            fail($sformatf("reservation of %0d cells not expected", reserve_cells));
+            tb_error($sformatf("reservation of %0d cells not expected", reserve_cells));
           end else begin
             int want;
             want = expect_reserve.pop_front();
             if (want != int'(reserve_cells)) begin
-              fail($sformatf("reserved %0d cells, expected %0d", reserve_cells, want));
+              tb_error($sformatf("reserved %0d cells, expected %0d", reserve_cells, want));
             end
           end
         end else begin
           refusals++;
         end
         if (answers.size() == 0) begin
-          fail("reservation attempt not expected");
+          tb_error("reservation attempt not expected");
         end else begin
           void'(answers.pop_front());
         end
@@ -258,10 +261,10 @@ module tb_ksc_rx_recon;
         cells_in++;
         reserved_open--;
         if (reserved_open < 0) begin
-          fail("item_cell written beyond its reservation");
+          tb_error("item_cell written beyond its reservation");
         end
         if (expected.size() == 0) begin
-          fail($sformatf("unexpected item_cell %h", enq_cell));
+          tb_error($sformatf("unexpected item_cell %h", enq_cell));
         end else begin
           want = expected.pop_front();
           if (want.segment != last_segment_seen) begin
@@ -274,13 +277,13 @@ module tb_ksc_rx_recon;
             if (latency > latency_max) latency_max = latency;
           end
           if (want.item_cell != enq_cell || want.port != int'(enq_port)) begin
-            fail($sformatf(
-                 "item_cell %h port %0d, expected %h port %0d",
-                 enq_cell,
-                 enq_port,
-                 want.item_cell,
-                 want.port
-                 ));
+            tb_error($sformatf(
+                     "item_cell %h port %0d, expected %h port %0d",
+                     enq_cell,
+                     enq_port,
+                     want.item_cell,
+                     want.port
+                     ));
           end
         end
       end
@@ -288,12 +291,12 @@ module tb_ksc_rx_recon;
         releases++;
         reserved_open -= int'(release_cells);
         if (expect_release.size() == 0) begin
-          fail("unexpected release");
+          tb_error("unexpected release");
         end else begin
           int want;
           want = expect_release.pop_front();
           if (want != int'(release_cells)) begin
-            fail($sformatf("released %0d cells, expected %0d", release_cells, want));
+            tb_error($sformatf("released %0d cells, expected %0d", release_cells, want));
           end
         end
       end
@@ -470,35 +473,13 @@ module tb_ksc_rx_recon;
     end else if (refused) begin
       if (!final_refused) begin
         expect_reserve.push_back(1);
-        expected.push_back('{
-                           tag_cell
-                           (
-                               CELL_FINAL,
-                               1'b1,
-                               patch,
-                               entry.slot,
-                               round_number,
-                               final_word
-                               (
-                                   REC_OVERFLOW, 0, code, 1'b0)
-                           ),
-                           entry.port, segment_number});
+        expect_cell(CELL_FINAL, 1'b1, entry, patch, round_number, final_word(
+                    REC_OVERFLOW, 0, code, 1'b0));
       end
     end else if (!data) begin
       expect_reserve.push_back(1);
-      expected.push_back('{
-                         tag_cell
-                         (
-                             CELL_FINAL,
-                             1'b1,
-                             patch,
-                             entry.slot,
-                             round_number,
-                             final_word
-                             (
-                                 desc.status, 0, code, 1'b0)
-                         ),
-                         entry.port, segment_number});
+      expect_cell(CELL_FINAL, 1'b1, entry, patch, round_number, final_word(
+                  desc.status, 0, code, 1'b0));
       written = 1;
     end else if (entry.bitmap) begin
       expect_reserve.push_back(cells);
@@ -506,39 +487,16 @@ module tb_ksc_rx_recon;
         logic [63:0] word;
         word = '0;
         foreach (index[i]) if (index[i] / 64 == b) word[index[i]%64] = 1'b1;
-        expected.push_back('{tag_cell(CELL_BITMAP, 1'b0, patch, entry.slot, round_number, word),
-                           entry.port, segment_number});
+        expect_cell(CELL_BITMAP, 1'b0, entry, patch, round_number, word);
       end
-      expected.push_back('{
-                         tag_cell
-                         (
-                             CELL_FINAL,
-                             1'b1,
-                             patch,
-                             entry.slot,
-                             round_number,
-                             final_word
-                             (
-                                 desc.status, index.size(), code, desc.reset)
-                         ),
-                         entry.port, segment_number});
+      expect_cell(CELL_FINAL, 1'b1, entry, patch, round_number, final_word(
+                  desc.status, index.size(), code, desc.reset));
       written = (n + 63) / 64 + 1;
     end else begin
       expect_reserve.push_back(cells);
       if (index.size() == 0) begin
-        expected.push_back('{
-                           tag_cell
-                           (
-                               CELL_FINAL,
-                               1'b1,
-                               patch,
-                               entry.slot,
-                               round_number,
-                               final_word
-                               (
-                                   desc.status, 0, code, desc.reset)
-                           ),
-                           entry.port, segment_number});
+        expect_cell(CELL_FINAL, 1'b1, entry, patch, round_number, final_word(
+                    desc.status, 0, code, desc.reset));
         written = 1;
       end else begin
         int used;
@@ -555,8 +513,7 @@ module tb_ksc_rx_recon;
           if (last) begin
             body.final_info = final_word(desc.status, index.size(), code, desc.reset) >> 43;
           end
-          expected.push_back('{tag_cell(CELL_DEFECT, last, patch, entry.slot, round_number, body),
-                             entry.port, segment_number});
+          expect_cell(CELL_DEFECT, last, entry, patch, round_number, body);
         end
         written = used;
       end
@@ -585,7 +542,6 @@ module tb_ksc_rx_recon;
     two_cell = $test$plusargs("two_cell");
     void'($urandom(seed));
 
-    errors = 0;
     cycle_count = 0;
     segment_number = 0;
     last_segment_seen = -1;
@@ -613,9 +569,7 @@ module tb_ksc_rx_recon;
     version.new_valid = 1'b1;
     version.switch_round = 16'd600;
 
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+    u_clock.release_reset(4);
     @(posedge clk);
 
     for (int s = 0; s < segments; s++) begin
@@ -629,22 +583,17 @@ module tb_ksc_rx_recon;
     seg_valid <= 1'b0;
     repeat (40) @(posedge clk);
 
-    if (expected.size() != 0) fail($sformatf("%0d expected cells never came", expected.size()));
-    if (expect_reserve.size() != 0) fail("expected reservations never came");
-    if (expect_release.size() != 0) fail("expected releases never came");
-    if (answers.size() != 0) fail($sformatf("%0d reservation attempts never came", answers.size()));
-    if (reserved_open != 0) fail($sformatf("%0d reserved cells left open", reserved_open));
-    if (overflow_count != refused_segments) begin
-      fail($sformatf(
-           "%0d overflow pulses for %0d refused segments", overflow_count, refused_segments));
-    end
-    if (disabled_count != disabled_segments) begin
-      fail($sformatf(
-           "%0d disabled pulses for %0d disabled segments", disabled_count, disabled_segments));
-    end
-    if (aged_count != aged_segments) begin
-      fail($sformatf("%0d aged pulses for %0d aged segments", aged_count, aged_segments));
-    end
+    tb_check(expected.size() == 0, $sformatf("%0d expected cells never came", expected.size()));
+    tb_check(expect_reserve.size() == 0, "expected reservations never came");
+    tb_check(expect_release.size() == 0, "expected releases never came");
+    tb_check(answers.size() == 0, $sformatf("%0d reservation attempts never came", answers.size()));
+    tb_check(reserved_open == 0, $sformatf("%0d reserved cells left open", reserved_open));
+    tb_check(overflow_count == refused_segments, $sformatf(
+             "%0d overflow pulses for %0d refused segments", overflow_count, refused_segments));
+    tb_check(disabled_count == disabled_segments, $sformatf(
+             "%0d disabled pulses for %0d disabled segments", disabled_count, disabled_segments));
+    tb_check(aged_count == aged_segments, $sformatf(
+             "%0d aged pulses for %0d aged segments", aged_count, aged_segments));
 
     $display("segments %0d (status %0d), defects %0d, cells %0d", segments, status_segments,
              defects_total, cells_in);
@@ -659,15 +608,14 @@ module tb_ksc_rx_recon;
     $display("run %0d cycles for %0d defects and %0d segments", cycle_count, defects_total,
              segments);
     $display("two-cell closes %0d, cell queue peak %0d of 4", two_cell_closes, queue_peak);
-    $display("errors %0d", errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    tb_finish();
   end
 
+  // Cycle watchdog
   initial begin
-    #50000000;
-    $fatal(1, "time-out");
+    repeat (25_000_000) @(posedge clk);
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule

@@ -6,6 +6,7 @@
 module tb_ksc_rx_recon_pace;
 
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Code = 12;
   localparam int unsigned FieldBits = 10;
@@ -64,8 +65,10 @@ module tb_ksc_rx_recon_pace;
       .aged_o         (aged)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
 
   int cycle_count;
   int first_head;
@@ -184,9 +187,7 @@ module tb_ksc_rx_recon_pace;
     seg = '0;
     cycle_count = 0;
     closed = 0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+    u_clock.release_reset(4);
     @(posedge clk);
 
     // Specification's time per segment: the larger of the decoder time and
@@ -228,20 +229,19 @@ module tb_ksc_rx_recon_pace;
              last_cell - first_head, expected);
     // The first segment's fill of the decoder and mapper and its last cell
     // come on top of the steady pace
-    if (closed != taken) begin
-      $display("%0d segments closed of %0d", closed, taken);
-      $display("TEST FAILED");
-    end else if (last_cell - first_head > expected + 12) begin
-      $display("TEST FAILED");
-    end else begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    tb_check(closed == taken, $sformatf("%0d segments closed of %0d", closed, taken));
+    tb_check(
+        last_cell - first_head <= expected + 12, $sformatf(
+        "last cell %0d cycles after the first head, over %0d", last_cell - first_head, expected + 12
+        ));
+    tb_finish();
   end
 
+  // Cycle watchdog
   initial begin
-    #2000000;
-    $fatal(1, "time-out");
+    repeat (1_000_000) @(posedge clk);
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule

@@ -5,4 +5,6 @@ rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_decode.sv
 rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon.sv
+dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
 dv/unit/recon/tb_ksc_rx_recon_pace.sv
