@@ -6,6 +6,7 @@
 module tb_ksc_rx_release;
 
   import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
 
   localparam int unsigned Cutoff = KSC_CUTOFF_CYCLES;
   localparam int unsigned Depth = KSC_RELEASE_DEPTH;
@@ -62,8 +63,10 @@ module tb_ksc_rx_release;
       .fault_o        (fault)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
 
   // ---------------------------------------------------------------------------
   // Scenario settings
@@ -84,13 +87,6 @@ module tb_ksc_rx_release;
   int slot_patch[KSC_SLOTS];
   int slot_code[KSC_SLOTS];
   bit slot_bitmap[KSC_SLOTS];
-
-  int errors;
-
-  function automatic void fail(string text);
-    errors++;
-    $error("%s", text);
-  endfunction
 
   function automatic void map_slot(int slot, int link, int patch, int code, bit bitmap);
     slot_on[slot] = 1'b1;
@@ -255,6 +251,12 @@ module tb_ksc_rx_release;
     return info;
   endfunction
 
+  // Closing cell of a patch round, with the record and its count in the top bits
+  function automatic ksc_cell_t final_cell(int round_number, int slot, int link, int patch,
+                                           ksc_final_info_t info);
+    return make_cell(CELL_FINAL, 1'b1, round_number, slot, link, patch, {info, 43'd0});
+  endfunction
+
   // Cells of one DATA patch round, as reconstruction sends them
   function automatic void send_data(int round_number, int slot, int defects, bit reset,
                                     longint first_at, int spacing);
@@ -265,6 +267,7 @@ module tb_ksc_rx_release;
     int cells;
     longint at;
     send_t item;
+    ksc_final_info_t info;
     payload = new();
     payload.round = round_number;
     payload.slot = slot;
@@ -288,6 +291,7 @@ module tb_ksc_rx_release;
     payload.index.sort();
     id = payloads.size();
     payloads.push_back(payload);
+    info = make_info(reset ? REC_DATA_RESET : REC_DATA, defects, payload.code, reset);
 
     at = first_at;
     item.round = round_number;
@@ -309,31 +313,11 @@ module tb_ksc_rx_release;
         at += spacing;
       end
       item.at = at;
-      item.drive_cell = make_cell(
-          CELL_FINAL,
-          1'b1,
-          round_number,
-          slot,
-          payload.link,
-          payload.patch,
-          {
-            make_info(reset ? REC_DATA_RESET : REC_DATA, defects, payload.code, reset), 43'd0
-          }
-      );
+      item.drive_cell = final_cell(round_number, slot, payload.link, payload.patch, info);
       schedule(item);
     end else if (defects == 0) begin
       item.at = at;
-      item.drive_cell = make_cell(
-          CELL_FINAL,
-          1'b1,
-          round_number,
-          slot,
-          payload.link,
-          payload.patch,
-          {
-            make_info(reset ? REC_DATA_RESET : REC_DATA, 0, payload.code, reset), 43'd0
-          }
-      );
+      item.drive_cell = final_cell(round_number, slot, payload.link, payload.patch, info);
       schedule(item);
     end else begin
       cells = (defects + 3) / 4;
@@ -349,8 +333,7 @@ module tb_ksc_rx_release;
           body.record[i] = index_record(payload.code, payload.index[4*c+i]);
         end
         if (last) begin
-          body.final_info =
-              make_info(reset ? REC_DATA_RESET : REC_DATA, defects, payload.code, reset);
+          body.final_info = info;
         end
         item.at = at;
         item.drive_cell =
@@ -375,16 +358,13 @@ module tb_ksc_rx_release;
     item.at = at;
     item.round = round_number;
     item.data_id = -1;
-    item.drive_cell = make_cell(
-        CELL_FINAL,
-        1'b1,
+    item.drive_cell = final_cell(
         round_number,
         slot,
         slot_link[slot],
         slot_patch[slot],
-        {
-          make_info(status, 0, slot_code[slot], 1'b0), 43'd0
-        }
+        make_info(
+            status, 0, slot_code[slot], 1'b0)
     );
     schedule(item);
   endfunction
@@ -458,6 +438,10 @@ module tb_ksc_rx_release;
   } beat_t;
 
   int records_seen[int];
+
+  function automatic int records_of(ksc_release_rec_e record);
+    return records_seen.exists(int'(record)) ? records_seen[int'(record)] : 0;
+  endfunction
   int model_erasures;
   int model_budget;
   int model_groups;
@@ -648,13 +632,14 @@ module tb_ksc_rx_release;
       end
     end
     if (found < 0) begin
-      fail($sformatf("late beat for round %0d slot %0d not expected", beat.round, beat.slot));
+      tb_error($sformatf("late beat for round %0d slot %0d not expected", beat.round, beat.slot));
       return;
     end
     if (beat_round != beat.round || int'(beat.link) != arrivals[found].late_link ||
         int'(beat.patch) != arrivals[found].late_patch ||
         beat.status != arrivals[found].late_status || beat.reserved != '0) begin
-      fail($sformatf("late beat %h (user round %h) does not match the model", beat, beat_round));
+      tb_error($sformatf("late beat %h (user round %h) does not match the model", beat, beat_round
+               ));
     end
     arrivals[found].late_expected = 1'b0;
   endfunction
@@ -679,41 +664,42 @@ module tb_ksc_rx_release;
 
       if (pending && free_before) begin
         if (!(fresh && tuser.kind == BEAT_RELEASE)) begin
-          fail($sformatf("cycle %0d: release word of round %0d expected", now, pending_round));
+          tb_error($sformatf("cycle %0d: release word of round %0d expected", now, pending_round));
         end else begin
           if (tuser.round != 16'(pending_round)) begin
-            fail($sformatf("release word round %h, expected %h", tuser.round, 16'(pending_round)));
+            tb_error($sformatf("release word round %h, expected %h", tuser.round, 16'(pending_round)
+                     ));
           end
           if (tdata != pending_word) begin
-            fail($sformatf(
-                 "round %0d release word %h, expected %h", pending_round, tdata, pending_word));
+            tb_error($sformatf(
+                     "round %0d release word %h, expected %h", pending_round, tdata, pending_word));
           end
           if (!tlast) begin
-            fail("release word without TLAST");
+            tb_error("release word without TLAST");
           end
           if (now == due_of(pending_round)) begin
             words_exact++;
           end else begin
             words_deferred++;
             if (!stall_allowed) begin
-              fail($sformatf(
-                   "round %0d release word at %0d, T(r) = %0d",
-                   pending_round,
-                   now,
-                   due_of(
-                       pending_round
-                   )
-                   ));
+              tb_error($sformatf(
+                       "round %0d release word at %0d, T(r) = %0d",
+                       pending_round,
+                       now,
+                       due_of(
+                           pending_round
+                       )
+                       ));
             end
           end
           if (live_beats.size() != 0) begin
             groups_cut++;
             if (!stall_allowed) begin
-              fail($sformatf(
-                   "round %0d still had %0d beats to send at the next release word",
-                   live_round,
-                   live_beats.size()
-                   ));
+              tb_error($sformatf(
+                       "round %0d still had %0d beats to send at the next release word",
+                       live_round,
+                       live_beats.size()
+                       ));
             end
           end
           live = 1'b1;
@@ -724,38 +710,38 @@ module tb_ksc_rx_release;
         end
       end else if (fresh) begin
         unique case (tuser.kind)
-          BEAT_RELEASE: fail($sformatf("cycle %0d: unexpected release word", now));
+          BEAT_RELEASE: tb_error($sformatf("cycle %0d: unexpected release word", now));
           BEAT_PATCH, BEAT_DEFECT, BEAT_BITMAP: begin
             data_beats++;
             if (!live || tuser.round != 16'(live_round)) begin
-              fail($sformatf("data beat of round %h outside its round", tuser.round));
+              tb_error($sformatf("data beat of round %h outside its round", tuser.round));
             end else if (live_beats.size() == 0) begin
-              fail($sformatf("round %0d: data beat %h beyond the expected beats", live_round, tdata
-                   ));
+              tb_error($sformatf(
+                       "round %0d: data beat %h beyond the expected beats", live_round, tdata));
             end else begin
               beat_t want;
               want = live_beats.pop_front();
               if (want.kind != tuser.kind || want.data != tdata || want.last != tlast ||
                   want.round != tuser.round) begin
-                fail($sformatf(
-                     "round %0d: beat kind %0d data %h last %0b, expected %0d %h %0b",
-                     live_round,
-                     tuser.kind,
-                     tdata,
-                     tlast,
-                     want.kind,
-                     want.data,
-                     want.last
-                     ));
+                tb_error($sformatf(
+                         "round %0d: beat kind %0d data %h last %0b, expected %0d %h %0b",
+                         live_round,
+                         tuser.kind,
+                         tdata,
+                         tlast,
+                         want.kind,
+                         want.data,
+                         want.last
+                         ));
               end
             end
           end
           BEAT_LATE: begin
             if (!tlast) begin
-              fail("late beat without TLAST");
+              tb_error("late beat without TLAST");
             end
           end
-          default: fail($sformatf("beat kind %0d", tuser.kind));
+          default: tb_error($sformatf("beat kind %0d", tuser.kind));
         endcase
       end
 
@@ -958,6 +944,11 @@ module tb_ksc_rx_release;
   longint stall_from[$];
   longint stall_to  [$];
 
+  function automatic void add_stall(longint from, longint to);
+    stall_from.push_back(from);
+    stall_to.push_back(to);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tready <= 1'b1;
@@ -979,6 +970,7 @@ module tb_ksc_rx_release;
 
   initial begin
     int seed;
+    longint first;
     longint end_at;
 
     if (!$value$plusargs("scenario=%s", scenario)) begin
@@ -989,7 +981,6 @@ module tb_ksc_rx_release;
     end
     void'($urandom(seed));
 
-    errors = 0;
     period = 400;
     latency = 200;
     start_cycle = 0;
@@ -1115,59 +1106,44 @@ module tb_ksc_rx_release;
       counted[i] = 0;
     end
 
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+    u_clock.release_reset(5);
 
-    // Stalls relative to the first strobe
+    // Stalls relative to the release of the first round
     wait (round_count == start_round);
-    if (scenario == "stall") begin
-      longint first;
-      first = ts_of[start_round] + latency;
-      stall_from.push_back(first + 2 * period + 40);
-      stall_to.push_back(first + 2 * period + 40 + 1100);
-      stall_from.push_back(first + 7 * period - 3);
-      stall_to.push_back(first + 7 * period + 1);
-      stall_from.push_back(first + 9 * period + 10);
-      stall_to.push_back(first + 9 * period + 15);
-    end
-    if (scenario == "stall_long") begin
-      longint first;
-      first = ts_of[start_round] + latency;
-      // From before T(s + 3) to after T(s + 5), three words fall due
-      stall_from.push_back(first + 3 * period - 160);
-      stall_to.push_back(first + 5 * period + 320);
-    end
-    if (scenario == "stall_late") begin
-      longint first;
-      first = ts_of[start_round] + latency;
-      // Low from 39 to 15 cycles before the end of heavy round s + 4, and
-      // for three cycles 20 cycles before the end of round s + 8
-      stall_from.push_back(first + 5 * period - 39);
-      stall_to.push_back(first + 5 * period - 15);
-      stall_from.push_back(first + 9 * period - 20);
-      stall_to.push_back(first + 9 * period - 17);
-    end
-    if (scenario == "stall_words") begin
-      longint first;
-      longint held_due;
-      int held_words;
-      first = ts_of[start_round] + latency;
-      // A beat of round s + 3 is held from the cycle after its word, and
-      // every later word due before the stall ends has to wait
-      held_due = first + 3 * period;
-      stall_from.push_back(held_due + 1);
-      stall_to.push_back(held_due + 6 * period + 200);
-      held_words = int'((stall_to[0] - 1 - held_due) / period);
-      words_lost_expected = (held_words > WordDepth) ? held_words - WordDepth : 0;
-    end
-    if (scenario == "stall_store") begin
-      longint first;
-      first = ts_of[start_round] + latency;
-      // Over T(s + 3) only, ending 30 cycles before T(s + 4)
-      stall_from.push_back(first + 3 * period - 10);
-      stall_to.push_back(first + 4 * period - 30);
-    end
+    first = due_of(start_round);
+    case (scenario)
+      "stall": begin
+        add_stall(first + 2 * period + 40, first + 2 * period + 40 + 1100);
+        add_stall(first + 7 * period - 3, first + 7 * period + 1);
+        add_stall(first + 9 * period + 10, first + 9 * period + 15);
+      end
+      "stall_long": begin
+        // From before T(s + 3) to after T(s + 5), three words fall due
+        add_stall(first + 3 * period - 160, first + 5 * period + 320);
+      end
+      "stall_late": begin
+        // Low from 39 to 15 cycles before the end of heavy round s + 4, and
+        // for three cycles 20 cycles before the end of round s + 8
+        add_stall(first + 5 * period - 39, first + 5 * period - 15);
+        add_stall(first + 9 * period - 20, first + 9 * period - 17);
+      end
+      "stall_words": begin
+        longint held_due;
+        int held_words;
+        // A beat of round s + 3 is held from the cycle after its word, and
+        // every later word due before the stall ends has to wait
+        held_due = first + 3 * period;
+        add_stall(held_due + 1, held_due + 6 * period + 200);
+        held_words = int'((stall_to[0] - 1 - held_due) / period);
+        words_lost_expected = (held_words > WordDepth) ? held_words - WordDepth : 0;
+      end
+      "stall_store": begin
+        // Over T(s + 3) only, ending 30 cycles before T(s + 4)
+        add_stall(first + 3 * period - 10, first + 4 * period - 30);
+      end
+      default: begin
+      end
+    endcase
 
     // Run until two rounds after the last round with traffic are released
     end_round = start_round + gen_rounds + 2;
@@ -1179,62 +1155,45 @@ module tb_ksc_rx_release;
     repeat (4) @(posedge clk);
 
     // End of run checks
-    if (pending) begin
-      fail("a release word was still waiting at the end");
-    end
-    if (words_superseded != words_lost_expected) begin
-      fail($sformatf("%0d release words pushed out while waiting, %0d expected from the stall",
-                     words_superseded, words_lost_expected));
-    end
-    if (counted[PCNT_WORD_DROP] != words_lost_expected) begin
-      fail($sformatf("WORD_DROP %0d, %0d expected from the stall", counted[PCNT_WORD_DROP],
-                     words_lost_expected));
-    end
-    if (live_beats.size() != 0 && !stall_allowed) begin
-      fail($sformatf("round %0d left %0d beats unsent", live_round, live_beats.size()));
-    end
+    tb_check(!pending, "a release word was still waiting at the end");
+    tb_check(words_superseded == words_lost_expected, $sformatf(
+             "%0d release words pushed out while waiting, %0d expected from the stall",
+             words_superseded,
+             words_lost_expected
+             ));
+    tb_check(
+        counted[PCNT_WORD_DROP] == words_lost_expected, $sformatf(
+        "WORD_DROP %0d, %0d expected from the stall", counted[PCNT_WORD_DROP], words_lost_expected
+        ));
+    tb_check(live_beats.size() == 0 || stall_allowed, $sformatf(
+             "round %0d left %0d beats unsent", live_round, live_beats.size()));
     foreach (arrivals[key]) begin
-      if (arrivals[key].late_expected) begin
-        fail($sformatf("no late beat for round %0d slot %0d", key / KSC_SLOTS, key % KSC_SLOTS));
-      end
+      tb_check(!arrivals[key].late_expected, $sformatf(
+               "no late beat for round %0d slot %0d", key / KSC_SLOTS, key % KSC_SLOTS));
     end
-    if (outstanding != 0) begin
-      fail($sformatf("%0d credits never returned", outstanding));
-    end
-    if (int'(dut.u_store.free_count_o) != int'(Depth)) begin
-      fail($sformatf(
-           "store free count %0d at the end, expected %0d", dut.u_store.free_count_o, Depth));
-    end
-    if (counted[PCNT_FAULT_CYCLES] != fault_cycles) begin
-      fail($sformatf("FAULT_CYCLES %0d, observed %0d", counted[PCNT_FAULT_CYCLES], fault_cycles));
-    end
-    if (counted[PCNT_LATE] != late_beats) begin
-      fail($sformatf("LATE %0d, observed %0d", counted[PCNT_LATE], late_beats));
-    end
-    if (counted[PCNT_ERASURES] != model_erasures) begin
-      fail($sformatf("ERASURES %0d, model %0d", counted[PCNT_ERASURES], model_erasures));
-    end
-    if (counted[PCNT_BUDGET] != model_budget) begin
-      fail($sformatf("BUDGET %0d, model %0d", counted[PCNT_BUDGET], model_budget));
-    end
-    if (counted[PCNT_DELIVERED] != groups_delivered) begin
-      fail($sformatf("DELIVERED %0d, observed %0d", counted[PCNT_DELIVERED], groups_delivered));
-    end
-    if (groups_delivered + counted[PCNT_STALL_DROPS] != model_groups) begin
-      fail($sformatf(
-           "%0d groups delivered and %0d dropped, model %0d DATA records",
-           groups_delivered,
-           counted[PCNT_STALL_DROPS],
-           model_groups
-           ));
-    end
-    if (scenario == "opening" && opening_cells != gen_rounds - 1) begin
-      fail($sformatf(
-           "%0d cells in a slot's opening cycle, %0d planned", opening_cells, gen_rounds - 1));
-    end
-    if (!stall_allowed && counted[PCNT_STALL_DROPS] != 0) begin
-      fail($sformatf("STALL_DROPS %0d without a stall", counted[PCNT_STALL_DROPS]));
-    end
+    tb_check(outstanding == 0, $sformatf("%0d credits never returned", outstanding));
+    tb_check(int'(dut.u_store.free_count_o) == int'(Depth), $sformatf(
+             "store free count %0d at the end, expected %0d", dut.u_store.free_count_o, Depth));
+    tb_check(counted[PCNT_FAULT_CYCLES] == fault_cycles, $sformatf(
+             "FAULT_CYCLES %0d, observed %0d", counted[PCNT_FAULT_CYCLES], fault_cycles));
+    tb_check(counted[PCNT_LATE] == late_beats, $sformatf(
+             "LATE %0d, observed %0d", counted[PCNT_LATE], late_beats));
+    tb_check(counted[PCNT_ERASURES] == model_erasures, $sformatf(
+             "ERASURES %0d, model %0d", counted[PCNT_ERASURES], model_erasures));
+    tb_check(counted[PCNT_BUDGET] == model_budget, $sformatf(
+             "BUDGET %0d, model %0d", counted[PCNT_BUDGET], model_budget));
+    tb_check(counted[PCNT_DELIVERED] == groups_delivered, $sformatf(
+             "DELIVERED %0d, observed %0d", counted[PCNT_DELIVERED], groups_delivered));
+    tb_check(groups_delivered + counted[PCNT_STALL_DROPS] == model_groups, $sformatf(
+             "%0d groups delivered and %0d dropped, model %0d DATA records",
+             groups_delivered,
+             counted[PCNT_STALL_DROPS],
+             model_groups
+             ));
+    tb_check(scenario != "opening" || opening_cells == gen_rounds - 1, $sformatf(
+             "%0d cells in a slot's opening cycle, %0d planned", opening_cells, gen_rounds - 1));
+    tb_check(stall_allowed || counted[PCNT_STALL_DROPS] == 0, $sformatf(
+             "STALL_DROPS %0d without a stall", counted[PCNT_STALL_DROPS]));
 
     $display("scenario %s: P %0d, L %0d, rounds %0d to %0d (16-bit %h to %h)", scenario, period,
              latency, start_round, end_round, 16'(start_round), 16'(end_round));
@@ -1243,15 +1202,9 @@ module tb_ksc_rx_release;
     $display("  release words: %0d at T(r), %0d after a stall, %0d pushed out while waiting",
              words_exact, words_deferred, words_superseded);
     $display("  records: DATA %0d, DATA_RESET %0d, MISSING %0d, LATE %0d, OVERFLOW %0d, other %0d",
-             records_seen.exists(int'(REC_DATA)) ? records_seen[int'(REC_DATA)] : 0,
-             records_seen.exists(int'(REC_DATA_RESET)) ? records_seen[int'(REC_DATA_RESET)] : 0,
-             records_seen.exists(int'(REC_MISSING)) ? records_seen[int'(REC_MISSING)] : 0,
-             records_seen.exists(int'(REC_LATE)) ? records_seen[int'(REC_LATE)] : 0,
-             records_seen.exists(int'(REC_OVERFLOW)) ? records_seen[int'(REC_OVERFLOW)] : 0,
-             model_erasures - (records_seen.exists(int'(REC_MISSING)
-             ) ? records_seen[int'(REC_MISSING)] : 0) - (records_seen.exists(int'(REC_LATE)
-             ) ? records_seen[int'(REC_LATE)] : 0) - (records_seen.exists(int'(REC_OVERFLOW)
-             ) ? records_seen[int'(REC_OVERFLOW)] : 0));
+             records_of(REC_DATA), records_of(REC_DATA_RESET), records_of(REC_MISSING), records_of(
+             REC_LATE), records_of(REC_OVERFLOW), model_erasures - records_of(REC_MISSING
+             ) - records_of(REC_LATE) - records_of(REC_OVERFLOW));
     $display("  data beats %0d, groups delivered %0d, cut by a release word %0d", data_beats,
              groups_delivered, groups_cut);
     $display("  cells in their slot's opening cycle %0d, late beats %0d", opening_cells,
@@ -1265,19 +1218,14 @@ module tb_ksc_rx_release;
       $display("  final drive_cell at cut-off %0d with %0d cells: %0d rounds", c / 100 - 2,
                c % 100, near_cases[c]);
     end
-    $display("  errors %0d", errors);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
-    $finish;
+    tb_finish();
   end
 
-  // Guard against a hung run
+  // Cycle watchdog
   initial begin
-    #20000000;
-    $fatal(1, "time-out");
+    repeat (10_000_000) @(posedge clk);
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule

@@ -8,4 +8,6 @@ rtl/rx/ksc_rx_release_table.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
+dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
 dv/unit/release/tb_ksc_rx_release.sv
