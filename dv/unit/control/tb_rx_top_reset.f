@@ -26,4 +26,5 @@ rtl/rx/ksc_rx_top.sv
 dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_clock.sv
 dv/tb/tb_ksc_apb_if.sv
++incdir+dv/unit/control
 dv/unit/control/tb_rx_top_reset.sv
