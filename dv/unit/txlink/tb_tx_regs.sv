@@ -70,7 +70,7 @@ module tb_tx_regs;
       logic [23:0] ack;
       ack = acks.pop_front();
       tb_check(ack == {tag, address, status}, $sformatf(
-            "WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status));
+               "WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status));
     end
   endtask
 
@@ -99,7 +99,7 @@ module tb_tx_regs;
     ack_ready = 1'b1;
     repeat (20) @(posedge clk);
     tb_check(acks.size() == AckDepth, $sformatf(
-          "%0d WRITE_ACKs for %0d queued writes", acks.size(), AckDepth));
+             "%0d WRITE_ACKs for %0d queued writes", acks.size(), AckDepth));
     for (int i = 0; i < AckDepth; i++) begin
       expect_ack(KSC_TAG_W'(8'h20 + i), KSC_TX_REG_PATCH_BASE + KSC_TX_ADDR_W'(i), 8'd0);
     end
@@ -114,8 +114,8 @@ module tb_tx_regs;
     expect_ack(8'h30, KSC_TX_REG_SEND_DEADLINE, 8'd0);
     expect_ack(8'h31, KSC_TX_REG_RETRY_HORIZON, 8'd0);
     expect_ack(8'h32, KSC_TX_REG_CTRL, 8'd0);
-    tb_check(cfg.send_deadline == 16'h0321 && cfg.retry_horizon == 16'h0654 && cfg.enable, $sformatf(
-          "repeated writes not applied: %p", cfg));
+    tb_check(cfg.send_deadline == 16'h0321 && cfg.retry_horizon == 16'h0654 && cfg.enable,
+             $sformatf("repeated writes not applied: %p", cfg));
 
     // The queued patch writes took effect: a COMMIT makes them the new version
     write(8'h33, KSC_TX_REG_COMMIT, 32'h0000_0007);
@@ -123,7 +123,7 @@ module tb_tx_regs;
     expect_ack(8'h33, KSC_TX_REG_COMMIT, 8'd0);
     for (int i = 0; i < AckDepth; i++) begin
       tb_check(8'(cfg.patch_new[i]) == 8'(2 * i + 3), $sformatf(
-            "patch %0d configuration %h", i, cfg.patch_new[i]));
+               "patch %0d configuration %h", i, cfg.patch_new[i]));
     end
     tb_check(cfg.switch_round == 16'd7 && cfg.switch_valid, "switch round not applied");
     tb_check(acks.size() == 0, "WRITE_ACKs left over");

@@ -160,7 +160,7 @@ module tb_tx_sched;
         seen_withdraw = 1'b1;
         withdrawn_at  = now;
         tb_check(held_header_q.replay, $sformatf(
-              "a job that is not a replay was withdrawn: %p", held_header_q));
+                 "a job that is not a replay was withdrawn: %p", held_header_q));
       end
       held_q <= job_valid && !job_ready;
       held_header_q <= job_header;
@@ -231,7 +231,7 @@ module tb_tx_sched;
     logic [KSC_WORD_W-1:0] status;
 
     nak_valid = 1'b0;
-    nak_seq = '0;
+    nak_seq   = '0;
     built_seq = '0;
     write_ptr = '0;
     job_ready = 1'b1;
@@ -259,21 +259,21 @@ module tb_tx_sched;
     tb_check(seen_withdraw, "the retransmission still waits after its deadline and a full sweep");
     if (seen_withdraw) begin
       tb_check(KSC_TX_TIME_W'(withdrawn_at - strobe) >= Deadline, $sformatf(
-            "retransmission dropped %0d cycles after the deadline reference, before the deadline",
-            KSC_TX_TIME_W'(withdrawn_at - strobe)
-            ));
+               "retransmission dropped %0d cycles after the deadline reference, before the deadline",
+               KSC_TX_TIME_W'(withdrawn_at - strobe)
+               ));
     end
     @(negedge clk);
     job_ready = 1'b1;
     lanes_run = 1'b1;
     repeat (200) @(posedge clk);
-    tb_check(!replay_taken(first), $sformatf("segment %0d was retransmitted after its deadline", first
-          ));
+    tb_check(!replay_taken(first), $sformatf(
+             "segment %0d was retransmitted after its deadline", first));
     next_status(status);
     tb_check(status[63:48] == 16'd0, $sformatf(
-          "STATUS counts %0d retransmissions, expected 0", status[63:48]));
+             "STATUS counts %0d retransmissions, expected 0", status[63:48]));
     tb_check(status[31:16] == 16'd0, $sformatf(
-          "STATUS counts %0d DROP notices, expected 0", status[31:16]));
+             "STATUS counts %0d DROP notices, expected 0", status[31:16]));
     $display(
         "withdrawn: retransmission of %0d dropped %0d cycles after its deadline reference, STATUS %h",
         first, KSC_TX_TIME_W'(withdrawn_at - strobe), status);
@@ -287,7 +287,7 @@ module tb_tx_sched;
     tb_check(replay_taken(second), $sformatf("the NAK of %0d was not answered", second));
     next_status(status);
     tb_check(status[63:48] == 16'd1, $sformatf(
-          "STATUS counts %0d retransmissions, expected 1", status[63:48]));
+             "STATUS counts %0d retransmissions, expected 1", status[63:48]));
 
     tb_finish();
   end

@@ -15,4 +15,5 @@ rtl/tx/ksc_tx_emit.sv
 rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
 dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
 dv/unit/txlink/tb_txlink.sv

@@ -8,15 +8,17 @@ module tb_txlink;
 
   localparam int unsigned Segments = 300;
   localparam int unsigned ModelCase1Delays[5] = '{0, 2, 3, 5, 30};
-  localparam realtime ClockPeriod = 2.78ns;
 
   logic clk;
   logic rst_n;
   logic [15:0] now;
-  int unsigned errors;
 
-  initial clk = 1'b0;
-  always #(ClockPeriod / 2) clk = ~clk;
+  // The testbench drives its own reset, which it pulses in mid-traffic with
+  // nonblocking writes at clock edges
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no()
+  );
 
   // ---------------------------------------------------------------------------
   // Design
@@ -338,8 +340,7 @@ module tb_txlink;
       logic [39:0] header;
       header = {current[0], current[1], current[2], current[3], current[4]};
       if (ref_crc7(header[39:7]) != header[6:0]) begin
-        $error("header check failed: %h", header);
-        errors++;
+        tb_error($sformatf("header check failed: %h", header));
         in_segment = 1'b0;
         return;
       end
@@ -353,11 +354,11 @@ module tb_txlink;
       end
       if (pointer_pending) begin
         pointer_pending = 1'b0;
-        if (pointer_value != expected_total - pointer_offset) begin
-          $error("marker pointer %0d, segment in flight had %0d bytes left", pointer_value,
-                 expected_total - pointer_offset);
-          errors++;
-        end
+        tb_check(pointer_value == expected_total - pointer_offset, $sformatf(
+                 "marker pointer %0d, segment in flight had %0d bytes left",
+                 pointer_value,
+                 expected_total - pointer_offset
+                 ));
       end
     end
     if (expected_total != 0 && current.size() == expected_total) begin
@@ -371,10 +372,7 @@ module tb_txlink;
         current[expected_total-3],
         current[expected_total-4]
       };
-      if (ref_crc32(body) != crc) begin
-        $error("CRC-32 failed on segment %p", current);
-        errors++;
-      end
+      tb_check(ref_crc32(body) == crc, $sformatf("CRC-32 failed on segment %p", current));
       r.header = {current[0], current[1], current[2], current[3], current[4]};
       r.payload = current[5:expected_total-5];
       r.end_cycle = cycle;
@@ -408,23 +406,21 @@ module tb_txlink;
               byte unsigned m[$];
               logic [9:0] marker_pointer;
               m = '{marker_bytes[l][0], marker_bytes[l][1], marker_bytes[l][2]};
-              if (m[0] != 8'hF6 || ref_crc8(m) != marker_bytes[l][3] || m[1][4] != l[0]) begin
-                $error("bad marker on lane %0d: %p", l, marker_bytes[l]);
-                errors++;
-              end
-              if (m[1][7] != (marker_count < 8)) begin
-                $error("restart flag %0d in block %0d", m[1][7], marker_count);
-                errors++;
-              end
+              tb_check(m[0] == 8'hF6 && ref_crc8(m) == marker_bytes[l][3] && m[1][4] == l[0],
+                       $sformatf("bad marker on lane %0d: %p", l, marker_bytes[l]));
+              tb_check(m[1][7] == (marker_count < 8), $sformatf(
+                       "restart flag %0d in block %0d", m[1][7], marker_count));
               marker_pointer = {m[1][1:0], m[2]};
               if (in_segment && expected_total == 0) begin
                 pointer_pending = 1'b1;
                 pointer_value   = marker_pointer;
                 pointer_offset  = current.size();
               end else if (marker_pointer != bytes_left()) begin
-                $error("marker pointer %0d, segment in flight has %0d bytes left", marker_pointer,
-                       bytes_left());
-                errors++;
+                tb_error($sformatf(
+                         "marker pointer %0d, segment in flight has %0d bytes left",
+                         marker_pointer,
+                         bytes_left()
+                         ));
               end
               block_mask = m[1][6:5];
             end
@@ -436,10 +432,7 @@ module tb_txlink;
         end else begin
           int unsigned active;
           active = block_mask[0] ? 0 : 1;
-          if (phy[1-active] != 8'hFF) begin
-            $error("inactive lane carries %h", phy[1-active]);
-            errors++;
-          end
+          tb_check(phy[1-active] == 8'hFF, $sformatf("inactive lane carries %h", phy[1-active]));
           parse_byte(phy[active]);
         end
         block_word = (block_word + 1) % 256;
@@ -483,8 +476,7 @@ module tb_txlink;
         end else if (h.coding == CONTROL_WRITE_ACK && h.length == 4) begin
           acks.push_back(int'(value[31:0]));
         end else begin
-          $error("bad CONTROL header %h", r.header);
-          errors++;
+          tb_error($sformatf("bad CONTROL header %h", r.header));
         end
         continue;
       end
@@ -493,55 +485,39 @@ module tb_txlink;
         replays++;
         index = next_original - ((next_original - h.seq) % 128);
         if ((next_original - h.seq) % 128 == 0 || (next_original - h.seq) % 128 > 64) begin
-          $error("replay of %0d, which was not sent (next %0d)", h.seq, next_original);
-          errors++;
+          tb_error($sformatf("replay of %0d, which was not sent (next %0d)", h.seq, next_original));
         end else begin
-          if (replay_seen.exists(index)) begin
-            $error("second replay of segment %0d", index);
-            errors++;
-          end
+          tb_check(!replay_seen.exists(index), $sformatf("second replay of segment %0d", index));
           replay_seen[index] = 1;
-          if (!payload_matches(
-                  built[index], r
-              ) || h.patch != built[index].desc.patch || h.kind != built[index].desc.kind) begin
-            $error("replay of %0d does not match the original", index);
-            errors++;
-          end
+          tb_check(payload_matches(built[index], r
+                   ) && h.patch == built[index].desc.patch && h.kind == built[index].desc.kind,
+                   $sformatf("replay of %0d does not match the original", index));
         end
         continue;
       end
       if (next_original >= built.size()) begin
-        $error("segment %h arrived count_before it was built", r.header);
-        errors++;
+        tb_error($sformatf("segment %h arrived count_before it was built", r.header));
         continue;
       end
       begin
         segment_t s;
+        bit same_header;
+        bit same_body;
         s = built[next_original];
-        if (h.seq != 7'(next_original)) begin
-          $error("sequence %0d, expected %0d", h.seq, next_original % 128);
-          errors++;
-        end
-        if (h.patch != s.desc.patch || h.distance != s.desc.distance ||
-            h.round != s.desc.round[3:0]) begin
-          $error("segment %0d header %h does not match %p", next_original, r.header, s.desc);
-          errors++;
-        end
+        tb_check(h.seq == 7'(next_original), $sformatf(
+                 "sequence %0d, expected %0d", h.seq, next_original % 128));
+        same_header = h.patch == s.desc.patch && h.distance == s.desc.distance &&
+            h.round == s.desc.round[3:0];
+        tb_check(same_header, $sformatf(
+                 "segment %0d header %h does not match %p", next_original, r.header, s.desc));
         if (h.kind == SEG_DROP) begin
           drops++;
-          if (h.length != 0 || h.coding != 0) begin
-            $error("DROP with fields %h", r.header);
-            errors++;
-          end
+          tb_check(h.length == 0 && h.coding == 0, $sformatf("DROP with fields %h", r.header));
         end else begin
           originals++;
-          if (h.kind != s.desc.kind || h.coding != s.desc.coding || h.reset != s.desc.reset ||
-              !payload_matches(
-                  s, r
-              )) begin
-            $error("segment %0d differs: got %h", next_original, r.header);
-            errors++;
-          end
+          same_body = h.kind == s.desc.kind && h.coding == s.desc.coding &&
+              h.reset == s.desc.reset && payload_matches(s, r);
+          tb_check(same_body, $sformatf("segment %0d differs: got %h", next_original, r.header));
           if (last_word_cycle.exists(
                   next_original
               ) && r.end_cycle - last_word_cycle[next_original] > worst_latency) begin
@@ -571,8 +547,7 @@ module tb_txlink;
             u_framer.built_seq_q, u_framer.u_sched.start_seq_q, u_framer.u_sched.decided_seq_q,
             u_framer.u_sched.job_valid_q, u_framer.u_sched.ahead_i, seg_ready, seg_valid,
             u_framer.space_q);
-        $error("link did not drain: %0d of %0d", next_original, built.size());
-        errors++;
+        tb_error($sformatf("link did not drain: %0d of %0d", next_original, built.size()));
         return;
       end
     end
@@ -597,15 +572,12 @@ module tb_txlink;
       guard++;
     end
     if (acks.size() == 0) begin
-      $error("no WRITE_ACK for tag %0d", tag);
-      errors++;
+      tb_error($sformatf("no WRITE_ACK for tag %0d", tag));
     end else begin
       int unsigned ack;
       ack = acks.pop_front();
-      if (ack != {8'h00, status, address, tag}) begin
-        $error("WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status);
-        errors++;
-      end
+      tb_check(ack == {8'h00, status, address, tag}, $sformatf(
+               "WRITE_ACK %h, expected tag %h address %h status %h", ack, tag, address, status));
     end
   endtask
 
@@ -671,18 +643,15 @@ module tb_txlink;
       @(posedge clk);
       guard++;
       if (guard > 20000) begin
-        $error("segment %0d never reached the lanes", index);
-        errors++;
+        tb_error($sformatf("segment %0d never reached the lanes", index));
         return;
       end
     end
   endtask
 
   task automatic expect_replays(input string name, input int unsigned index, input bit wanted);
-    if (replay_seen.exists(index) != wanted) begin
-      $error("%s: segment %0d %s a replay", name, index, wanted ? "has no" : "has");
-      errors++;
-    end
+    tb_check(replay_seen.exists(index) == wanted, $sformatf(
+             "%s: segment %0d %s a replay", name, index, wanted ? "has no" : "has"));
   endtask
 
   task automatic directed_rules();
@@ -698,10 +667,8 @@ module tb_txlink;
     build_directed(78, 0, long_index);
     build_directed(8, 0, short_index);
     repeat (10) @(posedge clk);
-    if (first_on_lanes.exists(short_index % 128) || !first_on_lanes.exists(long_index % 128)) begin
-      $error("not sent: segment %0d is not queued behind %0d", short_index, long_index);
-      errors++;
-    end
+    tb_check(!first_on_lanes.exists(short_index % 128) && first_on_lanes.exists(long_index % 128),
+             $sformatf("not sent: segment %0d is not queued behind %0d", short_index, long_index));
     inject_nak(short_index, when);
     expected_ignored++;
     wait_on_lanes(short_index, 1'b1);
@@ -782,10 +749,8 @@ module tb_txlink;
     build_directed(78, 3500, index);
     wait_on_lanes(index, 1'b0);
     repeat (LaneSlack + 4) @(posedge clk);
-    if (last_on_lanes.exists(index % 128)) begin
-      $error("NAK then copy: segment %0d ended too early for the case", index);
-      errors++;
-    end
+    tb_check(!last_on_lanes.exists(index % 128), $sformatf(
+             "NAK then copy: segment %0d ended too early for the case", index));
     inject_nak(index, when);
     repeat (300) @(posedge clk);
     expect_replays("NAK then copy", index, 1'b1);
@@ -804,10 +769,8 @@ module tb_txlink;
         inject_nak(index, when);
         repeat (200) @(posedge clk);
         expect_replays("NAK takes the copy's place", index, 1'b1);
-        if (last_on_lanes.exists((index + 24) % 128)) begin
-          $error("NAK takes the copy's place: the new segments drained before the check");
-          errors++;
-        end
+        tb_check(!last_on_lanes.exists((index + 24) % 128),
+                 "NAK takes the copy's place: the new segments drained before the check");
       end
     join
     wait_drained();
@@ -878,15 +841,12 @@ module tb_txlink;
     join
     wait_drained();
     repeat (4500) @(posedge clk);
-    if (originals != originals_before + 1) begin
-      $error("model case 1: %0d originals after reset", originals - originals_before);
-      errors++;
-    end
+    tb_check(originals == originals_before + 1, $sformatf(
+             "model case 1: %0d originals after reset", originals - originals_before));
     checked = 1'b1;
     wanted  = 1'b0;
     if (!first_on_lanes.exists(0)) begin
-      $error("model case 1: segment 0 never went out");
-      errors++;
+      tb_error("model case 1: segment 0 never went out");
       checked = 1'b0;
     end else if (when + LaneSlack < first_on_lanes[0]) begin
       wanted = 1'b0;
@@ -901,15 +861,12 @@ module tb_txlink;
     if (checked) begin
       expect_replays($sformatf("model case 1, NAK %0d cycles after the first word", delay), 0,
                      wanted);
-      if (last_status[47:32] != 16'(!wanted)) begin
-        $error("model case 1: %0d NAKs ignored, expected %0d", last_status[47:32], !wanted);
-        errors++;
-      end
+      tb_check(last_status[47:32] == 16'(!wanted), $sformatf(
+               "model case 1: %0d NAKs ignored, expected %0d", last_status[47:32], !wanted));
     end
   endtask
 
   initial begin
-    errors = 0;
     expected_ignored = 0;
     inject_valid = 1'b0;
     inject_seq = '0;
@@ -945,8 +902,7 @@ module tb_txlink;
     expect_ack(8'h16, 8'h04, 8'h00);
     if (cfg.patch_new[5] != 8'h03 || cfg.switch_round != 16'h10 || cfg.retry_horizon != 16'h100)
     begin
-      $error("configuration not applied: %p", cfg);
-      errors++;
+      tb_error($sformatf("configuration not applied: %p", cfg));
     end
     send_write(8'h17, 8'h02, 32'h0000_FFFF);
     expect_ack(8'h17, 8'h02, 8'h00);
@@ -961,10 +917,8 @@ module tb_txlink;
       send_nak((next_original - 1) % 128);
       expected_ignored += 2;
       repeat (400) @(posedge clk);
-      if (replays != count_before + 2) begin
-        $error("%0d replays for two good NAKs", replays - count_before);
-        errors++;
-      end
+      tb_check(replays == count_before + 2, $sformatf(
+               "%0d replays for two good NAKs", replays - count_before));
     end
 
     // One lane, then back to two
@@ -986,10 +940,8 @@ module tb_txlink;
       int unsigned count_before;
       count_before = replays;
       run_segments(40);
-      if (replays - count_before < 30) begin
-        $error("only %0d proactive copies for 40 segments", replays - count_before);
-        errors++;
-      end
+      tb_check(replays - count_before >= 30, $sformatf(
+               "only %0d proactive copies for 40 segments", replays - count_before));
     end
     send_write(8'h19, 8'h02, 32'h0000_FFFF);
     expect_ack(8'h19, 8'h02, 8'h00);
@@ -1001,10 +953,8 @@ module tb_txlink;
       int unsigned count_before;
       count_before = drops;
       run_segments(30);
-      if (drops - count_before != 30) begin
-        $error("%0d DROP notices for 30 late segments", drops - count_before);
-        errors++;
-      end
+      tb_check(drops - count_before == 30, $sformatf(
+               "%0d DROP notices for 30 late segments", drops - count_before));
     end
     stale_strobe = 1'b0;
 
@@ -1014,40 +964,35 @@ module tb_txlink;
     if ($test$plusargs("bad_check")) begin
       send_bad_write(8'h1A, 8'h02, 32'h0000_0123);
       repeat (400) @(posedge clk);
-      if (acks.size() != 0 || cfg.retry_horizon != 16'hFFFF) begin
-        $error("a WRITE with a bad check was taken: %0d acks, horizon %h", acks.size(),
-               cfg.retry_horizon);
-        errors++;
-      end
+      tb_check(
+          acks.size() == 0 && cfg.retry_horizon == 16'hFFFF, $sformatf(
+          "a WRITE with a bad check was taken: %0d acks, horizon %h", acks.size(), cfg.retry_horizon
+          ));
       send_write(8'h1B, 8'h02, 32'h0000_FFFF);
       expect_ack(8'h1B, 8'h02, 8'h00);
     end
 
     repeat (5000) @(posedge clk);
-    if (statuses == 0) begin
-      $error("no STATUS segment");
-      errors++;
-    end
+    tb_check(statuses != 0, "no STATUS segment");
     $display("originals %0d drops %0d replays %0d statuses %0d last status %h", originals, drops,
              replays, statuses, last_status);
-    if (last_status[15:0] != 16'h000E || last_status[31:16] != 16'(drops) ||
-        last_status[47:32] != 16'(expected_ignored) || last_status[63:48] != 16'(replays)) begin
-      $error("STATUS payload %h does not match drops %0d ignored %0d replays %0d", last_status,
-             drops, expected_ignored, replays);
-      errors++;
-    end
+    tb_check(last_status == {16'(replays), 16'(expected_ignored), 16'(drops), 16'h000E}, $sformatf(
+             "STATUS payload %h does not match drops %0d ignored %0d replays %0d",
+             last_status,
+             drops,
+             expected_ignored,
+             replays
+             ));
 
     foreach (ModelCase1Delays[i]) model_case_1(ModelCase1Delays[i]);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    tb_finish();
   end
 
   initial begin
     #50ms;
-    $error("time-out");
-    $finish;
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule

@@ -25,4 +25,5 @@ rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
 rtl/tx/ksc_tx_top.sv
 dv/tb/tb_ksc_common_pkg.sv
+dv/tb/tb_ksc_clock.sv
 dv/unit/txlink/tb_txlink_top.sv

@@ -5,7 +5,6 @@ module tb_txlink_top;
   import ksc_pkg::*;
   import tb_ksc_common_pkg::*;
 
-  localparam realtime ClockPeriod = 2.78ns;
   localparam int unsigned Patches = 16;
   localparam int unsigned Distance = 12;
   localparam int unsigned Stabilizers = 624;
@@ -15,11 +14,14 @@ module tb_txlink_top;
 
   logic clk;
   logic rst_n;
-  int unsigned errors;
   longint unsigned cycle = 0;
 
-  initial clk = 1'b0;
-  always #(ClockPeriod / 2) clk = ~clk;
+  // The testbench drives its own reset, which it pulses in mid-traffic with
+  // nonblocking writes at clock edges
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no()
+  );
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
@@ -229,23 +231,17 @@ module tb_txlink_top;
     total = bytes.size();
     header = {bytes[0], bytes[1], bytes[2], bytes[3], bytes[4]};
     crc = {bytes[total-1], bytes[total-2], bytes[total-3], bytes[total-4]};
-    if (ref_crc32(bytes[0:total-5]) != crc) begin
-      $error("CRC-32 failed on %h", header);
-      errors++;
-    end
+    tb_check(ref_crc32(bytes[0:total-5]) == crc, $sformatf("CRC-32 failed on %h", header));
     payload = bytes[5:total-5];
     if (header[39:38] == 2'd3) begin
       other_segments++;
       return;
     end
-    if (header[20:14] != 7'(next_seq)) begin
-      $error("sequence %0d, expected %0d", header[20:14], next_seq % 128);
-      errors++;
-    end
+    tb_check(header[20:14] == 7'(next_seq), $sformatf(
+             "sequence %0d, expected %0d", header[20:14], next_seq % 128));
     next_seq++;
     if (header[39:38] != 2'd0) begin
-      $error("unexpected segment kind in %h", header);
-      errors++;
+      tb_error($sformatf("unexpected segment kind in %h", header));
       other_segments++;
       return;
     end
@@ -261,25 +257,24 @@ module tb_txlink_top;
       while (round[3:0] != header[24:21]) round--;
       key = patch * 65536 + round;
       if (!expected.exists(key)) begin
-        $error("segment %h names patch %0d round %0d, which was not sent", header, patch, round);
-        errors++;
+        tb_error($sformatf(
+                 "segment %h names patch %0d round %0d, which was not sent", header, patch, round));
         return;
       end
-      if (rounds_seen.exists(key)) begin
-        $error("patch %0d round %0d arrived twice", patch, round);
-        errors++;
-      end
+      tb_check(!rounds_seen.exists(key), $sformatf("patch %0d round %0d arrived twice", patch, round
+               ));
       rounds_seen[key] = 1;
-      if (header[28:25] != 4'(Distance) || header[33] != (round == reset_round)) begin
-        $error("header %h: distance or reset flag wrong for round %0d", header, round);
-        errors++;
-      end
+      tb_check(header[28:25] == 4'(Distance) && header[33] == (round == reset_round), $sformatf(
+               "header %h: distance or reset flag wrong for round %0d", header, round));
       decode(header, payload, defects);
-      if (defects != expected[key]) begin
-        $error("patch %0d round %0d coding %0d: decoded %p, expected %p", patch, round,
-               header[37:35], defects, expected[key]);
-        errors++;
-      end
+      tb_check(defects == expected[key], $sformatf(
+               "patch %0d round %0d coding %0d: decoded %p, expected %p",
+               patch,
+               round,
+               header[37:35],
+               defects,
+               expected[key]
+               ));
       if (last_beat.exists(key)) begin
         longint unsigned latency;
         latency = cycle - last_beat[key];
@@ -308,8 +303,7 @@ module tb_txlink_top;
       logic [39:0] header;
       header = {current[0], current[1], current[2], current[3], current[4]};
       if (ref_crc7(header[39:7]) != header[6:0]) begin
-        $error("header check failed: %h", header);
-        errors++;
+        tb_error($sformatf("header check failed: %h", header));
         in_segment = 1'b0;
         return;
       end
@@ -330,10 +324,8 @@ module tb_txlink_top;
       if (aligned) begin
         if (block_word == 1) begin
           block_mask = phy[0][6:5];
-          if (phy[0][7] != (blocks_seen < 8)) begin
-            $error("restart flag %0d in block %0d after reset", phy[0][7], blocks_seen);
-            errors++;
-          end
+          tb_check(phy[0][7] == (blocks_seen < 8), $sformatf(
+                   "restart flag %0d in block %0d after reset", phy[0][7], blocks_seen));
           blocks_seen++;
         end
         if (block_word >= 4) begin
@@ -382,10 +374,8 @@ module tb_txlink_top;
     repeat (12) begin
       @(posedge clk);
       #0.1ns;
-      if (s_ready !== 1'b0 || phy !== 16'hFFFF) begin
-        $error("in reset: tready %b lanes %h", s_ready, phy);
-        errors++;
-      end
+      tb_check(s_ready === 1'b0 && phy === 16'hFFFF, $sformatf(
+               "in reset: tready %b lanes %h", s_ready, phy));
     end
     rst_n <= 1'b1;
     aligned = 1'b0;
@@ -395,15 +385,12 @@ module tb_txlink_top;
     for (int c = 0; c < 2; c++) begin
       if (c != 0) @(posedge clk);
       #0.1ns;
-      if (s_ready !== 1'b0 || phy !== 16'hFFFF) begin
-        $error("in the synchronizer cycles: tready %b lanes %h", s_ready, phy);
-        errors++;
-      end
+      tb_check(s_ready === 1'b0 && phy === 16'hFFFF, $sformatf(
+               "in the synchronizer cycles: tready %b lanes %h", s_ready, phy));
     end
   endtask
 
   initial begin
-    errors = 0;
     blocks_seen = 0;
     fresh = '0;
     reset_round = 0;
@@ -460,10 +447,8 @@ module tb_txlink_top;
     $display("4%% density: %0d DATA segments, worst latency %0d cycles", data_segments,
              worst_latency);
 
-    if (data_segments != Patches * rounds_sent) begin
-      $error("%0d DATA segments for %0d patch rounds", data_segments, Patches * rounds_sent);
-      errors++;
-    end
+    tb_check(data_segments == Patches * rounds_sent, $sformatf(
+             "%0d DATA segments for %0d patch rounds", data_segments, Patches * rounds_sent));
 
     // Reset in mid-round, then the link starts again from sequence 0
     fork
@@ -481,22 +466,20 @@ module tb_txlink_top;
       rounds_before = rounds_sent;
       flip_per_mille = 10;
       run_rounds(5);
-      if (data_segments - data_before != Patches * (rounds_sent - rounds_before)) begin
-        $error("after reset: %0d DATA segments for %0d patch rounds", data_segments - data_before,
-               Patches * (rounds_sent - rounds_before));
-        errors++;
-      end
+      tb_check(data_segments - data_before == Patches * (rounds_sent - rounds_before), $sformatf(
+               "after reset: %0d DATA segments for %0d patch rounds",
+               data_segments - data_before,
+               Patches * (rounds_sent - rounds_before)
+               ));
       $display("after reset: %0d DATA segments", data_segments - data_before);
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    tb_finish();
   end
 
   initial begin
     #20ms;
-    $error("time-out");
-    $finish;
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule
