@@ -1,6 +1,8 @@
-// Shared testbench references: the link codes by long division, the APB requester's phases and
-// the error count of a unit testbench
+// Shared testbench references: the link codes by long division, a reader of link segments, the
+// APB requester's phases and the error count of a unit testbench
 package tb_ksc_common_pkg;
+
+  typedef byte unsigned tb_byte_queue_t[$];
 
   // Header CRC-7, x^7 + x^3 + 1, over the 33 header bits
   function automatic logic [6:0] ref_crc7(input logic [32:0] fields);
@@ -46,6 +48,74 @@ package tb_ksc_common_pkg;
     for (int i = 0; i < 32; i++) reversed[i] = remainder[31-i];
     return ~reversed;
   endfunction
+
+  // Segments read back from the bytes of a link. Idle bytes between segments
+  // are skipped, and the length in a header that passes its CRC-7 gives the
+  // segment's last byte.
+  localparam int unsigned TB_SEGMENT_HEADER_BYTES = 5;
+  localparam int unsigned TB_SEGMENT_CRC_BYTES = 4;
+
+  typedef enum {
+    TB_READ_NONE,
+    TB_READ_START,
+    TB_READ_HEADER,
+    TB_READ_BAD_HEADER,
+    TB_READ_DONE
+  } tb_read_event_e;
+
+  class tb_segment_reader;
+    byte unsigned bytes[$];
+    // Whole length once the header is in, 0 before
+    int unsigned total;
+    bit active;
+
+    function void clear();
+      active = 1'b0;
+    endfunction
+
+    function logic [39:0] header();
+      return {bytes[0], bytes[1], bytes[2], bytes[3], bytes[4]};
+    endfunction
+
+    function tb_byte_queue_t payload();
+      return bytes[TB_SEGMENT_HEADER_BYTES:total-TB_SEGMENT_CRC_BYTES-1];
+    endfunction
+
+    // CRC-32 over header and payload against the last four bytes
+    function bit crc_ok();
+      logic [31:0] crc;
+      crc = {bytes[total-1], bytes[total-2], bytes[total-3], bytes[total-4]};
+      return ref_crc32(bytes[0:total-TB_SEGMENT_CRC_BYTES-1]) == crc;
+    endfunction
+
+    function tb_read_event_e push(input byte unsigned value);
+      tb_read_event_e result;
+      logic [39:0] fields;
+      result = TB_READ_NONE;
+      if (!active) begin
+        if (value == 8'hFF) return TB_READ_NONE;
+        active = 1'b1;
+        bytes  = {};
+        total  = 0;
+        result = TB_READ_START;
+      end
+      bytes.push_back(value);
+      if (bytes.size() == TB_SEGMENT_HEADER_BYTES) begin
+        fields = header();
+        if (ref_crc7(fields[39:7]) != fields[6:0]) begin
+          active = 1'b0;
+          return TB_READ_BAD_HEADER;
+        end
+        total  = TB_SEGMENT_HEADER_BYTES + TB_SEGMENT_CRC_BYTES + fields[13:7];
+        result = TB_READ_HEADER;
+      end
+      if (total != 0 && bytes.size() == total) begin
+        active = 1'b0;
+        result = TB_READ_DONE;
+      end
+      return result;
+    endfunction
+  endclass
 
   // APB4 requester signals and responder answers
   typedef struct packed {
