@@ -323,73 +323,48 @@ module tb_txlink;
   longint unsigned last_on_lanes[int unsigned];
   int unsigned pointer_value;
   int unsigned pointer_offset;
-  byte unsigned current[$];
-  int unsigned expected_total;
-  bit in_segment;
+  tb_segment_reader segments = new();
 
   task automatic parse_byte(input byte unsigned value);
-    if (!in_segment) begin
-      if (value == 8'hFF) return;
-      in_segment = 1'b1;
-      current = {};
-      expected_total = 0;
-      segment_start_cycle = cycle;
-    end
-    current.push_back(value);
-    if (current.size() == 5) begin
-      logic [39:0] header;
-      header = {current[0], current[1], current[2], current[3], current[4]};
-      if (ref_crc7(header[39:7]) != header[6:0]) begin
-        tb_error($sformatf("header check failed: %h", header));
-        in_segment = 1'b0;
-        return;
-      end
-      expected_total = 9 + header[13:7];
-      begin
-        ksc_seg_header_t fields;
-        fields = header;
+    ksc_seg_header_t fields;
+    case (segments.push(
+        value
+    ))
+      TB_READ_START: segment_start_cycle = cycle;
+      TB_READ_BAD_HEADER: tb_error($sformatf("header check failed: %h", segments.header()));
+      TB_READ_HEADER: begin
+        fields = segments.header();
         if (fields.kind != SEG_CONTROL && !fields.replay) begin
           first_on_lanes[fields.seq] = segment_start_cycle;
         end
+        if (pointer_pending) begin
+          pointer_pending = 1'b0;
+          tb_check(pointer_value == segments.total - pointer_offset, $sformatf(
+                   "marker pointer %0d, segment in flight had %0d bytes left",
+                   pointer_value,
+                   segments.total - pointer_offset
+                   ));
+        end
       end
-      if (pointer_pending) begin
-        pointer_pending = 1'b0;
-        tb_check(pointer_value == expected_total - pointer_offset, $sformatf(
-                 "marker pointer %0d, segment in flight had %0d bytes left",
-                 pointer_value,
-                 expected_total - pointer_offset
-                 ));
-      end
-    end
-    if (expected_total != 0 && current.size() == expected_total) begin
-      byte unsigned body[$];
-      logic [31:0] crc;
-      received_t r;
-      body = current[0:expected_total-5];
-      crc = {
-        current[expected_total-1],
-        current[expected_total-2],
-        current[expected_total-3],
-        current[expected_total-4]
-      };
-      tb_check(ref_crc32(body) == crc, $sformatf("CRC-32 failed on segment %p", current));
-      r.header = {current[0], current[1], current[2], current[3], current[4]};
-      r.payload = current[5:expected_total-5];
-      r.end_cycle = cycle;
-      begin
-        ksc_seg_header_t fields;
+      TB_READ_DONE: begin
+        received_t r;
+        tb_check(segments.crc_ok(), $sformatf("CRC-32 failed on segment %p", segments.bytes));
+        r.header = segments.header();
+        r.payload = segments.payload();
+        r.end_cycle = cycle;
         fields = r.header;
         if (fields.kind != SEG_CONTROL && !fields.replay) last_on_lanes[fields.seq] = cycle;
+        received.push_back(r);
       end
-      received.push_back(r);
-      in_segment = 1'b0;
-    end
+      default: begin
+      end
+    endcase
   endtask
 
   function automatic int unsigned bytes_left();
-    if (!in_segment) return 0;
-    if (expected_total == 0) return 1023;
-    return expected_total - current.size();
+    if (!segments.active) return 0;
+    if (segments.total == 0) return 1023;
+    return segments.total - segments.bytes.size();
   endfunction
 
   always @(posedge clk) begin
@@ -411,10 +386,10 @@ module tb_txlink;
               tb_check(m[1][7] == (marker_count < 8), $sformatf(
                        "restart flag %0d in block %0d", m[1][7], marker_count));
               marker_pointer = {m[1][1:0], m[2]};
-              if (in_segment && expected_total == 0) begin
+              if (segments.active && segments.total == 0) begin
                 pointer_pending = 1'b1;
                 pointer_value   = marker_pointer;
-                pointer_offset  = current.size();
+                pointer_offset  = segments.bytes.size();
               end else if (marker_pointer != bytes_left()) begin
                 tb_error($sformatf(
                          "marker pointer %0d, segment in flight has %0d bytes left",
@@ -810,7 +785,7 @@ module tb_txlink;
     last_on_lanes.delete();
     return_queue.delete();
     acks.delete();
-    in_segment = 1'b0;
+    segments.clear();
     pointer_pending = 1'b0;
     aligned = 1'b0;
     marker_count = 0;

@@ -139,9 +139,7 @@ module tb_txlink_top;
   int unsigned blocks_seen;
   int unsigned block_word;
   logic [1:0] block_mask;
-  byte unsigned current[$];
-  int unsigned expected_total;
-  bit in_segment;
+  tb_segment_reader segments = new();
   int unsigned next_seq;
   int unsigned data_segments;
   int unsigned other_segments;
@@ -223,16 +221,12 @@ module tb_txlink_top;
     end
   endfunction
 
-  task automatic segment_done(input byte unsigned bytes[$]);
+  task automatic segment_done();
     logic [39:0] header;
     byte unsigned payload[$];
-    logic [31:0] crc;
-    int unsigned total;
-    total = bytes.size();
-    header = {bytes[0], bytes[1], bytes[2], bytes[3], bytes[4]};
-    crc = {bytes[total-1], bytes[total-2], bytes[total-3], bytes[total-4]};
-    tb_check(ref_crc32(bytes[0:total-5]) == crc, $sformatf("CRC-32 failed on %h", header));
-    payload = bytes[5:total-5];
+    header = segments.header();
+    tb_check(segments.crc_ok(), $sformatf("CRC-32 failed on %h", header));
+    payload = segments.payload();
     if (header[39:38] == 2'd3) begin
       other_segments++;
       return;
@@ -292,27 +286,14 @@ module tb_txlink_top;
   endtask
 
   task automatic parse_byte(input byte unsigned value);
-    if (!in_segment) begin
-      if (value == 8'hFF) return;
-      in_segment = 1'b1;
-      current = {};
-      expected_total = 0;
-    end
-    current.push_back(value);
-    if (current.size() == 5) begin
-      logic [39:0] header;
-      header = {current[0], current[1], current[2], current[3], current[4]};
-      if (ref_crc7(header[39:7]) != header[6:0]) begin
-        tb_error($sformatf("header check failed: %h", header));
-        in_segment = 1'b0;
-        return;
+    case (segments.push(
+        value
+    ))
+      TB_READ_BAD_HEADER: tb_error($sformatf("header check failed: %h", segments.header()));
+      TB_READ_DONE: segment_done();
+      default: begin
       end
-      expected_total = 9 + header[13:7];
-    end
-    if (expected_total != 0 && current.size() == expected_total) begin
-      segment_done(current);
-      in_segment = 1'b0;
-    end
+    endcase
   endtask
 
   always @(posedge clk) begin
@@ -379,7 +360,7 @@ module tb_txlink_top;
     end
     rst_n <= 1'b1;
     aligned = 1'b0;
-    in_segment = 1'b0;
+    segments.clear();
     blocks_seen = 0;
     next_seq = 0;
     for (int c = 0; c < 2; c++) begin
