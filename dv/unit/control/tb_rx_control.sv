@@ -486,6 +486,13 @@ module tb_rx_control;
     tb_check(!value[16], "commit still pending");
   endtask
 
+  // A commit for the given switch round, read back once it is decided
+  task automatic commit_decided(input logic [31:0] switch_round, input logic [31:0] status);
+    write_reg(KSC_REG_COMMIT, switch_round, 1'b0);
+    wait_commit_decided(ScanCycles);
+    expect_reg(KSC_REG_COMMIT, status | switch_round, '1);
+  endtask
+
   task automatic test_commits();
     logic [NUM_PORTS-1:0][KSC_SLOTS-1:0] used;
     logic [31:0] value;
@@ -576,9 +583,7 @@ module tb_rx_control;
     // Slot clash
     staged[1] = staged[0];
     write_reg(map_address(0, 1), 32'(staged[1]), 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    commit_decided(round + 5, 32'h0006_0000);
     tb_check(u_control.irq_status_q[KSC_IRQ_CONFIG_ERROR], "clash raises the configuration error");
     tb_check(version.switch_round == 16'(first_round + 6), "refused commit left the version");
     staged[1] = '0;
@@ -586,36 +591,24 @@ module tb_rx_control;
     // L > 3P
     write_reg(KSC_REG_PERIOD, 32'd360, 1'b0);
     write_reg(KSC_REG_LATENCY, 32'd1081, 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    commit_decided(round + 5, 32'h0006_0000);
     // L = 3P is legal
     write_reg(KSC_REG_LATENCY, 32'd1080, 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0004_0000 | (round + 5), '1);
+    commit_decided(round + 5, 32'h0004_0000);
     tb_check(version.timing_new.latency == 14'd1080, "L = 3P applied");
     repeat (10) strobe_round();
     // L below 64
     write_reg(KSC_REG_LATENCY, 32'd63, 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    commit_decided(round + 5, 32'h0006_0000);
     // P outside 360 to 4096
     write_reg(KSC_REG_LATENCY, 32'd1000, 1'b0);
     write_reg(KSC_REG_PERIOD, 32'd359, 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    commit_decided(round + 5, 32'h0006_0000);
     write_reg(KSC_REG_PERIOD, 32'd4097, 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round + 5), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | (round + 5), '1);
+    commit_decided(round + 5, 32'h0006_0000);
     // R not after the current round
     write_reg(KSC_REG_PERIOD, 32'd4096, 1'b0);
-    write_reg(KSC_REG_COMMIT, 32'(round), 1'b0);
-    wait_commit_decided(ScanCycles);
-    expect_reg(KSC_REG_COMMIT, 32'h0006_0000 | round, '1);
+    commit_decided(round, 32'h0006_0000);
     write_reg(KSC_REG_PERIOD, 32'd400, 1'b0);
   endtask
 
@@ -721,14 +714,14 @@ module tb_rx_control;
     tb_check(fwd_valid[link] && fwd_tag[link] == tag, "no resend offered after the time-out");
     read_reg(12'('h408 + 16 * link), value, 1'b0);
     tb_check(value[0] && value[2:1] == 2'b00 && value[19:16] == 2, $sformatf(
-          "status while the resend is offered 0x%08h", value));
+             "status while the resend is offered 0x%08h", value));
 
     // The acknowledgement of the first send arrives
     send_ack(link, tag, 8'd0);
     idle(2);
     read_reg(12'('h408 + 16 * link), value, 1'b0);
     tb_check(value[1] && !value[2] && !value[3] && value[15:8] == tag, $sformatf(
-          "status after the acknowledgement 0x%08h", value));
+             "status after the acknowledgement 0x%08h", value));
 
     // The return lane takes the held offer; the queue is then free
     sends = 0;
@@ -741,7 +734,7 @@ module tb_rx_control;
     tb_check(sends == 1, $sformatf("%0d sends after the acknowledgement, expected 1", sends));
     read_reg(12'('h408 + 16 * link), value, 1'b0);
     tb_check(value == {12'd0, 4'd2, tag, 4'd0, 4'b0010}, $sformatf(
-          "status after the held resend 0x%08h", value));
+             "status after the held resend 0x%08h", value));
     tb_check(!u_control.irq_status_q[KSC_IRQ_FWD_FAIL], "an acknowledged write raised a failure");
     write_reg(12'('h400 + 16 * link), 32'h0000_0001, 1'b0);
     write_reg(12'('h404 + 16 * link), 32'h0000_0000, 1'b0);
@@ -865,8 +858,8 @@ module tb_rx_control;
 
   initial begin
     #20ms;
-    $display("TEST FAILED: time-out");
-    $finish;
+    tb_error("time-out");
+    tb_finish();
   end
 
 endmodule
