@@ -299,7 +299,6 @@ module tb_regs_header;
   // ---------------------------------------------------------------------------
 
   `include "tb_rx_top_build.svh"
-  );
 
   longint cycle;
 

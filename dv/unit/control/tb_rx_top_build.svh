@@ -46,3 +46,4 @@
       .m_axis_tuser_o (tuser),
       .m_axis_tlast_o (tlast),
       .irq_o          (irq)
+  );

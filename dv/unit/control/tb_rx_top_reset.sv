@@ -10,7 +10,6 @@ module tb_rx_top_reset;
   parameter int unsigned NUM_PORTS = 8;
 
   `include "tb_rx_top_build.svh"
-  );
 
   // Ports that must be quiet while the build is in reset
   task automatic check_quiet(input string when);
