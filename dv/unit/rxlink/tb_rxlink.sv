@@ -351,6 +351,20 @@ module tb_rxlink;
     return seg;
   endfunction
 
+  // Five bytes after the header of a segment that pass the CRC-7. Only the
+  // CRC-7 is tested, so this also rejects windows that fail the field rules or
+  // lie out of the search range.
+  function automatic bit holds_false_header(input segment_c seg);
+    byte unsigned bytes[$];
+    logic [39:0] window;
+    seg.link_bytes(bytes);
+    for (int last = 5; last < bytes.size(); last++) begin
+      for (int i = 0; i < 5; i++) window[8*(4-i)+:8] = bytes[last-4+i];
+      if (ref_crc7(window[39:7]) == window[6:0]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Test stream: originals in order with gaps, hits, replays, CONTROL and restarts
   task automatic build_stream();
     int unsigned next_seq;
@@ -830,7 +844,12 @@ module tb_rxlink;
         seg.length_extra = extra;
         seg.unseen = (extra >= 21);
         append_segment(seg);
-        seg = sparse_original(hit + 1, 12);
+        // The clean original is followed beside the false header, where a
+        // newer candidate replaces it, so a random false header in its own
+        // payload would cost it. Such payloads are drawn again.
+        do begin
+          seg = sparse_original(hit + 1, 12);
+        end while (holds_false_header(seg));
         append_segment(seg);
         append_idle(3);
         send_copy(hit, SendClean, hit);
