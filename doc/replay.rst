@@ -106,7 +106,7 @@ A header taken at its expected place can also be false. A byte error equal to th
 * If the header's CRC-32 passes, it is taken and the candidate is dropped. If the candidate's CRC-32 passes first, the candidate is taken and the header is dropped without a record.
 * If the header's CRC-32 fails, it goes to the window as a CRC-32 failure (its number is kept as the hint). An open candidate then goes on as the search. With none open, a candidate whose header ends on the last byte of the failed span, or started in its last four bytes, is still taken, and otherwise the checker expects the next header at the next byte.
 
-The real header of the next segment is then found wherever the false length ends: inside the span it is followed beside the false header, on the last byte of the span or across its end it is taken when the span ends, and past the end it is found at its place or by the search after a header-check failure. The bound beside a header taken at its place is one candidate, not two. A real header inside the span is lost if a further candidate starts after it while the false header is still open, or if it is not a candidate, for example a segment more than 15 numbers ahead of E.
+The real header of the next segment is then found wherever the false length ends: inside the span it is followed beside the false header, on the last byte of the span or across its end it is taken when the span ends, and past the end it is found at its place or by the search after a header-check failure. The bound beside a header taken at its place is one candidate, not two. A real header inside the span is lost if a further candidate starts after it while the false header is still open, and five random bytes of its own payload that pass the three checks are enough for that. It is also lost if it is not a candidate, for example a segment more than 15 numbers ahead of E.
 
 For example, take E = 10 and segment 10 of 29 bytes with 0x89 on its last header byte, so it shows a length one byte too long and ends on the first byte of segment 11's header. Its CRC-32 fails, 10 becomes the hint, and four bytes later the header of 11 ends and is taken. 11 opens the gap at 10, which becomes pending and is NAKed. No header-check failure is counted. Had the length been five bytes too long, the span of 10 would end on the last header byte of 11, and 11 would be taken on that byte as 10 fails.
 
