@@ -251,6 +251,7 @@ module tb_rxlink_return;
 
   // Aligned bytes of the locked aligner must be the logical bytes, in order
   int unsigned aligned_checked;
+  int aligned_start;
   byte unsigned aligned[$];
 
   always @(posedge clk) begin
@@ -261,26 +262,34 @@ module tb_rxlink_return;
     end
   end
 
+  // The aligner starts with the first block after it locked. Its first bytes
+  // can all be idle, which also match earlier idle runs of the logical stream,
+  // so we take the start that matches the longest run of aligned bytes.
   task automatic check_aligned();
-    int start;
-    start = -1;
-    // The aligner starts with the first block after it locked
-    for (int i = 0; i + 8 < logical.size() && start < 0; i++) begin
-      bit same;
-      same = 1'b1;
-      for (int k = 0; k < 64 && i + k < logical.size() && k < aligned.size(); k++) begin
-        if (logical[i+k] != aligned[k]) same = 1'b0;
+    int unsigned best;
+    aligned_start = -1;
+    best = 0;
+    for (int i = 0; i < logical.size() && best < aligned.size(); i++) begin
+      int unsigned run;
+      run = 0;
+      while (run < aligned.size() && i + run < logical.size() &&
+             logical[i+run] == aligned[run]) begin
+        run++;
       end
-      if (same) start = i;
+      if (run > best) begin
+        best = run;
+        aligned_start = i;
+      end
     end
-    if (start < 0 || aligned.size() < 1000) begin
+    if (aligned_start < 0 || aligned.size() < 1000 || logical.size() - aligned_start < 1000) begin
       $error("aligned stream not found (%0d bytes)", aligned.size());
       error_count++;
       return;
     end
     foreach (aligned[k]) begin
-      if (start + k < logical.size() && aligned[k] != logical[start+k]) begin
-        $error("aligned byte %0d: %h, expected %h", k, aligned[k], logical[start+k]);
+      if (aligned_start + k >= logical.size()) break;
+      if (aligned[k] != logical[aligned_start+k]) begin
+        $error("aligned byte %0d: %h, expected %h", k, aligned[k], logical[aligned_start+k]);
         error_count++;
         break;
       end
@@ -297,8 +306,8 @@ module tb_rxlink_return;
     #23 rst_n = 1'b1;
     wait (block == Blocks);
     check_aligned();
-    $display("%0d NAKs, %0d WRITEs, %0d aligned bytes checked, %0d errors", naks_seen, writes_seen,
-             aligned_checked, error_count);
+    $display("%0d NAKs, %0d WRITEs, %0d aligned bytes checked from logical byte %0d, %0d errors",
+             naks_seen, writes_seen, aligned_checked, aligned_start, error_count);
     if (naks_seen < 100 || writes_seen < 50) begin
       $error("too few messages");
       error_count++;
