@@ -175,7 +175,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Segment 10 arrives with 0x89, the CRC-7 polynomial, on its last header byte, so its header passes the check and shows a length one byte too long. Segment 11 follows with no idle byte. The checker follows the false length, the CRC-32 fails, the next header is framed one byte late and fails its check, and the search starts behind the real header of 11, which is lost and NAKed although it arrived clean. The two-candidate rule never sees it, because a header that passed its check is followed outside the search.
      - medium
      - Fixed. The search runs beside every header taken at its place, from its second byte, in the second tracker only, so the parsed header is never replaced. When its CRC-32 fails, an open candidate goes on as the search, and with none open a header that ends on the last byte of the failed span or started in its last four bytes is still taken. On two lanes a failed header can end on the first byte of a cycle and the candidate beside it pass on the second, and the failed header's record was then lost. The second end of such a cycle now goes to the window a cycle later. A real header inside a false span is now lost only if one further candidate starts after it before the false span ends, or if it is not a candidate (replay protocol, *Header search*). A segment whose CRC-32 fails no longer reserves buffer words, so the candidate beside it keeps its region.
-     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` pass, with no header-check failure counted. A length one byte short still counts one (``rxlink_search_length_short``). A length 32 bytes too long with 11 wholly inside the span (``rxlink_search_length_far``, ``rxlink_search_length_far_two_lane``) and three false candidates inside a clean segment (``rxlink_search_beside_clean``, ``rxlink_search_beside_clean_two_lane``) pass. Lengths 1 to 32 bytes too long, each followed at once by a clean segment, pass on one lane and on two lanes at both byte positions of the cycle (``rxlink_search_length_sweep``, ``rxlink_search_length_sweep_two_lane``, ``rxlink_search_length_sweep_two_lane_odd``), and so does five bytes alone (``rxlink_search_length_five``). In each the clean segment is delivered once and never NAKed. The sweep draws the clean segment's payload again when five of its bytes after the header pass the CRC-7, because such a false header while the false span is open is the stated bound. Before that, the sweep failed this way on one seed in each simulator, with the clean segment lost and NAKed. The simulator's seed now runs as ``rxlink_search_length_sweep_seed67``, and Verilator's is that of ``rxlink_search_length_sweep`` itself
+     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` pass, with no header-check failure counted. A length one byte short still counts one (``rxlink_search_length_short``). A length 32 bytes too long with 11 wholly inside the span (``rxlink_search_length_far``, ``rxlink_search_length_far_two_lane``) and three false candidates inside a clean segment (``rxlink_search_beside_clean``, ``rxlink_search_beside_clean_two_lane``) pass. Lengths 1 to 32 bytes too long, each followed at once by a clean segment, pass on one lane and on two lanes at both byte positions of the cycle (``rxlink_search_length_sweep``, ``rxlink_search_length_sweep_two_lane``, ``rxlink_search_length_sweep_two_lane_odd``), and so does five bytes alone (``rxlink_search_length_five``). In each the clean segment is delivered once and never NAKed. The sweep draws the clean segment's payload again when five of its bytes after the header pass the CRC-7, because such a false header while the false span is open is the stated bound. Before that, the sweep failed this way on one seed in each simulator, with the clean segment lost and NAKed. The simulator's seed now runs as ``rxlink_search_length_sweep_seed67``, and Verilator's is that of ``rxlink_search_length_sweep`` itself.
    * - L4
      - On one lane, PHY valid drops right after the header of a false candidate in the hit segment 10. The 64 cycles before the lane is declared down do not use up the candidate's 82 bytes, so it is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs. On two lanes the same loss passes, because the candidate runs out during those 64 cycles.
      - low
@@ -220,7 +220,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - The reader stops while 17 segments of 3 words (51 of 64 words), or 29 empty segments (one descriptor short of the 30 that queued segments may hold), queue up, and a search then follows a false 78-byte candidate and the real header of the next segment behind it.
      - holds
      - The real segment is written into the second region without touching the queued ones, and every payload leaves intact.
-     - ``rxlink_search_buffer_full``, ``rxlink_search_descriptors``
+     - ``rxlink_search_buffer_full``, ``rxlink_search_descriptors``. The testbench lets original 9 drain before the reader stops, because on two seeds a long 9 was still queued and the last fill segments then found no room, as the rule allows. Those seeds run as ``rxlink_search_buffer_full_seed76``, ``rxlink_search_buffer_full_seed80``, ``rxlink_search_descriptors_seed76`` and ``rxlink_search_descriptors_seed80``
    * - L13
      - The same with 18 segments queued (54 words). The 6-byte real segment, found beside the false candidate, needs 10 words more than its own payload for the second region, so it is dropped, counted in BUFFER and NAKed, although 10 words are free and it needs one.
      - low
@@ -230,7 +230,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Budget of the 512-byte buffer at 4% on two lanes and at 2% on one lane, as worked out above.
      - holds
      - None needed.
-     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds) and ``top_copies_1l_020`` (2% on one lane, 455 in 300 rounds): no segment lost to the buffer. Outside a search a segment needs only its own words, and queued segments fill all 64 (``rxlink_buffer_last_word``)
+     - ``density_2lane_040.json`` and ``density_1lane_020.json`` (one link, 2,000 rounds, strict timing) run by hand through the test runner (``dv/run_tests.py --list``), ``top_copies_2l_040`` (4% with word errors, 531 retransmissions and proactive copies in 300 rounds) and ``top_copies_1l_020`` (2% on one lane, 455 in 300 rounds): no segment lost to the buffer. Outside a search a segment needs only its own words, and queued segments fill all 64 (``rxlink_buffer_last_word``). Room is judged at the header for the whole length, so the testbench leaves 100 idle bytes after the reader resumes before the next original, which on seed 78 was 75 bytes long and found the buffer still full. That seed and the two of L12 run as ``rxlink_buffer_last_word_seed78``, ``rxlink_buffer_last_word_seed76`` and ``rxlink_buffer_last_word_seed80``
    * - L15
      - Two lanes with lane 1 skewed by 4 words (either sign) are both lost for 3 blocks and relock. The data of the first block after the relock never reaches the checker, while with the lanes in step, and on one lane, it does.
      - low

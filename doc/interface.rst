@@ -606,7 +606,7 @@ The release store can still fill behind a stall, because a round is held until T
 Receive datapath rules
 ----------------------
 
-The segment checker forwards only segments that passed both checks. The window rules decide which segments are delivered (see the replay protocol document). Each link's checker holds 512 payload bytes and 32 segment descriptors, two of which are kept for segments still arriving, which absorbs a burst that arrives faster than reconstruction takes it. A segment that finds no room is discarded and counted (``LCNT_BUFFER``), its number is NAKed like a lost one, and if its copy finds no room either, the release shows an erasure, never wrong data. A segment that passes is looked up by (link, patch) in the map version of its round. If the entry is disabled the segment is discarded and counted (``LCNT_DISABLED``).
+The segment checker forwards only segments that passed both checks. The window rules decide which segments are delivered (see the replay protocol document). Each link's checker holds 512 payload bytes and 32 segment descriptors, two of which are kept for segments still arriving, which absorbs a burst that arrives faster than reconstruction takes it. Room is judged once, when the header is taken, so a segment finds room only if a descriptor is free and enough of the 64 eight-byte words are free at that cycle for the whole length its header shows, and words that reconstruction frees while the segment arrives do not count. A segment that finds no room is discarded and counted (``LCNT_BUFFER``), its number is NAKed like a lost one, and if its copy finds no room either, the release shows an erasure, never wrong data. A segment that passes is looked up by (link, patch) in the map version of its round. If the entry is disabled the segment is discarded and counted (``LCNT_DISABLED``).
 
 Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded and counted (``LCNT_OVERFLOW``), only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent and the release shows MISSING. The count rises once per segment in both cases.
 

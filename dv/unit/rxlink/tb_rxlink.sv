@@ -980,6 +980,9 @@ module tb_rxlink;
       void'($value$plusargs("fill=%d", fill));
       void'($value$plusargs("fill_bytes=%d", fill_bytes));
       send_originals(0, 9);
+      // Original 9 can be 78 bytes long and still be queued when the reader
+      // stops, so it gets time to drain first
+      append_idle(128);
       pad_to_block_offset(20);
       reader_hold_from = stream.size();
       for (int unsigned n = 10; n < 10 + fill; n++) begin
@@ -1002,6 +1005,9 @@ module tb_rxlink;
       append_segment(seg);
       append_idle(100);
       reader_hold_to = stream.size();
+      // Room is judged at the header for the whole length, so the reader
+      // must free up to 10 words before the next original starts
+      append_idle(100);
       send_originals(first + 2, first + 4);
       send_copy(first, SendClean, first);
       send_originals(first + 5, first + 6);
