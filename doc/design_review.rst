@@ -175,7 +175,7 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - Segment 10 arrives with 0x89, the CRC-7 polynomial, on its last header byte, so its header passes the check and shows a length one byte too long. Segment 11 follows with no idle byte. The checker follows the false length, the CRC-32 fails, the next header is framed one byte late and fails its check, and the search starts behind the real header of 11, which is lost and NAKed although it arrived clean. The two-candidate rule never sees it, because a header that passed its check is followed outside the search.
      - medium
      - Fixed. The search runs beside every header taken at its place, from its second byte, in the second tracker only, so the parsed header is never replaced. When its CRC-32 fails, an open candidate goes on as the search, and with none open a header that ends on the last byte of the failed span or started in its last four bytes is still taken. On two lanes a failed header can end on the first byte of a cycle and the candidate beside it pass on the second, and the failed header's record was then lost. The second end of such a cycle now goes to the window a cycle later. A real header inside a false span is now lost only if one further candidate starts after it before the false span ends, or if it is not a candidate (replay protocol, *Header search*). A segment whose CRC-32 fails no longer reserves buffer words, so the candidate beside it keeps its region.
-     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` pass, with no header-check failure counted. A length one byte short still counts one (``rxlink_search_length_short``). A length 32 bytes too long with 11 wholly inside the span (``rxlink_search_length_far``, ``rxlink_search_length_far_two_lane``) and three false candidates inside a clean segment (``rxlink_search_beside_clean``, ``rxlink_search_beside_clean_two_lane``) pass. Lengths 1 to 32 bytes too long, each followed at once by a clean segment, pass on one lane and on two lanes at both byte positions of the cycle (``rxlink_search_length_sweep``, ``rxlink_search_length_sweep_two_lane``, ``rxlink_search_length_sweep_two_lane_odd``), and so does five bytes alone (``rxlink_search_length_five``). In each the clean segment is delivered once and never NAKed. The sweep draws the clean segment's payload again when five of its bytes after the header pass the CRC-7, because such a false header while the false span is open is the stated bound. Before that, the sweep failed this way on one seed in each simulator, with the clean segment lost and NAKed. The simulator's seed now runs as ``rxlink_search_length_sweep_seed67``, and Verilator's is that of ``rxlink_search_length_sweep`` itself.
+     - ``rxlink_search_length_long``, ``rxlink_search_length_long_two_lane`` pass, with no header-check failure counted. A length one byte short still counts one (``rxlink_search_length_short``). A length 32 bytes too long with 11 wholly inside the span (``rxlink_search_length_far``, ``rxlink_search_length_far_two_lane``) and three false candidates inside a clean segment (``rxlink_search_beside_clean``, ``rxlink_search_beside_clean_two_lane``) pass. Lengths 1 to 32 bytes too long, each followed at once by a clean segment, pass on one lane and on two lanes at both byte positions of the cycle (``rxlink_search_length_sweep``, ``rxlink_search_length_sweep_two_lane``, ``rxlink_search_length_sweep_two_lane_odd``), and so does five bytes alone (``rxlink_search_length_five``). In each the clean segment is delivered once and never NAKed. The sweep draws the clean segment's payload again when five of its bytes after the header pass the CRC-7, because such a false header while the false span is open is the stated bound. Before that, the sweep failed this way on one seed in each simulator, with the clean segment lost and NAKed. The simulator's seed now runs as ``rxlink_search_length_sweep_seed67``, and Verilator's is that of ``rxlink_search_length_sweep`` itself. The bound itself is planted in ``rxlink_search_false_in_clean`` and ``rxlink_search_false_in_clean_two_lane``: a false header starts 7 bytes into the clean 11 and ends 8 bytes before a span 20 bytes too long, so 11 is lost, 10 and 11 are NAKed, and both retransmissions are delivered once, as the header search rules give
    * - L4
      - On one lane, PHY valid drops right after the header of a false candidate in the hit segment 10. The 64 cycles before the lane is declared down do not use up the candidate's 82 bytes, so it is still open after the relock. A marker pointer ends the search only while no candidate is open, and the segments after the relock are 21 numbers ahead of E, beyond the 16 a candidate may show. The first 9 clean segments are passed over until the next marker and end as NAKs. On two lanes the same loss passes, because the candidate runs out during those 64 cycles.
      - low

@@ -112,8 +112,8 @@ module tb_rxlink;
     bit buffer_lost;
     // Bytes added to the length of a SendLengthLong header
     int unsigned length_extra;
-    // A SendLengthLong segment whose span ends after the next segment, so
-    // that it is never framed
+    // Never framed: a SendLengthLong segment whose span ends after the next
+    // segment, or a clean one that a false header in its own payload pushes out
     bit unseen;
 
     function automatic void header_bytes(ref byte unsigned bytes[$], input int unsigned number);
@@ -351,18 +351,24 @@ module tb_rxlink;
     return seg;
   endfunction
 
-  // Five bytes after the header of a segment that pass the CRC-7. Only the
-  // CRC-7 is tested, so this also rejects windows that fail the field rules or
-  // lie out of the search range.
-  function automatic bit holds_false_header(input segment_c seg);
+  // Windows of five bytes after the header of a segment that pass the CRC-7.
+  // Only the CRC-7 is tested, so this also counts windows that fail the field
+  // rules or lie out of the search range.
+  function automatic int unsigned false_headers_in(input segment_c seg);
     byte unsigned bytes[$];
     logic [39:0] window;
+    int unsigned count;
+    count = 0;
     seg.link_bytes(bytes);
     for (int last = 5; last < bytes.size(); last++) begin
       for (int i = 0; i < 5; i++) window[8*(4-i)+:8] = bytes[last-4+i];
-      if (ref_crc7(window[39:7]) == window[6:0]) return 1'b1;
+      if (ref_crc7(window[39:7]) == window[6:0]) count++;
     end
-    return 1'b0;
+    return count;
+  endfunction
+
+  function automatic bit holds_false_header(input segment_c seg);
+    return false_headers_in(seg) != 0;
   endfunction
 
   // Test stream: originals in order with gaps, hits, replays, CONTROL and restarts
@@ -876,6 +882,38 @@ module tb_rxlink;
       want_duplicates = 0;
       want_missing = 0;
       want_naks.delete();
+    end else if (directed == "search_false_in_clean") begin
+      // The header of 10 passes its check with a length 20 bytes too long, and
+      // a clean 11 follows inside the false span. A false header with number
+      // 13 starts 7 bytes into 11, ends 8 bytes before the span does, and
+      // replaces 11 beside the header of 10. 10 then fails its CRC-32 and the
+      // false header goes on as the search, which 12 ends. So 11 is never
+      // framed, 12 marks 10 pending and 11 missing, and both retransmissions
+      // are delivered. Every other false header in 10 and 11 is drawn away.
+      send_originals(0, 9);
+      pad_to_block_offset(40);
+      do begin
+        seg = sparse_original(10, 20);
+      end while (holds_false_header(seg));
+      seg.fate = SendLengthLong;
+      seg.length_extra = 20;
+      append_segment(seg);
+      do begin
+        seg = sparse_original(11, 12);
+        put_false_header(seg, 2, 13, 78, 1'b0);
+      end while (false_headers_in(seg) != 1);
+      seg.unseen = 1'b1;
+      append_segment(seg);
+      append_idle(3);
+      send_originals(12, 14);
+      send_copy(10, SendClean, 10);
+      send_copy(11, SendClean, 11);
+      send_originals(15, 16);
+      // 15 originals, the record of 10 and both retransmissions
+      want_deliveries = 18;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{10, 11};
     end else if (directed == "search_replay_behind") begin
       // 7 is lost. The header of 10 is hit, its payload holds a false replay
       // of 7, and the real retransmission of 7 follows 10.
