@@ -19,10 +19,13 @@ MODEL_TIMEOUT = 300
 # {run_args} (plusargs) and the random start state fragments.
 SIM ?= main
 
-# Main simulator: compiles and runs in one step, four-state
+# Main simulator: compiles and runs in one step, four-state. Its compile cache keeps one image per
+# file list, top and compile options in the build folder, and compiles again whenever a source or
+# include file has changed, so the tests of one testbench compile it once.
 TEST_main_BUILD_CMD =
-TEST_main_RUN_CMD = poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --seed {seed} \
-  {random_init_compile} {compile_args} {run_args}
+TEST_main_CACHE = $(abspath $(BUILD))/sim-cache
+TEST_main_RUN_CMD = poppy sim --timescale 1ns/1ps --cache $(TEST_main_CACHE) -f {filelist} --top {top} \
+  --seed {seed} {random_init_compile} {compile_args} {run_args}
 TEST_main_RANDOM_INIT_COMPILE = --two-state=random:{seed} --two-state-module {module}
 TEST_main_RANDOM_INIT_RUN =
 TEST_main_PLAIN_INIT_RUN =
