@@ -43,48 +43,43 @@ module ksc_formal_release
   localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
   localparam int unsigned RsW = KSC_ROUND_SLOT_W;
 
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o()
+  );
+
   // Configuration, fixed after the first cycle
-  logic [KSC_PERIOD_W-1:0] period_q;
-  logic [KSC_LATENCY_W-1:0] latency_q;
-  logic [KSC_SLOTS-1:0] slots_q;
-  logic enable_q;
+  logic [KSC_PERIOD_W-1:0] period_free;
+  logic [KSC_LATENCY_W-1:0] latency_free;
   logic [KSC_PERIOD_W-1:0] period;
   logic [KSC_LATENCY_W-1:0] latency;
   logic [KSC_SLOTS-1:0] slots;
   logic enable;
 
-  always_ff @(posedge clk_i) begin
-    if (init_i) begin
-      period_q  <= period_i;
-      latency_q <= latency_i;
-      slots_q   <= slots_i;
-      enable_q  <= enable_i;
-    end
-  end
+  ksc_formal_choice #(
+      .WIDTH(KSC_PERIOD_W + KSC_LATENCY_W + KSC_SLOTS + 1)
+  ) u_config (
+      .clk_i  (clk_i),
+      .take_i (init_i),
+      .value_i({period_i, latency_i, slots_i, enable_i}),
+      .value_o({period_free, latency_free, slots, enable})
+  );
 
   if (PERIOD != 0) begin : gen_fixed_period
     assign period = KSC_PERIOD_W'(PERIOD);
   end else begin : gen_free_period
-    assign period = init_i ? period_i : period_q;
+    assign period = period_free;
   end
 
   if (LATENCY != 0) begin : gen_fixed_latency
     assign latency = KSC_LATENCY_W'(LATENCY);
   end else begin : gen_free_latency
-    assign latency = init_i ? latency_i : latency_q;
+    assign latency = latency_free;
   end
-  assign slots  = init_i ? slots_i : slots_q;
-  assign enable = init_i ? enable_i : enable_q;
 
   ksc_rx_version_t version;
-
-  always_comb begin
-    version = '0;
-    version.old_valid = 1'b1;
-    version.timing_old.period = period;
-    version.timing_old.latency = latency;
-    version.timing_new = version.timing_old;
-  end
 
   // Timebase and release unit
   logic [KSC_CYCLE_W-1:0] cycle;
@@ -109,18 +104,65 @@ module ksc_formal_release
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] base_due_q;
   logic [Rounds-1:0][KSC_ROUND_W-1:0] base_slot_round_q;
 
-  // Our own cycle count and round numbers
+  // Our own cycle count and round numbers, and per round slot the round,
+  // its T(r), whether T(r) is still ahead, and whether its word is still owed
   logic [KSC_CYCLE_W-1:0] cycle_q;
   logic [KSC_ROUND_W-1:0] round_q;
-  logic [KSC_ROUND_W-1:0] round_next;
   logic set_pending_q;
   logic [KSC_ROUND_W-1:0] set_round_q;
   logic [KSC_PERIOD_W:0] since_strobe_q;
   logic strobed_q;
   logic strobe_q;
   logic [Rounds-1:0] filled_q;
+  logic [Rounds-1:0] waiting_q;
+  logic [Rounds-1:0] owed_q;
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] release_q;
   logic [Rounds-1:0][KSC_ROUND_W-1:0] owed_round_q;
+  logic [Rounds-1:0] due_apart;
+  logic [Rounds-1:0] slot_free;
+  logic [KSC_LATENCY_W-1:0] lead;
+
+  // Ages, P and L of an owing slot stay below 2^15, so sums fit in 16 bits
+  localparam int unsigned WideW = 16;
+
+  logic [Rounds-1:0][WideW-1:0] age_wide;
+  logic [Rounds-1:0] behind_ok;
+
+  assign lead = FREE_DUE ? lead_i : latency;
+
+  ksc_formal_rounds #(
+      .PERIOD_FREE (PERIOD == 0),
+      .LATENCY_FREE(LATENCY == 0)
+  ) u_rounds (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .round_strobe_i   (round_strobe_i),
+      .round_set_valid_i(round_set_valid_i),
+      .round_set_i      (round_set_i),
+      .period_i         (period),
+      .latency_i        (latency),
+      .lead_i           (lead),
+      .owe_i            (enable && (slots != '0)),
+      .age_wide_i       (age_wide),
+      .version_o        (version),
+      .cycle_q_o        (cycle_q),
+      .round_q_o        (round_q),
+      .set_pending_q_o  (set_pending_q),
+      .set_round_q_o    (set_round_q),
+      .since_strobe_q_o (since_strobe_q),
+      .strobed_q_o      (strobed_q),
+      .strobe_q_o       (strobe_q),
+      .set_allowed_o    (),
+      .open_here_o      (),
+      .filled_q_o       (filled_q),
+      .waiting_q_o      (waiting_q),
+      .owed_q_o         (owed_q),
+      .release_q_o      (release_q),
+      .slot_round_q_o   (owed_round_q),
+      .due_apart_o      (due_apart),
+      .slot_free_o      (slot_free),
+      .slot_behind_o    (behind_ok)
+  );
 
   if (!FREE_DUE) begin : gen_timebase
 
@@ -302,48 +344,6 @@ module ksc_formal_release
   // Expected release words
   // ---------------------------------------------------------------------------
 
-  logic set_allowed;
-
-  assign round_next  = set_pending_q ? set_round_q : round_q + 1'b1;
-
-  // A set in the cycle of the first strobe is kept for the second round, so
-  // it counts as a set after the first round opened
-  assign set_allowed = !strobed_q && !round_strobe_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle_q <= '0;
-      round_q <= '1;
-      set_pending_q <= 1'b0;
-      set_round_q <= '0;
-      since_strobe_q <= '1;
-      strobed_q <= 1'b0;
-      strobe_q <= 1'b0;
-    end else begin
-      cycle_q  <= cycle_q + 1'b1;
-      strobe_q <= round_strobe_i;
-      if (round_strobe_i) begin
-        round_q <= round_next;
-        since_strobe_q <= (KSC_PERIOD_W + 1)'(1);
-        strobed_q <= 1'b1;
-      end else if (since_strobe_q != '1) begin
-        since_strobe_q <= since_strobe_q + 1'b1;
-      end
-      if (round_set_valid_i) begin
-        set_pending_q <= 1'b1;
-        set_round_q   <= round_set_i;
-      end else if (round_strobe_i) begin
-        set_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  // Per round slot: the round, its T(r), whether T(r) is still ahead, and
-  // whether its word is still owed
-  logic [Rounds-1:0] owed_q;
-  logic [Rounds-1:0] waiting_q;
-  logic [Rounds-1:0] open_here;
-  logic [KSC_LATENCY_W-1:0] lead;
   logic word_beat;
   logic [RsW-1:0] word_slot;
   logic [Rounds-1:0] missed;
@@ -355,31 +355,9 @@ module ksc_formal_release
   assign word_expected = owed_q[word_slot] && (release_q[word_slot] == cycle_q) &&
       (owed_round_q[word_slot] == tuser.round);
 
-  assign lead = FREE_DUE ? lead_i : latency;
-
   for (genvar s = 0; s < Rounds; s++) begin : gen_owed
-    assign open_here[s] = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
     assign missed[s] = owed_q[s] && (release_q[s] == cycle_q) &&
         !(word_beat && (word_slot == RsW'(s)));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        owed_q[s] <= 1'b0;
-        waiting_q[s] <= 1'b0;
-        filled_q[s] <= 1'b0;
-        release_q[s] <= '0;
-        owed_round_q[s] <= '0;
-      end else if (open_here[s]) begin
-        owed_q[s] <= enable && (slots != '0);
-        waiting_q[s] <= 1'b1;
-        filled_q[s] <= 1'b1;
-        release_q[s] <= cycle_q + KSC_CYCLE_W'(lead);
-        owed_round_q[s] <= round_next;
-      end else if (release_q[s] == cycle_q) begin
-        owed_q[s] <= 1'b0;
-        waiting_q[s] <= 1'b0;
-      end
-    end
   end
 
   // One record per used slot, and none for the others
@@ -406,8 +384,6 @@ module ksc_formal_release
   // and one that is k rounds behind is at least k periods older than the
   // last strobe, so it is done before its slot is reused.
   localparam int unsigned CutAge = KSC_LATENCY_MIN / 2;
-  // Ages, P and L of an owing slot stay below 2^15, so sums fit in 16 bits
-  localparam int unsigned WideW = 16;
   // With free due cycles there is no common L. A slot's age is then counted
   // back from its due cycle as if L were 2^14, which leaves every rule below
   // that compares an age with L unchanged. A lead is at most 3 P_max, below
@@ -420,15 +396,10 @@ module ksc_formal_release
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] remaining;
   logic [Rounds-1:0] fresh;
   logic [Rounds-1:0] fresh_lead;
-  logic [Rounds-1:0][WideW-1:0] age_wide;
-  logic [Rounds-1:0][KSC_ROUND_W-1:0] behind;
-  logic [Rounds-1:0][WideW-1:0] behind_periods;
   logic [WideW-1:0] latency_wide;
-  logic [WideW-1:0] period_wide;
 
   assign proceeds = enable && (slots != '0);
   assign latency_wide = FREE_DUE ? FreeLatency : WideW'(latency);
-  assign period_wide = WideW'(period);
 
   // Global state
   logic timebase_matches;
@@ -521,7 +492,6 @@ module ksc_formal_release
       assign age_wide[s] = (remaining[s] > KSC_CYCLE_W'(FreeLatency)) ? '1 :
           FreeLatency - WideW'(remaining[s]);
     end
-    assign behind[s] = round_q - owed_round_q[s];
     assign due_cycle = base_due_q[s];
 
     assign fresh_lead[s] = !waiting_q[s] || !fresh[s] || ((owed_round_q[s] == round_q) &&
@@ -534,19 +504,7 @@ module ksc_formal_release
         (owed_round_q[s] == base_slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
         (age_wide[s] >= 1) && (age_wide[s] <= latency_wide)));
 
-    // At most three rounds back, so a product is a sum
-    always_comb begin
-      behind_periods[s] = '0;
-      for (int unsigned k = 1; k < Rounds; k++) begin
-        if (behind[s] >= KSC_ROUND_W'(k)) begin
-          behind_periods[s] = behind_periods[s] + period_wide;
-        end
-      end
-    end
-
-    assign slot_behind[s] = FREE_DUE || !owed_q[s] || ((behind[s] < KSC_ROUND_W'(Rounds)) &&
-        (age_wide[s] >= WideW'(since_strobe_q) + behind_periods[s]) && ((behind[s] != '0) ||
-        (age_wide[s] == WideW'(since_strobe_q))));
+    assign slot_behind[s] = FREE_DUE || !owed_q[s] || behind_ok[s];
 
     assign walk_here = u_release.u_sched.walk_active_q && (u_release.u_sched.walk_rs_q == RsW'(s));
     assign stage_a_here = u_release.u_sched.stage_a_valid_q &&
@@ -609,21 +567,8 @@ module ksc_formal_release
     end
   end
 
-  // Rules of the due cycles that the timebase proof shows: a new round's due
-  // cycle lies at least a cut-off after that of every round still waiting
-  // for it, and the round slot it takes has passed its old due cycle
-  logic [Rounds-1:0][KSC_CYCLE_W-1:0] new_gap;
-  logic [Rounds-1:0] due_apart;
-  logic [Rounds-1:0] slot_free;
+  // A free lead ranges from L_min to 3 P_max
   logic lead_in_range;
-
-  for (genvar s = 0; s < Rounds; s++) begin : gen_due_rules
-    assign new_gap[s] = cycle_q + KSC_CYCLE_W'(lead) - release_q[s];
-    assign due_apart[s] = !(round_strobe_i && waiting_q[s]) ||
-        ((new_gap[s] >= KSC_CYCLE_W'(KSC_CUTOFF_CYCLES)) &&
-        (new_gap[s] < KSC_CYCLE_W'(1 << (WideW - 1))));
-    assign slot_free[s] = !open_here[s] || !waiting_q[s];
-  end
 
   assign lead_in_range = (lead >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
       ({1'b0, lead} <= (KSC_LATENCY_W + 1)'(3 * KSC_PERIOD_MAX));
@@ -641,33 +586,8 @@ module ksc_formal_release
   assign word_records = !word_beat || records_match;
 
 `ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  // Reset in the first cycle only, and the timing limits of the
-  // specification: P from 360 to 4,096, L from L_min to 3P
+  // With free due cycles, the timebase's rules of due cycles
   always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-    assume (!round_set_valid_i || set_allowed);
-    if (PERIOD == 0) begin
-      assume (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN));
-      assume (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX));
-    end
-    if (LATENCY == 0) begin
-      assume (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN));
-      assume ({1'b0, latency} <= 3 * {2'b0, period});
-    end
-    if (round_strobe_i) begin
-      assume (since_strobe_q >= (KSC_PERIOD_W + 1)'(period));
-    end
     if (FREE_DUE && round_strobe_i) begin
       assume (lead_in_range);
       assume (&due_apart);
@@ -734,18 +654,6 @@ module ksc_formal_release
   `KSC_ASSERT(SlotsApart, slots_apart)
   `KSC_ASSERT(DueApart, &due_apart)
   `KSC_ASSERT(SlotFree, &slot_free)
-  if (PERIOD == 0) begin : gen_period_check
-    `KSC_ASSUME(
-        PeriodInRange,
-        (period >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) && (period <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
-  end
-  if (LATENCY == 0) begin : gen_latency_check
-    `KSC_ASSUME(
-        LatencyInRange,
-        (latency >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) && ({1'b0, latency} <= 3 * {2'b0, period}))
-  end
-  `KSC_ASSUME(SetBeforeFirstRound, round_set_valid_i |-> set_allowed)
-  `KSC_ASSUME(StrobesApart, round_strobe_i |-> (since_strobe_q >= (KSC_PERIOD_W + 1)'(period)))
   `KSC_COVER(WordSent, word_beat)
 `endif
 

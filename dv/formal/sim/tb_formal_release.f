@@ -9,6 +9,9 @@ rtl/rx/ksc_rx_release_table.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
+dv/formal/common/ksc_formal_reset.sv
+dv/formal/common/ksc_formal_choice.sv
+dv/formal/common/ksc_formal_rounds.sv
 dv/formal/release/ksc_formal_timebase.sv
 dv/formal/release/ksc_formal_release.sv
 dv/formal/sim/tb_formal_release.sv
