@@ -19,7 +19,7 @@ fifo: smtbmc yices
 switch: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_voq.sv ksc_rx_xbar.sv ksc_formal_xbar.sv ksc_formal_voq.sv ksc_formal_switch.sv
+read_slang -D SYNTHESIS -D FORMAL ksc_pkg.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_voq.sv ksc_rx_xbar.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_credit.sv ksc_formal_voq_traffic.sv ksc_formal_tracker.sv ksc_formal_xbar.sv ksc_formal_voq.sv ksc_formal_switch.sv
 wait: prep -top ksc_formal_xbar
 wait: chformal -remove ksc_formal_xbar/RouteOnTime ksc_formal_xbar/RouteCarriesCell
 route: prep -top ksc_formal_xbar
@@ -34,6 +34,11 @@ rtl/common/ksc_ram_1r1w.sv
 rtl/common/ksc_cell_store.sv
 rtl/rx/ksc_rx_voq.sv
 rtl/rx/ksc_rx_xbar.sv
+dv/formal/common/ksc_formal_reset.sv
+dv/formal/common/ksc_formal_choice.sv
+dv/formal/common/ksc_formal_credit.sv
+dv/formal/common/ksc_formal_voq_traffic.sv
+dv/formal/common/ksc_formal_tracker.sv
 dv/formal/xbar/ksc_formal_xbar.sv
 dv/formal/xbar/ksc_formal_voq.sv
 dv/formal/xbar/ksc_formal_switch.sv

@@ -43,7 +43,6 @@ module ksc_formal_switch
 
   localparam int unsigned VoqLatency = 2;
   localparam int unsigned OutLatency = VoqLatency + 1;
-  localparam logic [CreditW-1:0] FullCredit = CreditW'(CREDITS);
 
   // ---------------------------------------------------------------------------
   // Legal traffic
@@ -66,23 +65,31 @@ module ksc_formal_switch
   ksc_cell_t [N-1:0] out_cell;
   logic [N-1:0][PortW-1:0] out_link;
 
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o()
+  );
+
   for (genvar i = 0; i < N; i++) begin : gen_link
-    logic enq_covered;
-    logic unreserve_clash;
-    logic [CountW-1:0] unreserve_room;
-
-    // An enqueue spends a reservation held or granted in this cycle
-    assign enq_covered = (reserved[i][enq_port_i[i]] != '0) ||
-        (reserve_ok[i] && (reserve_port_i[i] == enq_port_i[i]) && (reserve_cells_i[i] != '0));
-    assign enq_valid[i] = enq_req_i[i] && enq_covered;
-
-    // Returned cells never exceed the open reservation, and a VOQ that takes
-    // a cell in this cycle returns none
-    assign unreserve_clash = enq_valid[i] && (enq_port_i[i] == unreserve_port_i[i]);
-    assign unreserve_room = reserved[i][unreserve_port_i[i]];
-    assign unreserve_valid[i] = unreserve_req_i[i] && !unreserve_clash && (unreserve_room != '0);
-    assign unreserve_cells[i] = (unreserve_cells_i[i] <= unreserve_room) ?
-        unreserve_cells_i[i] : unreserve_room;
+    ksc_formal_voq_traffic #(
+        .NUM_PORTS(N),
+        .DEPTH    (DEPTH)
+    ) u_traffic (
+        .reserved_i       (reserved[i]),
+        .reserve_ok_i     (reserve_ok[i]),
+        .reserve_port_i   (reserve_port_i[i]),
+        .reserve_cells_i  (reserve_cells_i[i]),
+        .enq_req_i        (enq_req_i[i]),
+        .enq_port_i       (enq_port_i[i]),
+        .unreserve_req_i  (unreserve_req_i[i]),
+        .unreserve_port_i (unreserve_port_i[i]),
+        .unreserve_cells_i(unreserve_cells_i[i]),
+        .enq_valid_o      (enq_valid[i]),
+        .unreserve_valid_o(unreserve_valid[i]),
+        .unreserve_cells_o(unreserve_cells[i])
+    );
 
     ksc_rx_voq #(
         .NUM_PORTS(N),
@@ -140,7 +147,6 @@ module ksc_formal_switch
 
   for (genvar o = 0; o < N; o++) begin : gen_port
     logic [N-1:0] column;
-    logic [CreditW:0] credit_room;
 
     for (genvar i = 0; i < N; i++) begin : gen_column
       assign column[i] = deq_valid[i] && (deq_port[i] == PortW'(o));
@@ -148,37 +154,33 @@ module ksc_formal_switch
 
     assign taken[o] = |column;
 
-    // The store returns only credit that was taken
-    assign credit_room = {1'b0, FullCredit} - {1'b0, credit_q[o]};
-    assign credit_return[o] = ({1'b0, credit_req_i[o]} <= credit_room) ? credit_req_i[o] : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credit_q[o] <= FullCredit;
-      end else begin
-        credit_q[o] <= credit_q[o] + credit_return[o] - CreditW'(taken[o]);
-      end
-    end
+    ksc_formal_credit #(
+        .CREDITS(CREDITS)
+    ) u_credit (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .taken_i        (taken[o]),
+        .credit_req_i   (credit_req_i[o]),
+        .credit_o       (credit_q[o]),
+        .credit_return_o(credit_return[o])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Tracked VOQ
   // ---------------------------------------------------------------------------
 
-  logic [PortW-1:0] track_link_q;
-  logic [PortW-1:0] track_port_q;
   logic [PortW-1:0] track_link;
   logic [PortW-1:0] track_port;
 
-  always_ff @(posedge clk_i) begin
-    if (init_i) begin
-      track_link_q <= track_link_i;
-      track_port_q <= track_port_i;
-    end
-  end
-
-  assign track_link = init_i ? track_link_i : track_link_q;
-  assign track_port = init_i ? track_port_i : track_port_q;
+  ksc_formal_choice #(
+      .WIDTH(2 * PortW)
+  ) u_track (
+      .clk_i  (clk_i),
+      .take_i (init_i),
+      .value_i({track_link_i, track_port_i}),
+      .value_o({track_link, track_port})
+  );
 
   // Its own cell count, from the enqueues and dequeues alone
   logic track_enq;
@@ -196,55 +198,37 @@ module ksc_formal_switch
     end
   end
 
-  // Tracked cell: dequeues still needed to reach it, counting its own
+  // Tracked cell, and the tracked VOQ's dequeues on their way to the port
   logic tracking_q;
   logic [CountW-1:0] ahead_q;
   ksc_cell_t track_cell_q;
   logic track_start;
   logic track_leaves;
-
-  assign track_start  = track_enq && track_pick_i && !tracking_q;
-  assign track_leaves = tracking_q && track_deq && (ahead_q == CountW'(1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (track_start) begin
-      tracking_q <= 1'b1;
-      ahead_q <= cells_q - CountW'(track_deq) + 1'b1;
-    end else if (track_leaves) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (tracking_q && track_deq) begin
-      ahead_q <= ahead_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (track_start) begin
-      track_cell_q <= enq_cell_i[track_link];
-    end
-  end
-
-  // Dequeues of the tracked VOQ on their way to the port
   logic [OutLatency-1:0] deq_pipe_q;
   logic [OutLatency-1:0] leave_pipe_q;
   ksc_cell_t [OutLatency-1:0] leave_cell_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deq_pipe_q   <= '0;
-      leave_pipe_q <= '0;
-    end else begin
-      deq_pipe_q   <= {deq_pipe_q[OutLatency-2:0], track_deq};
-      leave_pipe_q <= {leave_pipe_q[OutLatency-2:0], track_leaves};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    leave_cell_q <= {leave_cell_q[OutLatency-2:0], track_cell_q};
-  end
+  ksc_formal_tracker #(
+      .COUNT_W(CountW),
+      .LATENCY(OutLatency)
+  ) u_tracker (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enq_i       (track_enq),
+      .deq_i       (track_deq),
+      .pick_i      (track_pick_i),
+      .cells_i     (cells_q),
+      .cell_i      (enq_cell_i[track_link]),
+      .carry_i     (track_deq),
+      .tracking_o  (tracking_q),
+      .ahead_o     (ahead_q),
+      .cell_o      (track_cell_q),
+      .start_o     (track_start),
+      .leaves_o    (track_leaves),
+      .deq_pipe_o  (deq_pipe_q),
+      .leave_pipe_o(leave_pipe_q),
+      .leave_cell_o(leave_cell_q)
+  );
 
   // Consecutive cycles the tracked VOQ has held a cell with port credit
   logic waiting;
@@ -286,22 +270,6 @@ module ksc_formal_switch
   assign ahead_in_queue = !tracking_q || ((ahead_q != '0) && (ahead_q <= cells_q));
 
 `ifdef FORMAL
-  // Reset in the first cycle only
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
-
   // Only the tracked cell carries data. The stores and the crossbar never
   // look at a cell's contents, so this loses no case and keeps the solver
   // off the RAM contents.

@@ -53,26 +53,34 @@ module ksc_formal_voq
   // Counted cells per VOQ
   logic [NUM_PORTS-1:0][CountW-1:0] cells_q;
 
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o()
+  );
+
   // ---------------------------------------------------------------------------
   // Legal traffic
   // ---------------------------------------------------------------------------
 
-  logic enq_covered;
-  logic unreserve_clash;
-  logic [CountW-1:0] unreserve_room;
-
-  // An enqueue spends a reservation held or granted in this cycle
-  assign enq_covered = (reserved[enq_port_i] != '0) ||
-      (reserve_ok && (reserve_port_i == enq_port_i) && (reserve_cells_i != '0));
-  assign enq_valid = enq_req_i && enq_covered;
-
-  // Returned cells never exceed the open reservation, and a VOQ that takes
-  // a cell in this cycle returns none
-  assign unreserve_clash = enq_valid && (enq_port_i == unreserve_port_i);
-  assign unreserve_room = reserved[unreserve_port_i];
-  assign unreserve_valid = unreserve_req_i && !unreserve_clash && (unreserve_room != '0);
-  assign unreserve_cells = (unreserve_cells_i <= unreserve_room) ? unreserve_cells_i :
-      unreserve_room;
+  ksc_formal_voq_traffic #(
+      .NUM_PORTS(NUM_PORTS),
+      .DEPTH    (DEPTH)
+  ) u_traffic (
+      .reserved_i       (reserved),
+      .reserve_ok_i     (reserve_ok),
+      .reserve_port_i   (reserve_port_i),
+      .reserve_cells_i  (reserve_cells_i),
+      .enq_req_i        (enq_req_i),
+      .enq_port_i       (enq_port_i),
+      .unreserve_req_i  (unreserve_req_i),
+      .unreserve_port_i (unreserve_port_i),
+      .unreserve_cells_i(unreserve_cells_i),
+      .enq_valid_o      (enq_valid),
+      .unreserve_valid_o(unreserve_valid),
+      .unreserve_cells_o(unreserve_cells)
+  );
 
   // The crossbar dequeues only a VOQ that holds a cell
   assign deq_valid = deq_req_i && (cells_q[deq_port_i] != '0);
@@ -127,16 +135,16 @@ module ksc_formal_voq
   // Tracked cell
   // ---------------------------------------------------------------------------
 
-  logic [PortW-1:0] track_port_q;
   logic [PortW-1:0] track_port;
 
-  always_ff @(posedge clk_i) begin
-    if (init_i) begin
-      track_port_q <= track_port_i;
-    end
-  end
-
-  assign track_port = init_i ? track_port_i : track_port_q;
+  ksc_formal_choice #(
+      .WIDTH(PortW)
+  ) u_track_port (
+      .clk_i  (clk_i),
+      .take_i (init_i),
+      .value_i(track_port_i),
+      .value_o(track_port)
+  );
 
   logic track_enq;
   logic track_deq;
@@ -145,52 +153,35 @@ module ksc_formal_voq
   ksc_cell_t track_cell_q;
   logic track_start;
   logic track_leaves;
-
-  assign track_enq = enq_valid && (enq_port_i == track_port);
-  assign track_deq = deq_valid && (deq_port_i == track_port);
-  assign track_start = track_enq && track_pick_i && !tracking_q;
-  assign track_leaves = tracking_q && track_deq && (ahead_q == CountW'(1));
-
-  // Dequeues still needed to reach the tracked cell, counting its own
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (track_start) begin
-      tracking_q <= 1'b1;
-      ahead_q <= cells_q[track_port] - CountW'(track_deq) + 1'b1;
-    end else if (track_leaves) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (tracking_q && track_deq) begin
-      ahead_q <= ahead_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (track_start) begin
-      track_cell_q <= enq_cell_i;
-    end
-  end
-
-  // Dequeues on their way out of the store
   logic [VoqLatency-1:0] deq_pipe_q;
   logic [VoqLatency-1:0] leave_pipe_q;
   ksc_cell_t [VoqLatency-1:0] leave_cell_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deq_pipe_q   <= '0;
-      leave_pipe_q <= '0;
-    end else begin
-      deq_pipe_q   <= {deq_pipe_q[VoqLatency-2:0], deq_valid};
-      leave_pipe_q <= {leave_pipe_q[VoqLatency-2:0], track_leaves};
-    end
-  end
+  assign track_enq = enq_valid && (enq_port_i == track_port);
+  assign track_deq = deq_valid && (deq_port_i == track_port);
 
-  always_ff @(posedge clk_i) begin
-    leave_cell_q <= {leave_cell_q[VoqLatency-2:0], track_cell_q};
-  end
+  // Every dequeue of the store is carried on its way out
+  ksc_formal_tracker #(
+      .COUNT_W(CountW),
+      .LATENCY(VoqLatency)
+  ) u_tracker (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enq_i       (track_enq),
+      .deq_i       (track_deq),
+      .pick_i      (track_pick_i),
+      .cells_i     (cells_q[track_port]),
+      .cell_i      (enq_cell_i),
+      .carry_i     (deq_valid),
+      .tracking_o  (tracking_q),
+      .ahead_o     (ahead_q),
+      .cell_o      (track_cell_q),
+      .start_o     (track_start),
+      .leaves_o    (track_leaves),
+      .deq_pipe_o  (deq_pipe_q),
+      .leave_pipe_o(leave_pipe_q),
+      .leave_cell_o(leave_cell_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Invariants for the induction
@@ -364,22 +355,6 @@ module ksc_formal_voq
   assign ahead_in_queue = !tracking_q || ((ahead_q != '0) && (ahead_q <= cells_q[track_port]));
 
 `ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  // Reset in the first cycle only
-  always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
-
   // Only the tracked cell carries data, a one in bit 0, and only that bit is
   // compared. The store never looks at a cell's contents and moves every bit
   // of a cell through the same addresses, so a marker bit loses no case of

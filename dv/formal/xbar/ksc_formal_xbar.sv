@@ -25,7 +25,13 @@ module ksc_formal_xbar
 
   localparam int unsigned VoqLatency = 2;
   localparam int unsigned OutLatency = VoqLatency + 1;
-  localparam logic [CreditW-1:0] FullCredit = CreditW'(CREDITS);
+
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o()
+  );
 
   logic [N-1:0] deq_valid;
   logic [N-1:0][PortW-1:0] deq_port;
@@ -84,7 +90,6 @@ module ksc_formal_xbar
 
   for (genvar o = 0; o < N; o++) begin : gen_credit
     logic [N-1:0] column;
-    logic [CreditW:0] credit_room;
 
     for (genvar i = 0; i < N; i++) begin : gen_column
       assign column[i] = match[i][o];
@@ -93,16 +98,16 @@ module ksc_formal_xbar
     assign one_per_port[o] = ((column & (column - 1'b1)) == '0);
     assign credit_kept[o] = !(|column) || (credit_q[o] != '0);
 
-    assign credit_room = {1'b0, FullCredit} - {1'b0, credit_q[o]};
-    assign credit_return[o] = ({1'b0, credit_req_i[o]} <= credit_room) ? credit_req_i[o] : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credit_q[o] <= FullCredit;
-      end else begin
-        credit_q[o] <= credit_q[o] + credit_return[o] - CreditW'(|column);
-      end
-    end
+    ksc_formal_credit #(
+        .CREDITS(CREDITS)
+    ) u_credit (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .taken_i        (|column),
+        .credit_req_i   (credit_req_i[o]),
+        .credit_o       (credit_q[o]),
+        .credit_return_o(credit_return[o])
+    );
 
     // Consecutive cycles each pair has waited with credit
     for (genvar i = 0; i < N; i++) begin : gen_wait
@@ -129,16 +134,16 @@ module ksc_formal_xbar
   // Routes to the tracked port
   // ---------------------------------------------------------------------------
 
-  logic [PortW-1:0] track_port_q;
   logic [PortW-1:0] track_port;
 
-  always_ff @(posedge clk_i) begin
-    if (init_i) begin
-      track_port_q <= track_port_i;
-    end
-  end
-
-  assign track_port = init_i ? track_port_i : track_port_q;
+  ksc_formal_choice #(
+      .WIDTH(PortW)
+  ) u_track_port (
+      .clk_i  (clk_i),
+      .take_i (init_i),
+      .value_i(track_port_i),
+      .value_o(track_port)
+  );
 
   logic route_now;
   logic [PortW-1:0] route_link;
@@ -185,22 +190,6 @@ module ksc_formal_xbar
        (out_cell[track_port] == route_cell_q));
 
 `ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  // Reset in the first cycle only
-  always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
-
   WaitWithinSlots :
   assert property (@(posedge clk_i) !rst_ni || (served_late == '0));
   OneMatchPerPort :
