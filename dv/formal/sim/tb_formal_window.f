@@ -1,5 +1,7 @@
 +incdir+rtl/common
 rtl/common/ksc_pkg.sv
 rtl/rx/ksc_rx_segment_window.sv
+dv/formal/common/ksc_formal_reset.sv
+dv/formal/common/ksc_formal_choice.sv
 dv/formal/window/ksc_formal_window.sv
 dv/formal/sim/tb_formal_window.sv

@@ -169,16 +169,16 @@ module ksc_formal_window
   );
 
   // Tracked number
-  logic [KSC_SEQ_W-1:0] track_seq_q;
   logic [KSC_SEQ_W-1:0] track_seq;
 
-  always_ff @(posedge clk_i) begin
-    if (init_i) begin
-      track_seq_q <= track_seq_i;
-    end
-  end
-
-  assign track_seq = init_i ? track_seq_i : track_seq_q;
+  ksc_formal_choice #(
+      .WIDTH(KSC_SEQ_W)
+  ) u_track_seq (
+      .clk_i  (clk_i),
+      .take_i (init_i),
+      .value_i(track_seq_i),
+      .value_o(track_seq)
+  );
 
   // Deliveries of s in the current window
   logic good_replay;
@@ -253,23 +253,14 @@ module ksc_formal_window
   assign replay_once = !(track_delivered && end_header_i.replay && delivered_q && !track_ahead);
   assign replay_forward = !replay_seen_q || !moved || (lag <= lag_kept);
 
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o()
+  );
+
 `ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  // Reset in the first cycle only
-  always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
-
   ReplayDeliversOnce :
   assert property (@(posedge clk_i) !rst_ni || replay_once);
   ReplayMovesForward :
