@@ -29,99 +29,66 @@ module ksc_formal_coder
   localparam logic [KSC_WORD_W-1:0] EventMask = KSC_WORD_W'((65'd1 << Stabilizers) - 1);
 
   // The proof takes its choices in the cycle that its first-cycle flag
-  // marks, which is init_i, so that later cycles hold no copy of the
-  // encoder
+  // marks, which is init_i
   logic capture;
 
-`ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  assign capture = first_q;
-`else
-  assign capture = init_i;
-`endif
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o(capture)
+  );
 
   // Choices fixed in the first cycle, with the expected segment
-  logic [KSC_WORD_W-1:0] events_q;
-  ksc_comp_mode_e comp_mode_q;
-  logic [2:0] coding_q;
-  logic [KSC_LEN_W-1:0] length_q;
-  logic [KSC_WORD_W-1:0] payload_q;
-  logic [KSC_WORD_W-1:0] events;
+  logic [KSC_WORD_W-1:0] events_held;
   ksc_comp_mode_e comp_mode;
+  logic [KSC_WORD_W-1:0] events;
   logic [2:0] coding;
   logic [KSC_LEN_W-1:0] length;
   logic [KSC_WORD_W-1:0] payload;
+  logic [KSC_WORD_W-1:0] length_mask;
 
-  assign events = (capture ? events_i : events_q) & EventMask;
-  assign comp_mode = capture ? comp_mode_i : comp_mode_q;
-
-  ksc_formal_encode #(
-      .DIST_CODE(DIST_CODE)
-  ) u_encode (
-      .events_i (events_i & EventMask),
-      .mode_i   (comp_mode_i),
-      .coding_o (coding),
-      .length_o (length),
-      .payload_o(payload)
+  ksc_formal_choice #(
+      .WIDTH(KSC_WORD_W + $bits(ksc_comp_mode_e))
+  ) u_choice (
+      .clk_i  (clk_i),
+      .take_i (capture),
+      .value_i({events_i, comp_mode_i}),
+      .value_o({events_held, comp_mode})
   );
 
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      events_q <= events_i;
-      comp_mode_q <= comp_mode_i;
-      coding_q <= coding;
-      length_q <= length;
-      payload_q <= payload;
-    end
-  end
+  assign events = events_held & EventMask;
+
+  ksc_formal_expect #(
+      .DIST_CODE(DIST_CODE)
+  ) u_expect (
+      .clk_i        (clk_i),
+      .capture_i    (capture),
+      .events_i     (events_i & EventMask),
+      .mode_i       (comp_mode_i),
+      .coding_o     (coding),
+      .length_o     (length),
+      .payload_o    (payload),
+      .length_mask_o(length_mask)
+  );
 
   // One round into the coder
-  logic sent_q;
-  logic evt_valid;
-  logic evt_ready;
-  ksc_event_beat_t evt;
   logic seg_valid;
   ksc_tx_payload_t seg;
 
-  always_comb begin
-    evt = '0;
-    evt.events = events;
-    evt.distance = DIST_CODE;
-    evt.comp_mode = comp_mode;
-    evt.first = 1'b1;
-    evt.last = 1'b1;
-    evt.has_events = 1'b1;
-    evt.status = ROUND_OK;
-  end
-
-  assign evt_valid = !sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_q <= 1'b0;
-    end else if (evt_valid && evt_ready) begin
-      sent_q <= 1'b1;
-    end
-  end
-
-  ksc_tx_coder u_coder (
+  ksc_formal_coder_round #(
+      .DIST_CODE(DIST_CODE)
+  ) u_round (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .evt_valid_i(evt_valid),
-      .evt_ready_o(evt_ready),
-      .evt_i      (evt),
+      .events_i   (events),
+      .comp_mode_i(comp_mode),
       .seg_valid_o(seg_valid),
       .seg_ready_i(seg_ready_i),
       .seg_o      (seg)
   );
 
   // Segment against the expected one
-  logic [KSC_WORD_W-1:0] length_mask;
   logic desc_exact;
   logic payload_exact;
   logic taken_q;
@@ -129,13 +96,11 @@ module ksc_formal_coder
   ksc_tx_payload_t seg_q;
   logic [TimeW-1:0] cycles_q;
 
-  assign length_mask = (length_q >= KSC_LEN_W'(KSC_BYTES_PER_WORD)) ? '1 :
-      ((KSC_WORD_W'(1) << {length_q, 3'b000}) - 1'b1);
-  assign desc_exact = (seg.desc.kind == SEG_DATA) && (seg.desc.coding == coding_q) &&
-      (seg.desc.length == length_q) && (seg.desc.distance == DIST_CODE) &&
+  assign desc_exact = (seg.desc.kind == SEG_DATA) && (seg.desc.coding == coding) &&
+      (seg.desc.length == length) && (seg.desc.distance == DIST_CODE) &&
       (seg.desc.patch == '0) && !seg.desc.reset && (seg.desc.round == '0) && seg.first &&
-      seg.last && (seg.bytes == 4'(length_q));
-  assign payload_exact = (seg.data & length_mask) == payload_q;
+      seg.last && (seg.bytes == 4'(length));
+  assign payload_exact = (seg.data & length_mask) == payload;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,14 +132,7 @@ module ksc_formal_coder
       (cycles_q < TimeW'(LAST_CYCLE));
 
 `ifdef FORMAL
-  // Reset in the first cycle only
   always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
     if (MODE >= 0) begin
       assume (comp_mode == ksc_comp_mode_e'(MODE));
     end

@@ -51,44 +51,40 @@ module ksc_formal_recon
   endfunction
 
   // The proof takes its choices in the cycle that its first-cycle flag
-  // marks, which is init_i, so that later cycles hold no copy of the
-  // encoder
+  // marks, which is init_i
   logic capture;
 
-`ifdef FORMAL
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  assign capture = first_q;
-`else
-  assign capture = init_i;
-`endif
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o(capture)
+  );
 
   // Choices fixed in the first cycle; one beat holds the whole round at the
   // distances proved here
-  logic [KSC_WORD_W-1:0] events_q;
+  logic [KSC_WORD_W-1:0] events_held;
   logic [KSC_WORD_W-1:0] fill_q;
-  ksc_comp_mode_e comp_mode_q;
-  logic [KSC_STAB_W-1:0] track_index_q;
-  logic [KSC_WORD_W-1:0] events;
   ksc_comp_mode_e comp_mode;
   logic [KSC_STAB_W-1:0] track_index;
+  logic [KSC_WORD_W-1:0] events;
+
+  ksc_formal_choice #(
+      .WIDTH(KSC_WORD_W + $bits(ksc_comp_mode_e) + KSC_STAB_W)
+  ) u_choice (
+      .clk_i  (clk_i),
+      .take_i (capture),
+      .value_i({events_i, comp_mode_i, track_index_i}),
+      .value_o({events_held, comp_mode, track_index})
+  );
 
   always_ff @(posedge clk_i) begin
     if (capture) begin
-      events_q <= events_i;
       fill_q <= fill_i;
-      comp_mode_q <= comp_mode_i;
-      track_index_q <= track_index_i;
     end
   end
 
-  assign events = (capture ? events_i : events_q) & EventMask;
-  assign comp_mode = capture ? comp_mode_i : comp_mode_q;
-  assign track_index = capture ? track_index_i : track_index_q;
+  assign events = events_held & EventMask;
 
   // ---------------------------------------------------------------------------
   // Segment source
@@ -102,39 +98,13 @@ module ksc_formal_recon
 
   if (!SPEC_SOURCE) begin : gen_coder
 
-    // One round into the coder
-    logic sent_q;
-    logic evt_valid;
-    logic evt_ready;
-    ksc_event_beat_t evt;
-
-    always_comb begin
-      evt = '0;
-      evt.events = events;
-      evt.distance = DIST_CODE;
-      evt.comp_mode = comp_mode;
-      evt.first = 1'b1;
-      evt.last = 1'b1;
-      evt.has_events = 1'b1;
-      evt.status = ROUND_OK;
-    end
-
-    assign evt_valid = !sent_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sent_q <= 1'b0;
-      end else if (evt_valid && evt_ready) begin
-        sent_q <= 1'b1;
-      end
-    end
-
-    ksc_tx_coder u_coder (
+    ksc_formal_coder_round #(
+        .DIST_CODE(DIST_CODE)
+    ) u_round (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .evt_valid_i(evt_valid),
-        .evt_ready_o(evt_ready),
-        .evt_i      (evt),
+        .events_i   (events),
+        .comp_mode_i(comp_mode),
         .seg_valid_o(seg_valid),
         .seg_ready_i(seg_ready),
         .seg_o      (seg)
@@ -149,43 +119,32 @@ module ksc_formal_recon
     logic [2:0] coding;
     logic [KSC_LEN_W-1:0] length;
     logic [KSC_WORD_W-1:0] payload;
-    logic [2:0] coding_q;
-    logic [KSC_LEN_W-1:0] length_q;
-    logic [KSC_WORD_W-1:0] payload_q;
     logic [KSC_WORD_W-1:0] length_mask;
     logic taken_q;
 
-    ksc_formal_encode #(
+    ksc_formal_expect #(
         .DIST_CODE(DIST_CODE)
-    ) u_encode (
-        .events_i (events_i & EventMask),
-        .mode_i   (comp_mode_i),
-        .coding_o (coding),
-        .length_o (length),
-        .payload_o(payload)
+    ) u_expect (
+        .clk_i        (clk_i),
+        .capture_i    (capture),
+        .events_i     (events_i & EventMask),
+        .mode_i       (comp_mode_i),
+        .coding_o     (coding),
+        .length_o     (length),
+        .payload_o    (payload),
+        .length_mask_o(length_mask)
     );
-
-    always_ff @(posedge clk_i) begin
-      if (capture) begin
-        coding_q  <= coding;
-        length_q  <= length;
-        payload_q <= payload;
-      end
-    end
-
-    assign length_mask = (length_q >= KSC_LEN_W'(KSC_BYTES_PER_WORD)) ? '1 :
-        ((KSC_WORD_W'(1) << {length_q, 3'b000}) - 1'b1);
 
     always_comb begin
       seg = '0;
       seg.desc.kind = SEG_DATA;
-      seg.desc.coding = coding_q;
+      seg.desc.coding = coding;
       seg.desc.distance = DIST_CODE;
-      seg.desc.length = length_q;
+      seg.desc.length = length;
       seg.first = 1'b1;
       seg.last = 1'b1;
-      seg.bytes = 4'(length_q);
-      seg.data = payload_q | (fill_q & ~length_mask);
+      seg.bytes = 4'(length);
+      seg.data = payload | (fill_q & ~length_mask);
     end
 
     assign seg_valid = !taken_q && (started_q || offer_i);
@@ -378,14 +337,8 @@ module ksc_formal_recon
   assign in_time = done_q || (cycles_q < TimeW'(MAX_CYCLES));
 
 `ifdef FORMAL
-  // Reset in the first cycle only, and a stabilizer of the patch
+  // A stabilizer of the patch
   always_comb begin
-    assume (init_i == first_q);
-    if (init_i) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
     assume (int'(track_index) < Stabilizers);
     if (MODE >= 0) begin
       assume (comp_mode == ksc_comp_mode_e'(MODE));

@@ -8,6 +8,11 @@ rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_emit.sv
 rtl/tx/ksc_tx_coder_pack.sv
 rtl/tx/ksc_tx_coder.sv
+dv/formal/common/ksc_formal_reset.sv
+dv/formal/common/ksc_formal_choice.sv
+dv/formal/common/ksc_formal_coder_round.sv
+dv/formal/common/ksc_formal_expect.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_coder.sv
+dv/formal/sim/tb_formal_pkg.sv
 dv/formal/sim/tb_formal_coder.sv

@@ -4,6 +4,7 @@
 module tb_formal_coder;
 
   import ksc_pkg::*;
+  import tb_formal_pkg::*;
 
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter int unsigned ROUNDS = 400;
@@ -37,18 +38,6 @@ module tb_formal_coder;
     forever #1 clk = ~clk;
   end
 
-  // Sparse, dense and empty rounds
-  function automatic logic [KSC_WORD_W-1:0] pick_events();
-    logic [KSC_WORD_W-1:0] bits;
-    int unsigned density;
-    density = $urandom_range(4);
-    bits = '0;
-    for (int unsigned b = 0; b < Stabilizers; b++) begin
-      bits[b] = (density == 4) ? 1'b1 : ($urandom_range(7) < density);
-    end
-    return bits;
-  endfunction
-
   // Window of the segment's first cycle
   int unsigned earliest;
   int unsigned latest;
@@ -76,7 +65,7 @@ module tb_formal_coder;
     for (int unsigned r = 0; r < ROUNDS; r++) begin
       rst_n <= 1'b0;
       init <= 1'b1;
-      events <= pick_events();
+      events <= pick_events(Stabilizers);
       comp_mode <= ksc_comp_mode_e'($urandom_range(3));
       @(posedge clk);
       @(posedge clk);

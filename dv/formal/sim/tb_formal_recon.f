@@ -12,6 +12,11 @@ rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_decode.sv
 rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon.sv
+dv/formal/common/ksc_formal_reset.sv
+dv/formal/common/ksc_formal_choice.sv
+dv/formal/common/ksc_formal_coder_round.sv
+dv/formal/common/ksc_formal_expect.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_recon.sv
+dv/formal/sim/tb_formal_pkg.sv
 dv/formal/sim/tb_formal_recon.sv

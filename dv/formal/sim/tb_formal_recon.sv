@@ -4,6 +4,7 @@
 module tb_formal_recon;
 
   import ksc_pkg::*;
+  import tb_formal_pkg::*;
 
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter int unsigned ROUNDS = 400;
@@ -46,18 +47,6 @@ module tb_formal_recon;
     forever #1 clk = ~clk;
   end
 
-  // Sparse, dense and empty rounds
-  function automatic logic [KSC_WORD_W-1:0] pick_events();
-    logic [KSC_WORD_W-1:0] bits;
-    int unsigned density;
-    density = $urandom_range(4);
-    bits = '0;
-    for (int unsigned b = 0; b < Stabilizers; b++) begin
-      bits[b] = (density == 4) ? 1'b1 : ($urandom_range(7) < density);
-    end
-    return bits;
-  endfunction
-
   // Latency of each round, from the end of reset to its last cell
   int unsigned worst;
 
@@ -81,7 +70,7 @@ module tb_formal_recon;
     for (int unsigned r = 0; r < ROUNDS; r++) begin
       rst_n <= 1'b0;
       init <= 1'b1;
-      events <= pick_events();
+      events <= pick_events(Stabilizers);
       comp_mode <= ksc_comp_mode_e'($urandom_range(3));
       track_index <= KSC_STAB_W'($urandom_range(Stabilizers - 1));
       fill <= {$urandom(), $urandom()};
