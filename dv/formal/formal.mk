@@ -21,7 +21,8 @@ FORMAL_CHECKS := \
   release.timing_dense \
   release.timebase \
   pack.queue \
-  pack.inputs
+  pack.inputs \
+  pack.reservation
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with

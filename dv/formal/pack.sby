@@ -5,12 +5,17 @@ reservation
 
 [options]
 mode prove
+reservation: depth 2
 
 [engines]
-abc pdr
+queue: abc pdr
+inputs: abc pdr
+reservation: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -G DECODE_WIDTH=4 --top ksc_formal_pack ksc_pkg.sv ksc_fifo.sv ksc_rx_recon_pkg.sv ksc_rx_recon_pack.sv ksc_formal_pack.sv
+queue: read_slang -D SYNTHESIS -D FORMAL -G DECODE_WIDTH=4 --top ksc_formal_pack ksc_pkg.sv ksc_fifo.sv ksc_rx_recon_pkg.sv ksc_rx_recon_pack.sv ksc_formal_reset.sv ksc_formal_pack.sv
+inputs: read_slang -D SYNTHESIS -D FORMAL -G DECODE_WIDTH=4 --top ksc_formal_pack ksc_pkg.sv ksc_fifo.sv ksc_rx_recon_pkg.sv ksc_rx_recon_pack.sv ksc_formal_reset.sv ksc_formal_pack.sv
+reservation: read_slang -D SYNTHESIS -D FORMAL -G DECODE_WIDTH=4 -G INDUCTION=1 --top ksc_formal_pack ksc_pkg.sv ksc_fifo.sv ksc_rx_recon_pkg.sv ksc_rx_recon_pack.sv ksc_formal_reset.sv ksc_formal_pack.sv
 prep -top ksc_formal_pack
 queue: chformal -remove ksc_formal_pack/CloseHasContext ksc_formal_pack/StatusHasNoRecords ksc_formal_pack/RecordsHaveContext ksc_formal_pack/StatusNotOpen ksc_formal_pack/WithinReservation
 inputs: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell ksc_formal_pack/WithinReservation
@@ -22,4 +27,5 @@ rtl/common/ksc_pkg.sv
 rtl/common/ksc_fifo.sv
 rtl/rx/ksc_rx_recon_pkg.sv
 rtl/rx/ksc_rx_recon_pack.sv
+dv/formal/common/ksc_formal_reset.sv
 dv/formal/pack/ksc_formal_pack.sv
