@@ -15,7 +15,7 @@ module ksc_formal_credit #(
   localparam logic [CreditW-1:0] FullCredit = CreditW'(CREDITS);
 
   logic [CreditW-1:0] credit_q;
-  logic [CreditW:0] credit_room;
+  logic [  CreditW:0] credit_room;
 
   assign credit_room = {1'b0, FullCredit} - {1'b0, credit_q};
   assign credit_return_o = ({1'b0, credit_req_i} <= credit_room) ? credit_req_i : '0;

@@ -15,36 +15,36 @@ module ksc_formal_rounds
     // Ages, P and L of a waiting slot stay below 2^15, so sums fit in 16 bits
     localparam int unsigned WideW        = 16
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        round_strobe_i,
-    input  logic                                        round_set_valid_i,
-    input  logic [ KSC_ROUND_W-1:0]                     round_set_i,
-    input  logic [KSC_PERIOD_W-1:0]                     period_i,
-    input  logic [KSC_LATENCY_W-1:0]                    latency_i,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 round_strobe_i,
+    input  logic                                                 round_set_valid_i,
+    input  logic            [  KSC_ROUND_W-1:0]                  round_set_i,
+    input  logic            [ KSC_PERIOD_W-1:0]                  period_i,
+    input  logic            [KSC_LATENCY_W-1:0]                  latency_i,
     // Cycles from a strobe to its round's due cycle, and whether that round owes a word
-    input  logic [KSC_LATENCY_W-1:0]                    lead_i,
-    input  logic                                        owe_i,
-    input  logic [      Rounds-1:0][       WideW-1:0]   age_wide_i,
+    input  logic            [KSC_LATENCY_W-1:0]                  lead_i,
+    input  logic                                                 owe_i,
+    input  logic            [       Rounds-1:0][      WideW-1:0] age_wide_i,
     // The timebase setting of this P and L
-    output ksc_rx_version_t                             version_o,
-    output logic [ KSC_CYCLE_W-1:0]                     cycle_q_o,
-    output logic [ KSC_ROUND_W-1:0]                     round_q_o,
-    output logic                                        set_pending_q_o,
-    output logic [ KSC_ROUND_W-1:0]                     set_round_q_o,
-    output logic [KSC_PERIOD_W:0]                       since_strobe_q_o,
-    output logic                                        strobed_q_o,
-    output logic                                        strobe_q_o,
-    output logic                                        set_allowed_o,
-    output logic [      Rounds-1:0]                     open_here_o,
-    output logic [      Rounds-1:0]                     filled_q_o,
-    output logic [      Rounds-1:0]                     waiting_q_o,
-    output logic [      Rounds-1:0]                     owed_q_o,
-    output logic [      Rounds-1:0][ KSC_CYCLE_W-1:0]   release_q_o,
-    output logic [      Rounds-1:0][ KSC_ROUND_W-1:0]   slot_round_q_o,
-    output logic [      Rounds-1:0]                     due_apart_o,
-    output logic [      Rounds-1:0]                     slot_free_o,
-    output logic [      Rounds-1:0]                     slot_behind_o
+    output ksc_rx_version_t                                      version_o,
+    output logic            [  KSC_CYCLE_W-1:0]                  cycle_q_o,
+    output logic            [  KSC_ROUND_W-1:0]                  round_q_o,
+    output logic                                                 set_pending_q_o,
+    output logic            [  KSC_ROUND_W-1:0]                  set_round_q_o,
+    output logic            [   KSC_PERIOD_W:0]                  since_strobe_q_o,
+    output logic                                                 strobed_q_o,
+    output logic                                                 strobe_q_o,
+    output logic                                                 set_allowed_o,
+    output logic            [       Rounds-1:0]                  open_here_o,
+    output logic            [       Rounds-1:0]                  filled_q_o,
+    output logic            [       Rounds-1:0]                  waiting_q_o,
+    output logic            [       Rounds-1:0]                  owed_q_o,
+    output logic            [       Rounds-1:0][KSC_CYCLE_W-1:0] release_q_o,
+    output logic            [       Rounds-1:0][KSC_ROUND_W-1:0] slot_round_q_o,
+    output logic            [       Rounds-1:0]                  due_apart_o,
+    output logic            [       Rounds-1:0]                  slot_free_o,
+    output logic            [       Rounds-1:0]                  slot_behind_o
 );
 
   localparam int unsigned RsW = KSC_ROUND_SLOT_W;
@@ -67,7 +67,7 @@ module ksc_formal_rounds
   logic strobe_q;
   logic set_allowed;
 
-  assign round_next = set_pending_q ? set_round_q : round_q + 1'b1;
+  assign round_next  = set_pending_q ? set_round_q : round_q + 1'b1;
 
   // A set in the cycle of the first strobe is kept for the second round, so
   // it counts as a set after the first round opened
@@ -198,11 +198,13 @@ module ksc_formal_rounds
   end
 `else
   if (PERIOD_FREE) begin : gen_period_check
-    `KSC_ASSUME(PeriodInRange, (period_i >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) &&
-                (period_i <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
+    `KSC_ASSUME(
+        PeriodInRange,
+        (period_i >= KSC_PERIOD_W'(KSC_PERIOD_MIN)) && (period_i <= KSC_PERIOD_W'(KSC_PERIOD_MAX)))
   end
   if (LATENCY_FREE) begin : gen_latency_check
-    `KSC_ASSUME(LatencyInRange, (latency_i >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
+    `KSC_ASSUME(LatencyInRange,
+                (latency_i >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
                 ({1'b0, latency_i} <= 3 * {2'b0, period_i}))
   end
   `KSC_ASSUME(SetBeforeFirstRound, round_set_valid_i |-> set_allowed)

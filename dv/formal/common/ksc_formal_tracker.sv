@@ -7,23 +7,23 @@ module ksc_formal_tracker
     parameter int unsigned COUNT_W = 3,
     parameter int unsigned LATENCY = 2
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            enq_i,
-    input  logic                            deq_i,
-    input  logic                            pick_i,
-    input  logic      [      COUNT_W-1:0]   cells_i,
-    input  ksc_cell_t                       cell_i,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    enq_i,
+    input  logic                    deq_i,
+    input  logic                    pick_i,
+    input  logic      [COUNT_W-1:0] cells_i,
+    input  ksc_cell_t               cell_i,
     // Dequeues to carry along, of this VOQ or of the whole store
-    input  logic                            carry_i,
-    output logic                            tracking_o,
-    output logic      [      COUNT_W-1:0]   ahead_o,
-    output ksc_cell_t                       cell_o,
-    output logic                            start_o,
-    output logic                            leaves_o,
-    output logic      [      LATENCY-1:0]   deq_pipe_o,
-    output logic      [      LATENCY-1:0]   leave_pipe_o,
-    output ksc_cell_t [      LATENCY-1:0]   leave_cell_o
+    input  logic                    carry_i,
+    output logic                    tracking_o,
+    output logic      [COUNT_W-1:0] ahead_o,
+    output ksc_cell_t               cell_o,
+    output logic                    start_o,
+    output logic                    leaves_o,
+    output logic      [LATENCY-1:0] deq_pipe_o,
+    output logic      [LATENCY-1:0] leave_pipe_o,
+    output ksc_cell_t [LATENCY-1:0] leave_cell_o
 );
 
   logic tracking_q;

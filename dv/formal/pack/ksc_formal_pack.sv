@@ -228,7 +228,7 @@ module ksc_formal_pack
 
     for (genvar k = 1; k <= Stages; k++) begin : gen_stage
       logic [RecordsW-1:0] count;
-      logic [EntryW-1:0] entry;
+      logic [  EntryW-1:0] entry;
 
       always_comb begin
         count = '0;
@@ -237,7 +237,7 @@ module ksc_formal_pack
         end
       end
 
-      assign prior[k] = prior_q[k];
+      assign prior[k]   = prior_q[k];
       assign reached[k] = prior_q[k] + count;
       if (k == Stages) begin : gen_last
         assign ends_later[k] = '0;

@@ -96,7 +96,7 @@ module ksc_formal_xbar
     end
 
     assign one_per_port[o] = ((column & (column - 1'b1)) == '0);
-    assign credit_kept[o] = !(|column) || (credit_q[o] != '0);
+    assign credit_kept[o]  = !(|column) || (credit_q[o] != '0);
 
     ksc_formal_credit #(
         .CREDITS(CREDITS)
