@@ -42,7 +42,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model accept sweep latency clean
+.PHONY: all lint test elab model accept sweep latency seeds clean
 
 all: lint test elab
 
@@ -101,6 +101,20 @@ latency:
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
 	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM) --rounds $(SWEEP_ROUNDS)
+
+# Every test again on SEEDS seeds after its own, outside CI; SEED_ARGS passes --first or --leave-out
+SEEDS ?= 10
+SEED_ARGS ?=
+
+seeds:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
+	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
+	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
+	TEST_QUICK_BUILD='$(TEST_$(SIM)_QUICK_BUILD)' \
+	python3 dv/seed_sweep.py --build $(BUILD)/seeds/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
+	  --seeds $(SEEDS) $(if $(TESTS),--only '$(TESTS)') --timeout-scale $(TIMEOUT_SCALE) $(SEED_ARGS)
 
 # Protocol models run outside CI; a missing model checker is a failure
 model:
