@@ -136,13 +136,17 @@ def main():
     known = runner.read_known_issues(root)
     started = time.monotonic()
     counts = {"PASS": 0, "FAIL": 0, "KNOWN": 0}
-    record = []
+
+    # One line per seed as it ends, so that a sweep stopped early still leaves its results
+    sweep_root.mkdir(parents=True, exist_ok=True)
+    record = open(sweep_root / "seeds.txt", "w")
 
     def finish_seed(test, variant, reason, folder, seconds):
         outcomes[test.name][variant.seed] = (reason, folder, seconds)
         stimulus = f", scenario seed {variant.scenario_seed}" if variant.scenario_seed is not None else ""
         status = "PASS" if reason is None else "FAIL"
-        record.append(f"{status} {test.name} {variant.seed} {seconds[0]:.0f}")
+        record.write(f"{status} {test.name} {variant.seed} {seconds[0]:.0f} {seconds[1]:.0f}\n")
+        record.flush()
         if reason is not None:
             print(f"  {test.name} seed {variant.seed}{stimulus}: {reason}; "
                   f"logs in {os.path.relpath(folder, root)}", flush=True)
@@ -222,8 +226,7 @@ def main():
                         _, reason, folder, seconds = result
                         finish_seed(test, variant, reason, folder, seconds)
 
-    sweep_root.mkdir(parents=True, exist_ok=True)
-    (sweep_root / "seeds.txt").write_text("\n".join(record) + "\n")
+    record.close()
     failed += counts["FAIL"]
     print(f"seeds: {counts['PASS']} passed, {failed} failed, {counts['KNOWN']} known issues failed, "
           f"{len(tests)} tests x {len(steps)} seeds ({time.monotonic() - started:.0f} s)")
