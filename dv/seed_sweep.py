@@ -8,7 +8,6 @@ import hashlib
 import json
 import os
 import re
-import shlex
 import sys
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
@@ -107,10 +106,16 @@ def main():
 
     # Every seed of a test, each in its own folder under the test's
     variants = []
+    kept = []
     for test in tests:
         test.timeout = max(1, int(test.timeout * arguments.timeout_scale))
-        for step in steps:
-            variants.append((test, seeded(test, step, root, sweep_root / test.name)))
+        try:
+            variants += [(test, seeded(test, step, root, sweep_root / test.name)) for step in steps]
+            kept.append(test)
+        except (OSError, ValueError, KeyError, TypeError) as error:
+            print(f"FAIL seeds:{test.name} (scenario {test.case} can't be given a new seed: {error!r})")
+            failed += 1
+    tests = kept
 
     # Builds are shared as in make test; a seed never changes a build
     builds = {}
@@ -160,10 +165,10 @@ def main():
         results = outcomes[test.name]
         bad = sorted(seed for seed, (reason, _, _) in results.items() if reason is not None)
         longest = max(seconds[0] for _, _, seconds in results.values())
-        span = f"seeds {test.seed + steps[0]}..{test.seed + steps[-1]}, longest {longest:.0f} s"
+        span = f"seeds {test.seed + steps[0]} to {test.seed + steps[-1]}, longest {longest:.0f} s"
         if not bad:
             counts["PASS"] += 1
-            print(f"PASS seeds:{test.name} ({len(results)} {span})", flush=True)
+            print(f"PASS seeds:{test.name} ({span})", flush=True)
             return
         listed = ", ".join(str(seed) for seed in bad)
         if test.name in known:
