@@ -61,7 +61,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - One lane at 2% runs at 92% before markers, replays and status, so the worst round takes 422 to 511 cycles.
      - medium
      - Status goes only in idle cycles, lane priority is fixed, and the density sweep sets L near 3P.
-     - ``top_density_8l_1l_020`` (2% on one lane, 200 rounds in CI); ``make sweep`` at 2,000 rounds per point is open on the current design
+     - ``top_density_8l_1l_020`` (2% on one lane, 200 rounds in CI); ``make sweep`` at 2,000 rounds per point on the release RTL (commit a918853): 2.0% passes on one lane and 2.5% fails, 5.5% passes on two lanes and 6.0% fails
    * - 11
      - The request, grant and accept loop through the 9-bit VOQ counter takes about 2.55 ns of the 2.78 ns clock before wires.
      - medium
