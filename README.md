@@ -51,11 +51,11 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. One clean-clone run on two cores (`taskset -c 0,1 .ci/run` with an empty HOME, commit 10a7f44), made while other jobs loaded the other six cores and the machine's memory ran short, took 510 s for lint and elab, 2,638 s for test, 282 s for formal, 4,807 s for coverage and 786 s for mutants, 9,023 s (150 minutes) in all. Coverage was most of it: the back-to-back testbench's Verilator build took 824 s and its 36 top-level runs about 3,300 s of processor time. Since that run, coverage leaves out 68 runs that add no line, arm or cover point to the others (measured on that run's counts, listed in `dv/coverage/coverage.mk`), unit-test builds compile their C++ without optimization, and lint and elab run side by side. Their effect on the two-core time has not been measured. The test command has not been run on eight cores on this tree; the last such run took 1,794 s on commit 4faa14b.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of commit 025bc27 with an empty HOME, while other jobs loaded the other six cores) it took 118 s for lint and elab, 2,453 s for test, 193 s for formal, 1,211 s for coverage and 888 s for mutants, 4,863 s (81 minutes) in all, with 429 passed and 0 failed. The run before it, on commit a918853, took 5,566 s; the simulator's compile cache and a shorter set-up allowance before the first strobe came between them (`dv/README.rst`, *Test command and CI time*). The last eight-core run is CI's own run of commit a918853, 2,034 s; the release commit has not been timed on eight cores.
 
 ## Measured results
 
-Each figure names the target that measured it. Targets that are not met are in the known issues below.
+Release 1.0 is the commit that carries this README. Its RTL is that of commit 9445fa4 apart from one reflowed comment, and every figure below was measured on that RTL: synthesis and the acceptance runs on commit 9445fa4, the sweep, the latency run, the layouts and the protocol models on commit a918853, and the test, coverage and mutation figures in the two-core run of the test command on commit 025bc27. The commits after those change only tests, proof harnesses and documents. Each figure names the target that measured it. Targets that are not met are in the known issues below.
 
 | item | result | target |
 | --- | --- | --- |
@@ -70,31 +70,31 @@ Each figure names the target that measured it. Targets that are not met are in t
 | full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model, at the CI lengths (300, 200 and 200 rounds) and at full length (1,000, 400 and 400 rounds) | `make test TESTS='top_full_*'`, `make accept` (`accept_full_*`) |
 | word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact at the CI lengths (300, 300 and 400 rounds) and at full length (600 rounds each) | `make test TESTS='top_link_errors_*'`, `make accept` (`accept_link_errors_*`) |
 | use case 1 at full width, 300 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes (CI length) | zero release deviation, every delivered defect set equal to the model, every hit segment recovered (48 of 48) | `make test TESTS=top_uc1_short` |
-| use case 1 at full width, 20,000 rounds, same traffic | 160,000 of 160,000 release words at their exact cycle, every delivered defect set equal to the model, no late beat; 2,981 of 2,988 hit segments recovered (99.77%), none delivered as data. Run on the RTL of this landing (commit 9445fa4); the simulator started the simulation anew once, which rewrites every dump | `make accept` |
+| use case 1 at full width, 20,000 rounds, same traffic | 160,000 of 160,000 release words at their exact cycle, every delivered defect set equal to the model, no late beat; 2,981 of 2,988 hit segments recovered (99.77%), none delivered as data. Run on commit 9445fa4, whose RTL is the release RTL; the simulator started the simulation anew once, which rewrites every dump | `make accept` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
-| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360 | The 200-round CI versions of the two target points (4% on two lanes, 2% on one lane) pass with every release word on its exact cycle. `make sweep` at 2,000 rounds per point was not run on this design. On the design before the last release-unit, header-search, relock and age-check changes, 4.0% on two lanes and 2.0% on one lane passed at 2,000 rounds (`dv/tb/run_case.py --rounds 2000` on the sweep's cases) | `make test TESTS='top_density_8l_*'`; `make sweep` (not run) |
-| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 66, mean 51.2 cycles over the 300 rounds of the CI version (target 96). The 2,000-round run of `make latency` was not made on this design; on the design before the last release-unit, header-search, relock and age-check changes it gave worst 68, mean 51.2 | `make test TESTS=top_latency_8l_2l_010`; `make latency` |
-| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on the RTL of this landing (commit 9445fa4). Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
-| register header against the RTL, 8 x 8 and 2 x 2 | every name of the header equal to the RTL packages (PCNT_WORD_DROP and IRQ_WORD_DROP included), every reset value read back over APB, writable fields and the ROUND, COMMIT, IRQ and FWD_STATUS bits exercised (the acknowledged and refused bits, and TX_STATUS's STATUS flags, compared by name only) | `make test TESTS='regs_header_*'` |
+| highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes, 6.0% fails (an OVERFLOW record at port 0 in round 50), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes, 2.5% fails (a DROPPED round at port 0), so 2.0% is the highest (target 2%). Commit a918853. The 200-round CI versions of the two target points pass as well | `make sweep`, `make test TESTS='top_density_8l_*'` |
+| latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles per patch round over 2,000 rounds, 99.9th percentile 62 (target 96), commit a918853; worst 66, mean 51.2 over the 300 rounds of the CI version | `make latency`, `make test TESTS=top_latency_8l_2l_010` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on commit 9445fa4, whose RTL is the release RTL. Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
+| register header against the RTL, 8 x 8 and 2 x 2 | every name of the header equal to the RTL packages (PCNT_WORD_DROP and IRQ_WORD_DROP included), every reset value read back over APB, the writable fields and the ROUND and COMMIT registers exercised. Of the interrupt bits only CONFIG_ERROR and FWD_FAIL are raised over APB; the other interrupt bits, the acknowledged and refused bits of FWD_STATUS and the flags of TX_STATUS are compared by name only | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
 | receive path delay, last byte at the lane pins to the final cell at the release unit | 20 + 8K + S + Q cycles (K cells of the port's inputs ahead at the crossbar, S the deskew wait, Q the wait behind earlier segments of the same link), stated in `doc/interface.rst` and used as the checker's window; every patch round of the reconstruction scenarios within it (worst 31 against 39 cycles in `top_recon_mixed`) | `make test TESTS='top_recon_*'` |
 | reconstruction pace: back-to-back short segments, mixed codings with record and bitmap ports on one link, VOQ admission failures, distance changes, forced RICE2 just below and above the stated decode rate, and RICE2 at 20% on 8 links | exact, and 7,200 of 7,200 patch rounds DATA in `top_rice2_pace` | `make test TESTS='top_recon_* top_rice2_pace recon_*'` |
-| header search: a header error equal to the CRC-7 polynomial with a length 1 to 32 bytes too long, on one lane and on two lanes with both byte alignments, false headers inside a clean segment, a lane lost while a candidate is open, a hit header after a transmitter restart, four false candidates over a real header | the real header found, no segment lost or delivered twice, no NAK of the clean segment | `make test TESTS='rxlink_search_*'` |
+| header search: a header error equal to the CRC-7 polynomial with a length 1 to 32 bytes too long, on one lane and on two lanes with both byte alignments, false headers inside a clean segment, a lane lost while a candidate is open, a hit header after a transmitter restart, four false candidates over a real header | the real header found, no segment lost or delivered twice, no NAK of the clean segment; the three length sweeps pass on seeds 1 to 200 in both simulators. A false header planted in the clean segment's own payload beside a false span costs that segment, as the search rules state: it is NAKed and its retransmission is delivered once (`rxlink_search_false_in_clean`) | `make test TESTS='rxlink_search_*'` |
 | release of a cell in the cycle its round slot opens | the patch round taken whole | `make test TESTS=release_opening` |
 | decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
 | relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
 | segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound and context rules, proved unbounded; four stores with the crossbar to depth 8 (bounded) | `make formal` |
-| release word timing at P = 360, L = 1,080 | proved unbounded by induction, 24 minutes on a loaded machine (not rerun after the harness changes) | `make formal-open` |
-| coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE and the free mode: depth 14, no answer at depth 15; reconstruction: depth 20 of 32 | `make formal-open` |
-| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy, 2 waived with their reasons (`dv/mutants/mutants.rst`), in the two-core run on commit 10a7f44. Since then M09, M11, M16, M26, M29 and M32 were rerun on their moved lines and are killed, and M36 survives as waived; M23 was rerun after its line moved again and is killed | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, the test command on two cores on a clean clone (commit 10a7f44) | lines 98.7% (4,002 of 4,056), branches 97.7% (1,531 of 1,567), every unit at 94% or more; 66 of 67 cover points hit and `ksc_tx_framer.SegmentGap` unreachable by its assertion. The one missed, `ksc_rx_recon_pack.QueueFull`, is now proved unreachable (`pack.queue`) | `make coverage` |
-| protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, +6.9 ps (ideal clock +174.7 ps), 2 minutes; receive build at 8 x 8 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps (ideal clock -363.7 ps), 31 minutes, on the RTL of this landing (commit 9445fa4) | `make synth` |
-| layout, transmit build whole | every net routed, no DRC violation, setup +618.6 / +1,631.3 ps and hold +62.7 / +15.7 ps at WC / BC on extracted parasitics, routed netlist proved equivalent, netlist passes a back-to-back case and leaves reset from X with every control output known | `make pnr` and `make pnr-gate` (RTL before the last timing changes) |
-| layout, receive build at 2 x 2 | every net routed, no DRC violation, setup +490.9 / +1,301.5 ps and hold +42.1 / +22.9 ps at WC / BC, routed netlist proved equivalent, GDS merged in 2 minutes; netlist simulations not run (RTL of commit 4faa14b, before the relock, search, release and age-check changes) | `make pnr` (flow, sign-off and equivalence steps) |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 13 checks of `make formal` pass on the release tree | `make formal` |
+| release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
+| coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
+| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the two-core run of the test command on commit 025bc27 | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the two-core run of the test command on a clean clone of commit 025bc27 | lines 98.7% (4,054 of 4,109), branches 97.7% (1,545 of 1,581), every unit at 94% or more; 69 of 69 reachable cover points hit, `ksc_rx_recon_pack.QueueFull` proved unreachable (`pack.queue`) and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 138 coverage runs passed | `make coverage` |
+| protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size: the NAK and replay model explores 905,237 states, the checker pipeline model 37,596, commit a918853 | `make model` |
+| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, 10,310.1 um2, +6.9 ps (ideal clock +174.7 ps), 2 minutes; receive build at 8 x 8 1,062,607 cells, 202,265 registers, 131 macros, 185,363.5 um2, +0.3 ps (ideal clock -363.7 ps), 31 minutes. Commit 9445fa4, whose RTL is the release RTL; the worst path of each unit is in `syn/README.rst` | `make synth` |
+| layout, transmit build whole | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +676.5 / +1,771.6 ps and hold +68.9 / +14.9 ps at WC / BC on extracted parasitics, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 61,404 cells and macros, 46.9% utilization. Commit a918853 | `make pnr` |
+| layout, receive build at 2 x 2 | every net routed, no DRC violation, all 315 ports with a minimum and a maximum delay, setup +405.1 / +1,280.0 ps and hold +50.7 / +15.6 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 24 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 285,839 cells and macros, 41.6% utilization. Commit a918853 | `make pnr` |
 
 ## Known issues
 
@@ -102,16 +102,20 @@ Every test or check named here still runs where its target runs and is reported 
 
 | issue | reason |
 | --- | --- |
-| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 98 hit segments are recovered in the 300 rounds of the CI version (61.2% against 99%). Over 10,000 rounds (`make accept`, commit 9445fa4) 2,275 of 3,671 are recovered (61.97%), up from 42.55% before the copy policy of the previous landing.At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter two channel delays and about 23 cycles after the segment ends, so with D = 100 and SEND_DEADLINE = L - D - 96 - C only the first five or so segments can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies. The middle segments of a dense round get neither. Copies go out newest first and a NAK takes the place of a booked copy (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
-| density sweep, use case 2 | `make sweep` now runs every point to the first failing one on each lane count, nproc points at a time, but it was not run at 2,000 rounds per point on this design, because the machine's memory was taken by the synthesis and acceptance runs. The highest density that holds over 2,000 rounds is therefore not measured here. |
-| open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The packer's WithinReservation had no answer from pdr in 25 minutes and rests on simulation. The release proofs hold the decoder ready, so no proof covers a decoder stall. |
+| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 98 hit segments are recovered in the 300 rounds of the CI version (61.2% against 99%). Over 10,000 rounds (`make accept`, commit 9445fa4, release RTL) 2,275 of 3,671 are recovered (61.97%). At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter about 225 cycles after the segment it names ended, so with D = 100 and SEND_DEADLINE = 356 only the first four segments of a round can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies, which go to the last segments. The middle segments of a dense round get neither (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
+| open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The release proofs hold the decoder ready, so no proof covers a decoder stall. | In the `make formal-open` run of commit a918853 on a loaded machine (load 40 to 70) all 13 open checks ended without a verdict, most after well under a core's share of their time limit, so that run adds no depth to the figures above.
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
+| forced RAW at 4% (design review row 5) | No test drives forced RAW at 4% density on one port. The exact RAW reservation is checked at d = 25 on one lane (`top_raw_d25`) and at 3% with forced codings on two lanes (`top_forced_modes`), so the review row stays open. |
+| false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
+| replay store and a late NAK | Found by reasoning, not by a test. On two busy lanes the 2,048-byte transmit store holds about 965 cycles of segments, so with SEND_DEADLINE near its default of 1,024 a NAK that arrives late can find its entry already overwritten. The replay is then given up (`doc/replay.rst`), and the segment is lost although its deadline has not passed. The use-case settings (SEND_DEADLINE = 356) are far inside this. |
+| test gaps | `counters_160` runs the counter block at 160 counters, while the build has 168. `regs_header_*` does not check the positions of the TX_STATUS flags, the layout of LANE_STATUS, the APB error rules, that link addresses at or above NUM_LINKS are unmapped at 2 x 2, or the transmit registers through real forwarded writes (it uses a separate transmit register block). The release and transmit link testbenches draw their stimulus in `always` processes that are not seeded from the test's seed, so moving a process changes the draws. `make seeds` reruns every test on other seeds (`dv/README.rst`). |
+| NAKs of a gap withdrawn by a restart | Found by the seed sweep (`make seeds`, Verilator, seed 34 of `rxlink_disabled_two_lane`), not yet settled. With a transmitter restart armed, a good CONTROL that opens a gap of 11 numbers was followed 4 cycles later by the first original of the new run, whose clear of the window withdrew the 8 gap NAKs not yet sent (LCNT_NAK_SENT 23 against 31; every delivery and the MISSING count were right). The replay protocol document owes those NAKs and has no rule that lets a clear withdraw them. No data is at risk, because the restarted transmitter never sent those numbers and ignores a NAK of an unsent entry, but either the receiver or the rule must change. No test line runs that seed yet. |
+| `rxlink_search_length_short` on other seeds | Found by the seed sweep (seed 80): when the last CRC-32 byte of the short segment is 0xFF, the receiver takes it as an idle byte, as the header search rules allow, and counts no header-check failure, while the test expects one. The testbench's expectation is wrong there; it is not fixed yet, and no test line runs that seed. |
 | timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +0.3 ps), but neither has the 100 ps margin aimed for. The worst paths are the decoder's bit buffer and the segment buffer's read pointer into the decoder's RAW path, the patch map's old version behind the round counter, and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-363.7 ps, decoder bit buffer; release scheduler's offer register -347.9 ps; parser's tracker -215.3 ps). |
-| `make pnr` | `make pnr` has not been run on the RTL of this landing. The receive build's layout flow, run alone at 2 x 2 on the RTL of commit 4faa14b with four threads, reached GDS in 81 minutes, and its GDS merge took 2 minutes 8 seconds. The earlier run had stopped in the merge only because the steps before it had used up its time limit. The transmit layout and both netlist simulations were last made on earlier landings. |
 | area | The receive build at 8 x 8 has 1,062,607 cells and 202,265 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue has four entries, but a proof (`pack.queue`) shows that it never holds more than one cell, so three entries of each link's queue (about 2,000 flops over 8 links, estimated, not synthesized) are never used. The transmit build has 11,811 registers. |
-| coverage | The figures come from the coverage step of the two-core run on commit 10a7f44, before the relock, search, release and age-check changes. The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they did not finish compiling in 79 minutes (their 2 x 2 twins run). Since then 68 runs that add no count are left out too. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
+| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 68 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 36 were not rerun. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
 | mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 9,023 s, 150 minutes (commit 10a7f44, on a loaded machine short of memory), over the 90-minute target and over CI's 120-minute limit, so a machine with two cores could not land a change. Coverage took 80 minutes of it. The coverage leave-out list and the quicker unit-test builds that followed have not been measured on two cores, and the eight-core time of this tree is not measured. |
+| CI time | On two cores the test command took 4,863 s, 81 minutes (commit 025bc27, clean clone, `taskset -c 0,1`, empty HOME, other jobs on the other six cores), inside the 90-minute target; the earlier runs took 9,023 s and 5,566 s. The last eight-core figure is CI's own run of commit a918853 (2,034 s, against about 30 minutes); the release commit has not been timed on eight cores. |
