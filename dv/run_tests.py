@@ -419,6 +419,18 @@ def write_outcomes(root, build_root, before, options, outcomes):
     (build_root / "results.txt").write_text("\n".join(lines) + "\n")
 
 
+def command_templates():
+    """The build and run command templates that make passes in the environment."""
+    templates = {}
+    for key, variable in (("build", "TEST_BUILD_CMD"), ("run", "TEST_RUN_CMD"),
+                          ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
+                          ("random_init_run", "TEST_RANDOM_INIT_RUN"),
+                          ("plain_init_run", "TEST_PLAIN_INIT_RUN"),
+                          ("quick_build", "TEST_QUICK_BUILD")):
+        templates[key] = os.environ.get(variable, "")
+    return templates
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/test", help="build folder for all tests")
@@ -439,13 +451,7 @@ def main():
     label = arguments.label
 
     root = Path(__file__).resolve().parent.parent
-    templates = {}
-    for key, variable in (("build", "TEST_BUILD_CMD"), ("run", "TEST_RUN_CMD"),
-                          ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
-                          ("random_init_run", "TEST_RANDOM_INIT_RUN"),
-                          ("plain_init_run", "TEST_PLAIN_INIT_RUN"),
-                          ("quick_build", "TEST_QUICK_BUILD")):
-        templates[key] = os.environ.get(variable, "")
+    templates = command_templates()
     if not templates["run"].strip():
         print(f"FAIL {label}:setup (TEST_RUN_CMD is not set; run the tests through make test)")
         print(f"{label}: 0 passed, 1 failed")

@@ -66,13 +66,7 @@ def main():
     arguments = parser.parse_args()
 
     root = Path(__file__).resolve().parent.parent
-    templates = {}
-    for key, variable in (("build", "TEST_BUILD_CMD"), ("run", "TEST_RUN_CMD"),
-                          ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
-                          ("random_init_run", "TEST_RANDOM_INIT_RUN"),
-                          ("plain_init_run", "TEST_PLAIN_INIT_RUN"),
-                          ("quick_build", "TEST_QUICK_BUILD")):
-        templates[key] = os.environ.get(variable, "")
+    templates = runner.command_templates()
     if not templates["run"].strip():
         print("FAIL seeds:setup (TEST_RUN_CMD is not set; run the sweep through make seeds)")
         return 1
