@@ -294,7 +294,7 @@ A segment is one patch round: a 5-byte header, a payload of at most 78 bytes and
      - 0 DATA, 1 ERASURE, 2 DROP, 3 CONTROL
    * - 37:35
      - coding
-     - DATA: 0 RAW, 1 SPARSE, 2 to 6 RICE k = 2 to 6. ERASURE: cause, 0 READOUT, 1 INCOMPLETE, 2 HISTORY. DROP: 0. CONTROL: type, 0 STATUS, 1 WRITE_ACK
+     - DATA: 0 RAW, 1 SPARSE, 2 to 6 RICE k = 2 to 6, 7 PAIR. ERASURE: cause, 0 READOUT, 1 INCOMPLETE, 2 HISTORY. DROP: 0. CONTROL: type, 0 STATUS, 1 WRITE_ACK
    * - 34
      - replay
      - set on a retransmission
@@ -320,7 +320,7 @@ A segment is one patch round: a 5-byte header, a payload of at most 78 bytes and
      - check
      - CRC-7 of bits 39:7
 
-The header check is a CRC-7 with the polynomial x⁷ + x³ + 1, initial value 0, no reflection and no final XOR, over the 33 field bits from bit 39 down to bit 7. A header is valid only if its check matches, its coding is defined for its kind, and its length is the one its kind allows: ERASURE and DROP 0, CONTROL 8 (STATUS) or 4 (WRITE_ACK), DATA RAW exactly the RAW bytes of its distance, DATA SPARSE and RICE at most the RAW bytes. A DATA, ERASURE or DROP header needs a distance code from 1 to 12.
+The header check is a CRC-7 with the polynomial x⁷ + x³ + 1, initial value 0, no reflection and no final XOR, over the 33 field bits from bit 39 down to bit 7. A header is valid only if its check matches, its coding is defined for its kind, and its length is the one its kind allows: ERASURE and DROP 0, CONTROL 8 (STATUS) or 4 (WRITE_ACK), DATA RAW exactly the RAW bytes of its distance, DATA SPARSE and RICE at most the RAW bytes, DATA PAIR at least 1 and at most the RAW bytes. A DATA, ERASURE or DROP header needs a distance code from 1 to 12.
 
 The CRC-32 is the IEEE 802.3 CRC as zlib's ``crc32`` computes it, over the header and payload bytes in link order. It follows the payload, least significant byte first.
 
@@ -380,6 +380,61 @@ The coder sizes all seven codings of a DATA round and sends the shortest payload
      - 5
      - SPARSE (tie with RICE6)
 
+Pair coding
+~~~~~~~~~~~
+
+A measurement error flips one stabilizer's result in one round, so it shows as an event at the same stabilizer in two consecutive rounds. PAIR codes round r of a patch against D(r − 1), the set of events of the same patch in round r − 1, so the second event of such a pair costs one bit. Let m be the number of events in D(r − 1) and N(r) the events of round r that are not in D(r − 1). The payload is one bit stream with the usual bit order:
+
+.. list-table:: PAIR payload
+   :header-rows: 1
+
+   * - stream bits
+     - field
+   * - 0 to 2
+     - inner coding of N(r): 0 NONE (N(r) is empty), 1 SPARSE, 2 to 6 RICE k = 2 to 6
+   * - 3 to 2 + m
+     - repeat mask. Bit 3 + j is set if the j-th smallest index of D(r − 1) (counting from 0) is an event of round r again
+   * - 3 + m on
+     - N(r) in the inner coding, with the fields, stop rules and padding of that coding, read from bit 3 + m. With NONE the payload ends after the mask and its padding (zeros) is ignored
+
+A decoder therefore needs m from its own copy of D(r − 1). The events of round r are the masked elements of D(r − 1) together with N(r). NONE exists because zero padding after the mask would otherwise read as a SPARSE field of index 0. The inner code 7 is never sent, and a receiver reads it as NONE.
+
+The coder sizes PAIR beside the seven independent codings. The inner coding is the one of SPARSE and RICE 2 to 6 that codes N(r) in the fewest bits, ties to the lowest inner code, and the PAIR length is ceil((3 + m + inner bits) / 8) bytes. The per-patch pair mode decides when PAIR is sent, and only in a round that may pair (the replay protocol document, *Key rounds*):
+
+.. list-table:: Pair modes (``PATCH_CFG`` [9:8])
+   :header-rows: 1
+
+   * - value
+     - mode
+     - PAIR is sent when the round may pair and
+   * - 0
+     - OFF
+     - never
+   * - 1
+     - AUTO
+     - it is strictly shorter in bytes than the coding that the compression mode would send
+   * - 2
+     - ALWAYS
+     - it is not longer than the RAW bytes of the distance
+
+A round may pair only if round r − 1 of the patch reached the coder as a DATA round with tag r − 1, no history reset or distance change falls on round r (a PAIR segment never has the reset bit set), and the transmitter's key rules allow it. Uniform noise without pairs therefore never selects PAIR under AUTO.
+
+.. list-table:: Worked examples, d = 5, D(r − 1) = {2, 7, 11, 20}
+   :header-rows: 1
+
+   * - round r
+     - PAIR
+     - best independent coding
+     - sent under AUTO
+   * - {2, 7, 11, 20}
+     - NONE, mask 1111, 1 byte ``78``
+     - RICE2, 2 bytes ``0C 8F``
+     - PAIR ``78``
+   * - {7, 11, 15, 16}
+     - RICE2 (9 bits, tie with RICE3), mask 0110, 2 bytes ``B2 1B``
+     - RICE2, 2 bytes ``6D E3``
+     - RICE2 ``6D E3`` (PAIR is not strictly shorter); ALWAYS sends ``B2 1B``
+
 Segment kinds
 ~~~~~~~~~~~~~
 
@@ -396,7 +451,7 @@ DATA carries a patch round. ERASURE reports a round that can't be trusted, with 
      - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored, counting also each booked retransmission that was dropped before it started. Bytes 6 and 7: replays sent, NAK retransmissions and proactive copies together. Counters are 16 bits and wrap.
    * - WRITE_ACK
      - 4
-     - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused), byte 3: 0
+     - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused, 3 value refused), byte 3: 0
 
 The transmitter sends a STATUS segment once its queue of new segments has stayed empty for 16 cycles after a new segment was sent, and at least once every 4,096 cycles. The wait keeps STATUS segments out of the gaps between the segments of one round, where they would delay the next segment. Its sequence field lets the receiver notice a lost last segment of a round within the round, in time for a retry.
 
@@ -427,8 +482,11 @@ The return lane carries one byte per cycle from the receiver to the transmitter 
    * - LANE
      - 3
      - ``03``, wanted lane mask, check
+   * - NAK_REPORT
+     - 3
+     - ``04``, sequence, check
 
-A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
 
 Transmit registers
 ------------------
@@ -458,9 +516,17 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - COMMIT
      - [15:0] switch round R. The staged patch configuration applies to rounds with tags at or after R.
      - 0
+   * - ``0x05``
+     - KEY_INTERVAL
+     - [3:0] pair-coded rounds of a patch in a row before a key round, 1 to 15. A write of 0 is refused (status 3).
+     - 8
+   * - ``0x06``
+     - NAK_WAIT
+     - [15:0] cycles from the end of a patch's original DATA segment on the lanes until the patch may pair again
+     - 1024
    * - ``0x10`` + p
      - PATCH_CFG p
-     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset. Staged.
+     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS). Staged.
      - 0
 
 Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
@@ -561,6 +627,9 @@ At exactly T(r) a port that has at least one used slot in the version of round r
    * - 10
      - HISTORY
      - ERASURE, previous round unusable or round tag out of order
+   * - 11
+     - REFERENCE
+     - a PAIR segment arrived intact, but the receiver did not hold round r − 1 of the patch to decode it
 
 After the release word, in every cycle that carries no release word, the port sends the DATA slots of round r in ascending slot order. Each slot sends one patch beat and then ceil(count/2) defect beats, or ceil(n/64) bitmap beats if the patch is mapped in bitmap mode. ``TLAST`` marks the last beat of each slot's group (the patch beat itself when the count is 0 in record mode) and every release word and late beat. ``TUSER`` carries the beat kind (0 release word, 1 patch, 2 defect, 3 bitmap, 4 late) and the full round number.
 
@@ -609,6 +678,12 @@ Receive datapath rules
 The segment checker forwards only segments that passed both checks. The window rules decide which segments are delivered (see the replay protocol document). Each link's checker holds 512 payload bytes and 32 segment descriptors, two of which are kept for segments still arriving, which absorbs a burst that arrives faster than reconstruction takes it. Room is judged once, when the header is taken, so a segment finds room only if a descriptor is free and enough of the 64 eight-byte words are free at that cycle for the whole length its header shows, and words that reconstruction frees while the segment arrives do not count. A segment that finds no room is discarded and counted (``LCNT_BUFFER``), its number is NAKed like a lost one, and if its copy finds no room either, the release shows an erasure, never wrong data. A segment that passes is looked up by (link, patch) in the map version of its round. If the entry is disabled the segment is discarded and counted (``LCNT_DISABLED``).
 
 Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded and counted (``LCNT_OVERFLOW``), only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent and the release shows MISSING. The count rises once per segment in both cases.
+
+Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated, and a write of ``ROUND`` invalidates every slot. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
+
+A PAIR segment of round r is decoded only if slot (r − 1) mod 4 of its patch is valid and its tag names round r − 1 at the segment's distance, and the mask fits the payload (3 + m ≤ 8 x length). Otherwise the patch round is released as REFERENCE (``LCNT_REFERENCE``, ``IRQ_REFERENCE``) through a final cell, writes no reference, and reconstruction asks for a NAK_REPORT of the segment's sequence number. A decoded PAIR segment counts in ``LCNT_PAIR`` and is delivered like any other DATA segment, as records or bitmap words. Two segments of one patch can reach reconstruction back to back (a retransmission of round r − 1 right before the original of round r), and the second sees the reference that the first wrote.
+
+A PAIR segment in record mode reserves max(1, ceil((m + floor((8 x length − 3 − m) / c)) / 4)) cells, capped at ceil(n / 4), where m is the event count in the reference tag and c the inner coding's shortest code: the index width for SPARSE and k + 1 for RICE k. With NONE the new-event term is 0. A bitmap port reserves its fixed bitmap cells as for every coding.
 
 Status that reaches the release store for one patch round is combined: DATA or DATA_RESET overrides every erasure cause, and among erasure causes the latest one wins.
 
@@ -675,7 +750,7 @@ Software takes the addresses, fields and reset values below, and those of the tr
    * - ``0x024``
      - IRQ_STATUS
      - W1C
-     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error, [7] release word lost
+     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error, [7] release word lost, [8] reference erasure (a link's REFERENCE count rose)
      - 0
    * - ``0x028``
      - IRQ_ENABLE
@@ -810,6 +885,12 @@ Counters are 32 bits, start at 0 after reset and saturate. A write of any value 
    * - 13
      - DISABLED
      - segments of patches not enabled in the map
+   * - 14
+     - PAIR
+     - PAIR segments decoded
+   * - 15
+     - REFERENCE
+     - PAIR segments released as REFERENCE
 
 .. list-table:: Port counters
    :header-rows: 1

@@ -114,6 +114,30 @@ For example, take E = 10 and segment 10 of 29 bytes with 0x89 on its last header
 
 When the lanes drop logical bytes (a lane going down, a lane pair falling out of step, or a block whose mask names a lane that is not streaming), the checker has lost its place. A segment that was cut ends at once as a CRC-32 failure, both candidates are dropped, and the checker waits for the next marker pointer, whatever was open. A marker without a pointer (``0x3FF``, or a marker that failed its check) starts a search there instead.
 
+Key rounds
+----------
+
+A PAIR segment (pair coding, *Kagu-SCL interface specification*) can be decoded only by a receiver that holds round r − 1 of the same patch. A lost round r − 1 would therefore cost round r too, and every round after it, unless the transmitter hears of the loss in time and codes round r independently, as a *key round*. So every loss is reported, and the transmitter pairs a round only when any report about the round before it would have arrived.
+
+The transmitter keeps two bits of state per patch. The *key-needed* flag makes the next DATA round a key round. It is set at reset and by any of these:
+
+- the patch's pair mode is OFF for the round;
+- the round has the reset bit (history reset, distance change or enable of the patch);
+- round r − 1 was not a DATA round with tag r − 1 (an ERASURE, or a tag break);
+- a DROP notice of any segment of the patch;
+- a NAK or NAK_REPORT naming a segment of the patch, found through the patch number kept in the replay index entry (a NAK whose entry has been overwritten sets nothing);
+- KEY_INTERVAL pair-coded rounds of the patch in a row;
+- the return lane is not locked (every patch, for as long as it lasts);
+- a LANE message, or a NAK that finds the NAK queue full (every patch, because the transmitter can no longer tell which rounds the receiver holds).
+
+It is cleared when a key round of the patch is coded. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1. A retransmission or a proactive copy changes neither bit.
+
+NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss that shows only at the next header or STATUS segment, the NAK's wait on the return lane, and the channel delay D each way. We set NAK_WAIT = 2D + 128. When the round trip is longer than the spacing of a patch's rounds, pairing simply stops, which is the price of a bounded loss.
+
+The receiver reports every loss that it will not retry. A CRC-32 failure with a good header check whose NAK is held back by the retry budget, and every number marked missing or pending that the rules above do not NAK, is sent as a NAK_REPORT instead, and a PAIR segment that finds no reference at reconstruction asks for a NAK_REPORT of its own number. A NAK_REPORT takes the return lane after the NAKs that are waiting and before WRITE messages. It is sent once, and one that finds the return-lane queue full is dropped and counted like a lost NAK. The transmitter never retransmits for a NAK_REPORT.
+
+The loss is bounded as follows. A lost round r costs only round r when its NAK or NAK_REPORT arrives, since round r + 1 is then a key round. If that message is lost on the return lane, round r + 1 is released as REFERENCE and its own NAK_REPORT makes round r + 2 a key round. Only if that is lost too do more rounds follow, and KEY_INTERVAL ends the run. A retransmission of round r − 1 that arrives after the original of round r + 1 still decodes from the older slot of the receiver's reference store, which holds four rounds. Nothing is ever delivered from a wrong reference, because a slot's tag names the full round and the distance, no slot outlives four rounds, and the CRC-32 covers the payload.
+
 What the models found
 ---------------------
 

@@ -114,12 +114,27 @@ package ksc_pkg;
     CODING_RICE3  = 3'd3,
     CODING_RICE4  = 3'd4,
     CODING_RICE5  = 3'd5,
-    CODING_RICE6  = 3'd6
+    CODING_RICE6  = 3'd6,
+    CODING_PAIR   = 3'd7
   } ksc_coding_e;
 
   localparam int unsigned KSC_RICE_K_MIN = 2;
   localparam int unsigned KSC_RICE_K_MAX = 6;
+  // Independent codings; PAIR is sized beside them as an eighth candidate
   localparam int unsigned KSC_NUM_CODINGS = 7;
+
+  // Inner coding of the new events in a PAIR payload, its first three bits
+  typedef enum logic [2:0] {
+    INNER_NONE   = 3'd0,
+    INNER_SPARSE = 3'd1,
+    INNER_RICE2  = 3'd2,
+    INNER_RICE3  = 3'd3,
+    INNER_RICE4  = 3'd4,
+    INNER_RICE5  = 3'd5,
+    INNER_RICE6  = 3'd6
+  } ksc_inner_coding_e;
+
+  localparam int unsigned KSC_INNER_CODING_W = 3;
 
   // Coding field of an ERASURE segment
   typedef enum logic [2:0] {
@@ -159,6 +174,13 @@ package ksc_pkg;
     COMP_RICE   = 2'd3
   } ksc_comp_mode_e;
 
+  // Per-patch pair mode: never, as a candidate, or whenever the patch may pair
+  typedef enum logic [1:0] {
+    PAIR_OFF    = 2'd0,
+    PAIR_AUTO   = 2'd1,
+    PAIR_ALWAYS = 2'd2
+  } ksc_pair_mode_e;
+
   // ---------------------------------------------------------------------------
   // Return lane messages
   // ---------------------------------------------------------------------------
@@ -166,7 +188,9 @@ package ksc_pkg;
   typedef enum logic [7:0] {
     MSG_NAK   = 8'h01,
     MSG_WRITE = 8'h02,
-    MSG_LANE  = 8'h03
+    MSG_LANE  = 8'h03,
+    // Report-only NAK: a loss the receiver will not have retried
+    MSG_NAK_REPORT = 8'h04
   } ksc_msg_type_e;
 
   localparam int unsigned KSC_NAK_BYTES = 3;
@@ -183,9 +207,22 @@ package ksc_pkg;
   localparam logic [KSC_TX_ADDR_W-1:0] KSC_TX_REG_SEND_DEADLINE = 8'h01;
   localparam logic [KSC_TX_ADDR_W-1:0] KSC_TX_REG_RETRY_HORIZON = 8'h02;
   localparam logic [KSC_TX_ADDR_W-1:0] KSC_TX_REG_COMMIT = 8'h04;
+  localparam logic [KSC_TX_ADDR_W-1:0] KSC_TX_REG_KEY_INTERVAL = 8'h05;
+  localparam logic [KSC_TX_ADDR_W-1:0] KSC_TX_REG_NAK_WAIT = 8'h06;
   localparam logic [KSC_TX_ADDR_W-1:0] KSC_TX_REG_PATCH_BASE = 8'h10;
 
+  // WRITE_ACK status byte
+  localparam logic [7:0] KSC_WRITE_DONE = 8'd0;
+  localparam logic [7:0] KSC_WRITE_UNKNOWN = 8'd1;
+  localparam logic [7:0] KSC_WRITE_COMMIT_REFUSED = 8'd2;
+  localparam logic [7:0] KSC_WRITE_VALUE_REFUSED = 8'd3;
+
+  localparam int unsigned KSC_KEY_INTERVAL_W = 4;
+  localparam int unsigned KSC_KEY_INTERVAL_DEFAULT = 8;
+  localparam int unsigned KSC_NAK_WAIT_DEFAULT = 1024;
+
   typedef struct packed {
+    ksc_pair_mode_e        pair_mode;
     logic                  history_reset;
     ksc_comp_mode_e        comp_mode;
     logic [KSC_DIST_W-1:0] distance;
@@ -196,6 +233,8 @@ package ksc_pkg;
     logic                                    enable;
     logic [KSC_TX_TIME_W-1:0]                send_deadline;
     logic [KSC_TX_TIME_W-1:0]                retry_horizon;
+    logic [KSC_KEY_INTERVAL_W-1:0]           key_interval;
+    logic [KSC_TX_TIME_W-1:0]                nak_wait;
     ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] patch_old;
     ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] patch_new;
     logic [KSC_ROUND_W-1:0]                  switch_round;
@@ -233,7 +272,19 @@ package ksc_pkg;
     ksc_round_status_e        status;
     logic                     reset;
     logic [KSC_TX_TIME_W-1:0] strobe_time;
+    // Pair coding: D(r - 1) at this beat, whether the event history holds
+    // round r - 1 of this patch as a DATA round with the previous tag, and
+    // the patch's pair mode
+    logic [KSC_WORD_W-1:0]    prev_events;
+    logic                     prev_data;
+    ksc_pair_mode_e           pair_mode;
   } ksc_event_beat_t;
+
+  // Coder to pair state: the coding decision of one DATA round
+  typedef struct packed {
+    logic [KSC_PATCH_W-1:0] patch;
+    logic                   paired;
+  } ksc_pair_decision_t;
 
   // Coder to framer: descriptor on the first word, payload bytes little-endian
   typedef struct packed {
@@ -274,6 +325,9 @@ package ksc_pkg;
       (KSC_MAX_PAYLOAD + KSC_BYTES_PER_WORD - 1) / KSC_BYTES_PER_WORD;
   localparam int unsigned KSC_TXBUF_WORDS = 256;
   localparam int unsigned KSC_REPLAY_ENTRIES = 128;
+  // Reference store of pair coding: round slots by patches by event words
+  localparam int unsigned KSC_REF_SLOTS = KSC_OPEN_ROUNDS;
+  localparam int unsigned KSC_REF_WORDS = KSC_REF_SLOTS * KSC_MAX_PATCHES * KSC_MAX_BEATS;
 
   // ---------------------------------------------------------------------------
   // Release records, one 4-bit record per patch slot
@@ -290,7 +344,8 @@ package ksc_pkg;
     REC_INCOMPLETE = 4'd7,
     REC_OVERFLOW   = 4'd8,
     REC_LATE       = 4'd9,
-    REC_HISTORY    = 4'd10
+    REC_HISTORY    = 4'd10,
+    REC_REFERENCE  = 4'd11
   } ksc_release_rec_e;
 
   // ---------------------------------------------------------------------------
@@ -426,6 +481,7 @@ package ksc_pkg;
     logic [KSC_LEN_W-1:0]   length;
     logic [KSC_COUNT_W-1:0] raw_count;
     ksc_release_rec_e       status;
+    logic [KSC_SEQ_W-1:0]   seq;
   } ksc_rx_seg_desc_t;
 
   typedef struct packed {
@@ -520,7 +576,8 @@ package ksc_pkg;
   localparam int unsigned KSC_IRQ_CONFIG_ERROR = 5;
   localparam int unsigned KSC_IRQ_NUMBERING = 6;
   localparam int unsigned KSC_IRQ_WORD_DROP = 7;
-  localparam int unsigned KSC_IRQ_W = 8;
+  localparam int unsigned KSC_IRQ_REFERENCE = 8;
+  localparam int unsigned KSC_IRQ_W = 9;
 
   // Per-link counters, in register order
   typedef enum logic [3:0] {
@@ -537,10 +594,12 @@ package ksc_pkg;
     LCNT_LANE_DOWN  = 4'd10,
     LCNT_RESTART    = 4'd11,
     LCNT_BUFFER     = 4'd12,
-    LCNT_DISABLED   = 4'd13
+    LCNT_DISABLED   = 4'd13,
+    LCNT_PAIR       = 4'd14,
+    LCNT_REFERENCE  = 4'd15
   } ksc_link_counter_e;
 
-  localparam int unsigned KSC_LINK_COUNTERS = 14;
+  localparam int unsigned KSC_LINK_COUNTERS = 16;
 
   // Per-port counters, in register order
   typedef enum logic [2:0] {
