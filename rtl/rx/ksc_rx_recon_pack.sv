@@ -36,8 +36,7 @@ module ksc_rx_recon_pack
   localparam int unsigned Merged = Records + DECODE_WIDTH;
   localparam int unsigned FillW = $clog2(Merged + 1);
   localparam int unsigned RowShift = KSC_RECON_RECIP_W;
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueDepth = 1;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned ContextCountW = $clog2(CONTEXTS + 1);
 
@@ -322,51 +321,39 @@ module ksc_rx_recon_pack
   assign release_cells_o = release_cells_q;
 
   // ---------------------------------------------------------------------------
-  // Cell queue: two writes and one read per cycle
+  // Cell register: two writes and one read per cycle
   // ---------------------------------------------------------------------------
 
-  // The first cell of a cycle goes straight out when nothing waits, so the
-  // queue costs a cycle only behind a backlog
-  ksc_recon_out_t [QueueDepth-1:0] queue_q;
-  logic [QueuePtrW-1:0] queue_write_q;
-  logic [QueuePtrW-1:0] queue_read_q;
+  // The first cell of a cycle goes straight out when nothing waits. A close
+  // with two cells always follows a cycle with no write, in which a waiting
+  // cell leaves, so one register holds every cell that can't go out at once.
+  ksc_recon_out_t queue_q;
   logic [QueueCountW-1:0] queue_count_q;
   logic queue_pop;
   logic bypass;
   logic [1:0] stored;
-  ksc_recon_out_t store_first;
-  ksc_recon_out_t store_second;
+  ksc_recon_out_t store_cell;
 
   assign queue_pop = (queue_count_q != '0);
   assign bypass = !queue_pop && (writes != '0);
   assign stored = bypass ? writes - 2'd1 : writes;
-  assign store_first = bypass ? second_out : first_out;
-  assign store_second = second_out;
+  assign store_cell = bypass ? second_out : first_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_q <= '0;
-      queue_write_q <= '0;
-      queue_read_q <= '0;
       queue_count_q <= '0;
     end else begin
       if (stored != '0) begin
-        queue_q[queue_write_q] <= store_first;
+        queue_q <= store_cell;
       end
-      if (stored == 2'd2) begin
-        queue_q[QueuePtrW'(queue_write_q+1'b1)] <= store_second;
-      end
-      queue_write_q <= queue_write_q + QueuePtrW'(stored);
-      if (queue_pop) begin
-        queue_read_q <= queue_read_q + 1'b1;
-      end
-      queue_count_q <= queue_count_q + QueueCountW'(stored) - QueueCountW'(queue_pop);
+      queue_count_q <= QueueCountW'(stored != '0);
     end
   end
 
   assign enq_valid_o = queue_pop || bypass;
-  assign enq_port_o = queue_pop ? queue_q[queue_read_q].port : first_out.port;
-  assign enq_cell_o = queue_pop ? queue_q[queue_read_q].queued : first_out.queued;
+  assign enq_port_o = queue_pop ? queue_q.port : first_out.port;
+  assign enq_cell_o = queue_pop ? queue_q.queued : first_out.queued;
 
   assign idle_o = (contexts == '0) && (queue_count_q == '0);
 
@@ -383,11 +370,8 @@ module ksc_rx_recon_pack
   `KSC_ASSERT(StatusNotOpen, (stage3_valid_q != '0) |-> !context_head.status_only)
   `KSC_ASSERT(WithinReservation, closing |-> (used <= context_head.cells))
   `KSC_ASSERT(QueueFits, 32'(queue_count_q) + 32'(stored) <= QueueDepth + 32'(queue_pop))
-  // A close with two cells always follows a cycle with no write, in which the
-  // queue drains, so at most one cell ever waits
-  `KSC_ASSERT(QueueHoldsOneCell, queue_count_q <= QueueCountW'(1))
+  `KSC_ASSERT(QueueHoldsOneCell, (writes == 2'd2) |-> (queue_count_q == '0))
   `KSC_ASSERT(ValidIsPrefix, ((index_valid_i + 1'b1) & index_valid_i) == '0)
   `KSC_COVER(TwoCellClose, writes == 2'd2)
-  `KSC_COVER(QueueFull, queue_count_q == QueueCountW'(QueueDepth))
 
 endmodule

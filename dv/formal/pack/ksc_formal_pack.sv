@@ -161,9 +161,10 @@ module ksc_formal_pack
                    (u_pack.used <= u_pack.context_head.cells));
   QueueFits :
   assert property (@(posedge clk_i) !rst_ni ||
-                   (32'(u_pack.queue_count_q) + 32'(u_pack.stored) <= 32'd4 + 32'(u_pack.queue_pop)));
+                   (32'(u_pack.queue_count_q) + 32'(u_pack.stored) <= 32'd1 + 32'(u_pack.queue_pop)));
   QueueHoldsOneCell :
-  assert property (@(posedge clk_i) !rst_ni || (u_pack.queue_count_q <= 3'd1));
+  assert property (@(posedge clk_i) !rst_ni || (u_pack.writes != 2'd2) ||
+                   (u_pack.queue_count_q == '0));
 
   if (INDUCTION) begin : gen_induction
 
