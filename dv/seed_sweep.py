@@ -181,10 +181,13 @@ def main():
         running = {}
         while True:
             while ready or waiting:
-                weight = 1 if ready else build_jobs
+                # A later seed waits for the builds still to come, so that every test runs its
+                # first seed before any test runs its second
+                take_seed = bool(ready) and (not waiting or ready[0][1].seed - ready[0][0].seed == steps[0])
+                weight = 1 if take_seed else build_jobs
                 if running and sum(slot for slot, _ in running.values()) + weight > jobs:
                     break
-                if ready:
+                if take_seed:
                     test, variant, build_folder = ready.pop(0)
                     job = pool.submit(runner.timed, runner.run_test, variant, root,
                                       sweep_root / test.name, build_folder, templates)
