@@ -15,7 +15,7 @@ COVERAGE_LEAVE_OUT = rx_top_reset_8x8 regs_header_8x8
 # run (dv/coverage/README.rst); make test still runs every one of them
 COVERAGE_LEAVE_OUT += \
   cell_store_random_init cell_store_release cell_store_voq coder_long coder_random coder_random_2 \
-  coder_random_init control_8x8 control_8x8_random_init counters_160 formal_recon_d3 \
+  coder_random_init control_8x8 control_8x8_random_init counters_8x8 formal_recon_d3 \
   formal_recon_d5 formal_release formal_release_dense formal_release_seed2 formal_release_short \
   formal_switch formal_switch_seed2 formal_window_once recon_decode_4 recon_decode_4_random_init \
   recon_decode_4_rate recon_decode_4_rice2_dense recon_decode_4_rice2_pace recon_decode_4_stall \

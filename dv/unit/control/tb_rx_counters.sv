@@ -6,7 +6,13 @@ module tb_rx_counters;
 
   import tb_ksc_common_pkg::*;
 
-  parameter int unsigned NUM_COUNTERS = 7;
+  import ksc_pkg::*;
+
+  // With NUM_LINKS set, the block has the receive build's count at that size
+  parameter int unsigned NUM_LINKS = 0;
+  parameter int unsigned NUM_PORTS = 0;
+  parameter int unsigned NUM_COUNTERS = (NUM_LINKS > 0) ?
+      NUM_LINKS * KSC_LINK_COUNTERS + NUM_PORTS * KSC_PORT_COUNTERS : 7;
   parameter int unsigned CYCLES = 40000;
 
   localparam int unsigned IndexW = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1;
@@ -74,6 +80,7 @@ module tb_rx_counters;
     read_expect = 0;
     for (int k = 0; k < NUM_COUNTERS; k++) model[k] = 0;
 
+    $display("tb: %0d counters", NUM_COUNTERS);
     u_clock.release_reset(3);
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
