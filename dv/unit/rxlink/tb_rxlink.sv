@@ -195,11 +195,12 @@ module tb_rxlink;
     if (seg.fate == SendLengthAlias) begin
       // The CRC-7 polynomial on the last header byte keeps the check passing and
       // flips the lowest length bit. One byte short, the receiver frames the
-      // next header one byte early and counts a header-check failure there. One
+      // next header one byte early and counts a header-check failure there,
+      // unless the last CRC-32 byte left over is 0xFF, which reads as idle. One
       // byte long, the segment ends on the first byte of the next header, which
       // the search takes with no header-check failure.
       bytes[4] = bytes[4] ^ 8'h89;
-      if (seg.payload.size() % 2 == 1) header_hits++;
+      if (seg.payload.size() % 2 == 1 && bytes[bytes.size()-1] != 8'hFF) header_hits++;
     end
     if (seg.fate == SendLengthLong) begin
       // A header hit in several bits that still passes its check, with a
