@@ -53,6 +53,8 @@ class Test:
                 self.rounds = int(arg.split("=", 1)[1])
             elif arg.startswith("random_init="):
                 self.random_init = arg.split("=", 1)[1]
+            elif arg.startswith("+seed="):
+                raise ValueError("+seed= is given by the seed field")
             elif arg.startswith(COMPILE_PREFIXES):
                 self.compile_args.append(arg)
             elif arg.startswith("+"):
@@ -156,7 +158,7 @@ def test_fields(test, folder, build_folder, templates):
         "dir": str(folder),
         "build_dir": str(build_folder),
         "compile_args": " ".join(shlex.quote(arg) for arg in test.compile_args),
-        "run_args": " ".join(shlex.quote(arg) for arg in test.run_args),
+        "run_args": " ".join(shlex.quote(arg) for arg in [f"+seed={test.seed}", *test.run_args]),
         "module": test.random_init or "",
     }
     # When the random start state is a run option alone, every test of a testbench is compiled

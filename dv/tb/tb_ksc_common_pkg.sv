@@ -1,5 +1,5 @@
 // Shared testbench references: the link codes by long division, a reader of link segments, the
-// APB requester's phases and the error count of a unit testbench
+// APB requester's phases, the seeds of random processes and the error count of a unit testbench
 package tb_ksc_common_pkg;
 
   typedef byte unsigned tb_byte_queue_t[$];
@@ -161,6 +161,19 @@ package tb_ksc_common_pkg;
 
   // Wait limit of an access phase that waits for PREADY as long as it takes
   localparam int unsigned TB_APB_NO_LIMIT = 32'hFFFF_FFFF;
+
+  // Test seed, which the runner passes as +seed=
+  function automatic int unsigned tb_seed();
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) $fatal(1, "tb: no +seed= given");
+    return seed;
+  endfunction
+
+  // Every process that draws calls this first with its own fixed number, so that its draws
+  // depend on the test seed and that number alone and not on the order the processes start in
+  function automatic void tb_seed_process(input int unsigned number);
+    process::self().srandom(int'(tb_seed() + 32'h0001_0000 * number));
+  endfunction
 
   // Checks of a unit testbench, the failed ones and its closing lines
   int tb_checks = 0;

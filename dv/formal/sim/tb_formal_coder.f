@@ -14,5 +14,6 @@ dv/formal/common/ksc_formal_coder_round.sv
 dv/formal/common/ksc_formal_expect.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_coder.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/formal/sim/tb_formal_pkg.sv
 dv/formal/sim/tb_formal_coder.sv

@@ -44,21 +44,25 @@ module tb_formal_coder;
   int unsigned taken;
   logic seen_q;
 
-  always @(posedge clk) begin
-    seg_ready <= ($urandom_range(3) != 0);
-    if (!rst_n) begin
-      seen_q <= 1'b0;
-    end else if (u_harness.seg_valid && !seen_q) begin
-      seen_q   <= 1'b1;
-      earliest <= (u_harness.cycles_q < earliest) ? u_harness.cycles_q : earliest;
-      latest   <= (u_harness.cycles_q > latest) ? u_harness.cycles_q : latest;
-    end
-    if (rst_n && u_harness.seg_valid && seg_ready) begin
-      taken <= taken + 1;
+  initial begin
+    tb_ksc_common_pkg::tb_seed_process(1);
+    forever @(posedge clk) begin
+      seg_ready <= ($urandom_range(3) != 0);
+      if (!rst_n) begin
+        seen_q <= 1'b0;
+      end else if (u_harness.seg_valid && !seen_q) begin
+        seen_q   <= 1'b1;
+        earliest <= (u_harness.cycles_q < earliest) ? u_harness.cycles_q : earliest;
+        latest   <= (u_harness.cycles_q > latest) ? u_harness.cycles_q : latest;
+      end
+      if (rst_n && u_harness.seg_valid && seg_ready) begin
+        taken <= taken + 1;
+      end
     end
   end
 
   initial begin
+    tb_ksc_common_pkg::tb_seed_process(0);
     earliest = '1;
     latest = 0;
     taken = 0;

@@ -62,6 +62,7 @@ module tb_formal_recon;
   end
 
   initial begin
+    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
     int unsigned done;
     worst  = 0;

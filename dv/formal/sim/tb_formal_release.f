@@ -14,4 +14,5 @@ dv/formal/common/ksc_formal_choice.sv
 dv/formal/common/ksc_formal_rounds.sv
 dv/formal/release/ksc_formal_timebase.sv
 dv/formal/release/ksc_formal_release.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/formal/sim/tb_formal_release.sv

@@ -94,6 +94,7 @@ module tb_formal_release;
   end
 
   initial begin
+    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
     int unsigned gap;
     errors = 0;

@@ -12,4 +12,5 @@ dv/formal/common/ksc_formal_tracker.sv
 dv/formal/xbar/ksc_formal_xbar.sv
 dv/formal/xbar/ksc_formal_voq.sv
 dv/formal/xbar/ksc_formal_switch.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/formal/sim/tb_formal_switch.sv

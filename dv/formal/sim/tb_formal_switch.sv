@@ -166,6 +166,7 @@ module tb_formal_switch;
   end
 
   initial begin
+    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
     errors = 0;
     phase = 0;

@@ -137,6 +137,7 @@ module tb_formal_window;
   end
 
   initial begin
+    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
     errors = 0;
     rst_n = 1'b0;

@@ -131,10 +131,8 @@ module tb_cell_store;
   logic last_deq_valid;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = tb_ksc_common_pkg::tb_seed();
+    tb_ksc_common_pkg::tb_seed_process(0);
 
     errors = 0;
     enqueues = 0;

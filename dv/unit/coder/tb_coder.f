@@ -8,4 +8,5 @@ rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_emit.sv
 rtl/tx/ksc_tx_coder_pack.sv
 rtl/tx/ksc_tx_coder.sv
+dv/tb/tb_ksc_common_pkg.sv
 dv/unit/coder/tb_ksc_tx_coder.sv

@@ -213,54 +213,60 @@ module tb_ksc_tx_coder;
   endtask
 
   // Input: valid never drops while it waits for ready
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_valid <= 1'b0;
-      evt <= '0;
-    end else begin
-      if (evt_valid && evt_ready) begin
-        void'(drive_q.pop_front());
-        if (phase_first_accept < 0) phase_first_accept = cycle;
-        phase_last_accept = cycle;
-        if (evt.first) begin
-          // The previous round took the input from its first word until now
-          if (rate_round != null && rate_round.defects > 8 * rate_round.words &&
-              input_gap_percent == 0 && output_ready_percent == 100) begin
-            real rate;
-            rate = real'(rate_round.defects) / real'(cycle - round_first_accept);
-            if (rate < worst_rate) begin
-              worst_rate = rate;
-              worst_rate_defects = rate_round.defects;
-              worst_rate_cycles = cycle - round_first_accept;
-            end
-          end
-          rate_round = accept_q[0];
-          round_first_accept = cycle;
-        end
-        if (evt.has_events) phase_words++;
-        if (evt.last) begin
-          expected_segment head;
-          head = accept_q.pop_front();
-          head.last_accept = cycle;
-          phase_rounds++;
-        end
-      end
-      if (evt_valid && !evt_ready) begin
-        evt_valid <= 1'b1;
-      end else if (drive_q.size() > 0 && $urandom_range(99) >= input_gap_percent) begin
-        evt_valid <= 1'b1;
-        evt <= drive_q[0];
-      end else begin
+  initial begin
+    tb_ksc_common_pkg::tb_seed_process(1);
+    forever @(posedge clk) begin
+      if (!rst_n) begin
         evt_valid <= 1'b0;
+        evt <= '0;
+      end else begin
+        if (evt_valid && evt_ready) begin
+          void'(drive_q.pop_front());
+          if (phase_first_accept < 0) phase_first_accept = cycle;
+          phase_last_accept = cycle;
+          if (evt.first) begin
+            // The previous round took the input from its first word until now
+            if (rate_round != null && rate_round.defects > 8 * rate_round.words &&
+                input_gap_percent == 0 && output_ready_percent == 100) begin
+              real rate;
+              rate = real'(rate_round.defects) / real'(cycle - round_first_accept);
+              if (rate < worst_rate) begin
+                worst_rate = rate;
+                worst_rate_defects = rate_round.defects;
+                worst_rate_cycles = cycle - round_first_accept;
+              end
+            end
+            rate_round = accept_q[0];
+            round_first_accept = cycle;
+          end
+          if (evt.has_events) phase_words++;
+          if (evt.last) begin
+            expected_segment head;
+            head = accept_q.pop_front();
+            head.last_accept = cycle;
+            phase_rounds++;
+          end
+        end
+        if (evt_valid && !evt_ready) begin
+          evt_valid <= 1'b1;
+        end else if (drive_q.size() > 0 && $urandom_range(99) >= input_gap_percent) begin
+          evt_valid <= 1'b1;
+          evt <= drive_q[0];
+        end else begin
+          evt_valid <= 1'b0;
+        end
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seg_ready <= 1'b0;
-    end else begin
-      seg_ready <= ($urandom_range(99) < output_ready_percent);
+  initial begin
+    tb_ksc_common_pkg::tb_seed_process(2);
+    forever @(posedge clk) begin
+      if (!rst_n) begin
+        seg_ready <= 1'b0;
+      end else begin
+        seg_ready <= ($urandom_range(99) < output_ready_percent);
+      end
     end
   end
 
@@ -671,7 +677,6 @@ module tb_ksc_tx_coder;
   // ---------------------------------------------------------------------------
 
   initial begin
-    int seed;
     int rounds;
     int codes[4];
     int densities[4];
@@ -679,7 +684,7 @@ module tb_ksc_tx_coder;
 
     store_used_max = 0;
     rounds_queued_max = 0;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    tb_ksc_common_pkg::tb_seed_process(0);
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 150;
     codes = '{1, 2, 4, 12};
     densities = '{0, 10000, 40000, 300000};

@@ -109,6 +109,7 @@ module tb_ksc_crc;
     );
 
     initial begin
+      tb_seed_process(1 + lane);
       start = 1'b0;
       valid = '0;
       data  = '0;
@@ -143,6 +144,7 @@ module tb_ksc_crc;
   end
 
   initial begin
+    tb_seed_process(0);
     errors = 0;
     lanes_done = 0;
     // A falling edge, so that a random start state is reset at once

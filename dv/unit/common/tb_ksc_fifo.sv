@@ -86,6 +86,7 @@ module tb_ksc_fifo;
     end
 
     initial begin
+      tb_ksc_common_pkg::tb_seed_process(1 + size);
       begin : traffic
         bit will_push;
         bit will_pop;
@@ -160,6 +161,7 @@ module tb_ksc_fifo;
 
   // Raw resets at random points in mid-traffic, each released on a falling edge
   initial begin
+    tb_ksc_common_pkg::tb_seed_process(0);
     errors = 0;
     sizes_done = 0;
     traffic_started = 1'b0;

@@ -67,6 +67,7 @@ module tb_ksc_ram;
 `endif
 
     initial begin
+      tb_ksc_common_pkg::tb_seed_process(1 + shape);
       we = 1'b0;
       re = 1'b0;
       waddr = '0;

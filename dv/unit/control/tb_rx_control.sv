@@ -241,19 +241,22 @@ module tb_rx_control;
     end
   end
 
-  always @(negedge clk) begin
-    if (counters_random) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        for (int i = 0; i < KSC_LINK_COUNTERS; i++)
-        link_count[l][i] = ($urandom % 100) < counter_density;
+  initial begin
+    tb_seed_process(1);
+    forever @(negedge clk) begin
+      if (counters_random) begin
+        for (int l = 0; l < NUM_LINKS; l++) begin
+          for (int i = 0; i < KSC_LINK_COUNTERS; i++)
+          link_count[l][i] = ($urandom % 100) < counter_density;
+        end
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          for (int i = 0; i < KSC_PORT_COUNTERS; i++)
+          port_count[o][i] = ($urandom % 100) < counter_density;
+        end
+      end else begin
+        link_count = '0;
+        port_count = '0;
       end
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        for (int i = 0; i < KSC_PORT_COUNTERS; i++)
-        port_count[o][i] = ($urandom % 100) < counter_density;
-      end
-    end else begin
-      link_count = '0;
-      port_count = '0;
     end
   end
 
@@ -330,9 +333,12 @@ module tb_rx_control;
   bit fwd_ready_random;
   bit fwd_hold;
 
-  always @(negedge clk) begin
-    for (int l = 0; l < NUM_LINKS; l++) begin
-      fwd_ready[l] = fwd_hold ? 1'b0 : fwd_ready_random ? 1'($urandom) : 1'b1;
+  initial begin
+    tb_seed_process(2);
+    forever @(negedge clk) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        fwd_ready[l] = fwd_hold ? 1'b0 : fwd_ready_random ? 1'($urandom) : 1'b1;
+      end
     end
   end
 
@@ -822,6 +828,7 @@ module tb_rx_control;
   endtask
 
   initial begin
+    tb_seed_process(0);
     round_strobe = 0;
     ack_valid = '0;
     ack_tag = '0;

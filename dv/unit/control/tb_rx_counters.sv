@@ -59,6 +59,7 @@ module tb_rx_counters;
   endfunction
 
   initial begin
+    tb_seed_process(0);
     bit read_open;
     int unsigned read_counter;
     longint unsigned read_expect;

@@ -531,16 +531,14 @@ module tb_ksc_rx_recon;
   // ---------------------------------------------------------------------------
 
   initial begin
-    int seed;
     int segments;
     int round_base;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("segments=%d", segments)) segments = 3000;
     if (!$value$plusargs("refuse=%d", refuse_percent)) refuse_percent = 5;
     if (!$value$plusargs("aged=%d", aged_percent)) aged_percent = 0;
     if (!$value$plusargs("round_base=%d", round_base)) round_base = 0;
     two_cell = $test$plusargs("two_cell");
-    void'($urandom(seed));
+    tb_seed_process(0);
 
     cycle_count = 0;
     segment_number = 0;

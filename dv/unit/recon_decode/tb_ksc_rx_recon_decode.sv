@@ -227,7 +227,6 @@ module tb_ksc_rx_recon_decode;
   int fixed_coding;
   int fixed_density;
   string fixed_payload;
-  int seed;
 
   const int Densities[8] = '{0, 10, 40, 100, 200, 350, 500, 800};
 
@@ -580,7 +579,6 @@ module tb_ksc_rx_recon_decode;
     errors = 0;
     drive_taken = 1'b0;
     in_segment = 1'b0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("segments=%d", segment_count)) segment_count = 2000;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("short=%d", short_percent)) short_percent = 0;
@@ -592,7 +590,7 @@ module tb_ksc_rx_recon_decode;
     if (!$value$plusargs("payload=%s", fixed_payload)) fixed_payload = "";
     pace_check = $test$plusargs("pace");
     rate_check = $test$plusargs("rate");
-    void'($urandom(seed));
+    tb_ksc_common_pkg::tb_seed_process(0);
 
     rst_n = 1'b0;
     start = 1'b0;

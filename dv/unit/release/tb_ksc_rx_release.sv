@@ -924,9 +924,12 @@ module tb_ksc_rx_release;
     endcase
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && strobe) begin
-      generate_round(round_count, now);
+  initial begin
+    tb_seed_process(1);
+    forever @(posedge clk) begin
+      if (rst_n && strobe) begin
+        generate_round(round_count, now);
+      end
     end
   end
 
@@ -969,17 +972,13 @@ module tb_ksc_rx_release;
   // ---------------------------------------------------------------------------
 
   initial begin
-    int seed;
     longint first;
     longint end_at;
 
     if (!$value$plusargs("scenario=%s", scenario)) begin
       scenario = "basic";
     end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    tb_seed_process(0);
 
     period = 400;
     latency = 200;

@@ -1582,9 +1582,12 @@ module tb_rxlink;
 
   assign reader_held = sent_bytes >= reader_hold_from && sent_bytes < reader_hold_to;
 
-  always @(posedge clk) begin
-    seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
-    random_nak_ready <= ($urandom_range(0, 99) < 90);
+  initial begin
+    tb_seed_process(1);
+    forever @(posedge clk) begin
+      seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
+      random_nak_ready <= ($urandom_range(0, 99) < 90);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1791,6 +1794,7 @@ module tb_rxlink;
   // ---------------------------------------------------------------------------
 
   initial begin
+    tb_seed_process(0);
     int value;
     if ($value$plusargs("lanes=%d", value)) lanes = value;
     if ($value$plusargs("segments=%d", value)) segments = value;

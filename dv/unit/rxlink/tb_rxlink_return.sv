@@ -88,30 +88,33 @@ module tb_rxlink_return;
   logic [47:0] sent_write[$];
   int unsigned lane_phase;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nak_valid <= 1'b0;
-      nak_seq   <= '0;
-      fwd_valid <= 1'b0;
-      fwd_tag   <= '0;
-      fwd_addr  <= '0;
-      fwd_data  <= '0;
-    end else begin
-      if (nak_valid && nak_ready) sent_nak.push_back(nak_seq);
-      if (fwd_valid && fwd_ready) sent_write.push_back({fwd_tag, fwd_addr, fwd_data});
-      if (!nak_valid || nak_ready) begin
-        nak_valid <= ($urandom_range(0, 99) < 4);
-        nak_seq   <= 7'($urandom);
-      end
-      if (!fwd_valid || fwd_ready) begin
-        fwd_valid <= ($urandom_range(0, 99) < 2);
-        fwd_tag   <= 8'($urandom);
-        fwd_addr  <= 8'($urandom);
-        fwd_data  <= $urandom;
-      end
-      if (fwd_valid && fwd_ready && nak_valid) begin
-        $error("WRITE taken while a NAK waits");
-        error_count++;
+  initial begin
+    tb_seed_process(1);
+    forever @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nak_valid <= 1'b0;
+        nak_seq   <= '0;
+        fwd_valid <= 1'b0;
+        fwd_tag   <= '0;
+        fwd_addr  <= '0;
+        fwd_data  <= '0;
+      end else begin
+        if (nak_valid && nak_ready) sent_nak.push_back(nak_seq);
+        if (fwd_valid && fwd_ready) sent_write.push_back({fwd_tag, fwd_addr, fwd_data});
+        if (!nak_valid || nak_ready) begin
+          nak_valid <= ($urandom_range(0, 99) < 4);
+          nak_seq   <= 7'($urandom);
+        end
+        if (!fwd_valid || fwd_ready) begin
+          fwd_valid <= ($urandom_range(0, 99) < 2);
+          fwd_tag   <= 8'($urandom);
+          fwd_addr  <= 8'($urandom);
+          fwd_data  <= $urandom;
+        end
+        if (fwd_valid && fwd_ready && nak_valid) begin
+          $error("WRITE taken while a NAK waits");
+          error_count++;
+        end
       end
     end
   end

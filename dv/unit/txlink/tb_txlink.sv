@@ -225,6 +225,7 @@ module tb_txlink;
   endfunction
 
   initial begin
+    tb_seed_process(1);
     seg_valid = 1'b0;
     seg = '0;
     build_count = 0;
@@ -842,6 +843,7 @@ module tb_txlink;
   endtask
 
   initial begin
+    tb_seed_process(0);
     expected_ignored = 0;
     inject_valid = 1'b0;
     inject_seq = '0;

@@ -380,6 +380,7 @@ module tb_txlink_top;
   end
 
   initial begin
+    tb_seed_process(0);
     round_strobe = 1'b0;
     s_valid = 1'b0;
     s_data = '0;

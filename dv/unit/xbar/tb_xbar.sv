@@ -368,10 +368,8 @@ module tb_xbar;
     logic [N-1:0][N-1:0] match_model;
     logic [N-1:0] expect_ok;
 
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = tb_ksc_common_pkg::tb_seed();
+    tb_ksc_common_pkg::tb_seed_process(0);
 
     errors = 0;
     cells_in = 0;
