@@ -62,9 +62,9 @@ module tb_formal_recon;
   end
 
   initial begin
-    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
     int unsigned done;
+    tb_ksc_common_pkg::tb_seed_process(0);
     worst  = 0;
     errors = 0;
     done   = 0;

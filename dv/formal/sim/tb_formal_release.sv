@@ -94,9 +94,9 @@ module tb_formal_release;
   end
 
   initial begin
-    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
     int unsigned gap;
+    tb_ksc_common_pkg::tb_seed_process(0);
     errors = 0;
     rst_n = 1'b0;
     init = 1'b1;

@@ -166,8 +166,8 @@ module tb_formal_switch;
   end
 
   initial begin
-    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
+    tb_ksc_common_pkg::tb_seed_process(0);
     errors = 0;
     phase = 0;
     rst_n = 1'b0;

@@ -137,8 +137,8 @@ module tb_formal_window;
   end
 
   initial begin
-    tb_ksc_common_pkg::tb_seed_process(0);
     int unsigned errors;
+    tb_ksc_common_pkg::tb_seed_process(0);
     errors = 0;
     rst_n = 1'b0;
     init = 1'b1;

@@ -59,12 +59,12 @@ module tb_rx_counters;
   endfunction
 
   initial begin
-    tb_seed_process(0);
     bit read_open;
     int unsigned read_counter;
     longint unsigned read_expect;
     int unsigned density;
     int unsigned target;
+    tb_seed_process(0);
 
     reads = 0;
     flight_reads = 0;

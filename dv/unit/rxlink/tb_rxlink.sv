@@ -1794,8 +1794,8 @@ module tb_rxlink;
   // ---------------------------------------------------------------------------
 
   initial begin
-    tb_seed_process(0);
     int value;
+    tb_seed_process(0);
     if ($value$plusargs("lanes=%d", value)) lanes = value;
     if ($value$plusargs("segments=%d", value)) segments = value;
     if ($value$plusargs("skew=%d", value)) skew = value;
