@@ -1,5 +1,5 @@
+-f rtl/tx.f
 -f rtl/rx.f
-rtl/tx/ksc_tx_regs.sv
 dv/unit/control/regs_header_dpi.c
 dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_clock.sv

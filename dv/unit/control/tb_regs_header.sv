@@ -1,6 +1,5 @@
-// The software register header against the RTL: its names and values against
-// the packages, and its reset values and fields against the receive build over
-// APB and a transmit register file through its write port
+// The software register header against the RTL: its names against the packages, and its
+// addresses, fields, reset values, error answers and interrupts against both builds back to back
 `timescale 1ns / 1ps
 
 module tb_regs_header;
@@ -295,10 +294,50 @@ module tb_regs_header;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Receive build over APB
+  // Both builds back to back
   // ---------------------------------------------------------------------------
 
   `include "tb_rx_top_build.svh"
+
+  // The transmitter sits on the last link, so that the link's lane bits lie away from bit 0.
+  // Link 0 has none, so a write forwarded there is never acknowledged.
+  localparam int unsigned TxLink = NUM_LINKS - 1;
+  localparam int unsigned WaitLimit = 20000;
+
+  logic tx_run;
+  logic tx_rst_n;
+  logic tx_strobe;
+  logic ingest_valid;
+  logic ingest_ready;
+  logic [KSC_WORD_W-1:0] ingest_data;
+  logic ingest_last;
+  ksc_ingest_user_t ingest_user;
+  logic [KSC_NUM_LANES-1:0][7:0] tx_lanes;
+  logic [KSC_NUM_LANES-1:0] lane_valid;
+  logic return_valid;
+
+  assign tx_rst_n = rst_n && tx_run;
+
+  ksc_tx_top u_tx (
+      .clk_i          (clk),
+      .rst_ni         (tx_rst_n),
+      .round_strobe_i (tx_strobe),
+      .s_axis_tvalid_i(ingest_valid),
+      .s_axis_tready_o(ingest_ready),
+      .s_axis_tdata_i (ingest_data),
+      .s_axis_tlast_i (ingest_last),
+      .s_axis_tuser_i (ingest_user),
+      .phy_tx_data_o  (tx_lanes),
+      .ret_rx_data_i  (ret_tx_data[TxLink]),
+      .ret_rx_valid_i (return_valid)
+  );
+
+  always_comb begin
+    phy_rx_data = '1;
+    phy_rx_valid = '0;
+    phy_rx_data[TxLink] = tx_lanes;
+    phy_rx_valid[TxLink] = lane_valid;
+  end
 
   longint cycle;
 
@@ -306,11 +345,53 @@ module tb_regs_header;
     cycle <= cycle + 1;
   end
 
+  // Last acknowledgement that the transmitter sent
+  logic [KSC_TAG_W-1:0] tx_ack_tag;
+  logic [7:0] tx_ack_status;
+
+  always @(posedge clk) begin
+    if (u_tx.ack_valid && u_tx.ack_ready) begin
+      tx_ack_tag <= u_tx.ack_tag;
+      tx_ack_status <= u_tx.ack_status;
+    end
+  end
+
+  // Round strobes at the reset period while rounds_on is set
+  bit rounds_on;
+  int unsigned strobe_gap;
+
+  always @(negedge clk) begin
+    if (rounds_on) begin
+      round_strobe = (strobe_gap == 0);
+      tx_strobe = (strobe_gap == 0);
+      strobe_gap = (strobe_gap == 0) ? int'(h("KSC_RX_PERIOD_RESET")) - 1 : strobe_gap - 1;
+    end
+  end
+
+  task automatic stop_rounds();
+    rounds_on = 1'b0;
+    @(negedge clk);
+    round_strobe = 1'b0;
+    tx_strobe = 1'b0;
+  endtask
+
+  task automatic run_rounds(input int unsigned count);
+    strobe_gap = 0;
+    rounds_on = 1'b1;
+    repeat (count * h("KSC_RX_PERIOD_RESET")) @(negedge clk);
+    stop_rounds();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+
   task automatic apb_transfer(input bit write, input int unsigned address, input logic [31:0] data,
-                              output logic [31:0] rdata, output logic error);
+                              input logic [3:0] strobes, output logic [31:0] rdata,
+                              output logic error);
     tb_apb_response_t answer;
     int unsigned waits;
-    apb.setup(write, KSC_APB_ADDR_W'(address), data, 4'hF);
+    apb.setup(write, KSC_APB_ADDR_W'(address), data, strobes);
     apb.access(TB_APB_NO_LIMIT, answer, waits);
     rdata = answer.rdata;
     error = answer.slverr;
@@ -320,14 +401,23 @@ module tb_regs_header;
   task automatic apb_write(input int unsigned address, input logic [31:0] data);
     logic [31:0] rdata;
     logic error;
-    apb_transfer(1'b1, address, data, rdata, error);
+    apb_transfer(1'b1, address, data, 4'hF, rdata, error);
     tb_check(error === 1'b0, $sformatf("write of 0x%08h to 0x%03h refused", data, address));
   endtask
 
   task automatic apb_read(input int unsigned address, output logic [31:0] rdata);
     logic error;
-    apb_transfer(1'b0, address, '0, rdata, error);
+    apb_transfer(1'b0, address, '0, 4'hF, rdata, error);
     tb_check(error === 1'b0, $sformatf("read of 0x%03h refused", address));
+  endtask
+
+  // A write that the header's rules refuse: answered with PSLVERR
+  task automatic expect_write_error(input int unsigned address, input logic [31:0] data,
+                                    input logic [3:0] strobes, input string what);
+    logic [31:0] rdata;
+    logic error;
+    apb_transfer(1'b1, address, data, strobes, rdata, error);
+    tb_check(error === 1'b1, $sformatf("%s (0x%03h) taken without PSLVERR", what, address));
   endtask
 
   task automatic expect_read(input int unsigned address, input longint value, input string what);
@@ -336,6 +426,18 @@ module tb_regs_header;
     tb_check(rdata === 32'(value), $sformatf(
              "%s (0x%03h) reads 0x%08h, the header gives 0x%08h", what, address, rdata, 32'(value)
              ));
+  endtask
+
+  // Reads until the masked value matches, for at most limit cycles
+  task automatic wait_read(input int unsigned address, input longint mask, input longint value,
+                           input int unsigned limit, input string what, output logic [31:0] rdata);
+    longint deadline;
+    deadline = cycle + limit;
+    do begin
+      apb_read(address, rdata);
+    end while ((rdata & 32'(mask)) !== 32'(value) && cycle < deadline);
+    tb_check((rdata & 32'(mask)) === 32'(value), $sformatf(
+             "%s: 0x%03h still reads 0x%08h after %0d cycles", what, address, rdata, limit));
   endtask
 
   function automatic longint h(input string name);
@@ -349,6 +451,23 @@ module tb_regs_header;
   function automatic longint put(input string field, input longint value);
     return (value << h({field, "_SHIFT"})) & h({field, "_MASK"});
   endfunction
+
+  function automatic longint bit_of(input string field);
+    return 64'd1 << h({field, "_SHIFT"});
+  endfunction
+
+  // Lane bits of a link in LANE_ALLOW and LANE_STATUS
+  function automatic longint lanes_of(input int unsigned link, input longint lanes);
+    return lanes << ksc_header_address(KindLaneShift, link, 0);
+  endfunction
+
+  function automatic longint both_lanes();
+    return (64'd1 << h("KSC_RX_LANE_WIDTH")) - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset values and fields
+  // ---------------------------------------------------------------------------
 
   string  lane_allow_reset;
   longint release_cycle;
@@ -477,10 +596,11 @@ module tb_regs_header;
     apb_write(ksc_header_address(KindMap, 1, 6), 0);
     apb_write(ksc_header_address(KindMap, NUM_LINKS - 1, 15), 0);
 
-    // Back to the reset values, with the enable of the interrupts
+    // Back to the reset values
     apb_write(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"));
     apb_write(h("KSC_RX_REG_LATENCY"), h("KSC_RX_LATENCY_RESET"));
     apb_write(h("KSC_RX_REG_VOQ_CAP"), h("KSC_RX_VOQ_CAP_RESET"));
+    apb_write(h("KSC_RX_REG_LANE_CFG"), h("KSC_RX_LANE_CFG_RESET"));
     apb_write(h("KSC_RX_REG_CTRL"), 0);
 
     // ROUND: a set waits for the next strobe
@@ -500,10 +620,7 @@ module tb_regs_header;
     repeat (NUM_LINKS * KSC_MAX_PATCHES + 4) @(negedge clk);
     expect_read(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0050) | h(
                 "KSC_RX_COMMIT_REFUSED_MASK"), "COMMIT after a refusal");
-    expect_read(h("KSC_RX_REG_IRQ_STATUS"), 64'd1 << h("KSC_RX_IRQ_CONFIG_ERROR_SHIFT"),
-                "IRQ_STATUS after a refused commit");
-    tb_check(irq === 1'b1, "irq_o with the configuration error enabled");
-    apb_write(h("KSC_RX_REG_IRQ_STATUS"), 64'd1 << h("KSC_RX_IRQ_CONFIG_ERROR_SHIFT"));
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), h("KSC_RX_IRQ_MASK"));
     apb_write(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"));
     apb_write(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0051));
     repeat (NUM_LINKS * KSC_MAX_PATCHES + 4) @(negedge clk);
@@ -531,65 +648,183 @@ module tb_regs_header;
     value = put("KSC_RX_FWD_STATUS_FAILED", 1) | put("KSC_RX_FWD_STATUS_TAG", 1) |
         put("KSC_RX_FWD_STATUS_ATTEMPTS", 2);
     tb_check(rdata === 32'(value), $sformatf("FWD_STATUS of a failed write reads 0x%08h", rdata));
-    apb_read(h("KSC_RX_REG_IRQ_STATUS"), rdata);
-    tb_check(rdata[h("KSC_RX_IRQ_FWD_FAIL_SHIFT")] === 1'b1, "IRQ_STATUS after a failed write");
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), h("KSC_RX_IRQ_MASK"));
+    apb_write(h("KSC_RX_REG_FWD_CFG"), h("KSC_RX_FWD_CFG_RESET"));
   endtask
 
   // ---------------------------------------------------------------------------
-  // Transmit register file through its write port
+  // Error answers and the address map
   // ---------------------------------------------------------------------------
 
-  logic tx_valid;
-  logic [KSC_TAG_W-1:0] tx_tag;
-  logic [KSC_TX_ADDR_W-1:0] tx_addr;
-  logic [31:0] tx_data;
-  ksc_tx_cfg_t tx_cfg;
-  logic ack_valid;
-  logic [KSC_TAG_W-1:0] ack_tag;
-  logic [KSC_TX_ADDR_W-1:0] ack_addr;
-  logic [7:0] ack_status;
+  // Every address that the header maps at this size
+  bit mapped[int unsigned];
 
-  ksc_tx_regs u_tx_regs (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .wr_valid_i  (tx_valid),
-      .wr_tag_i    (tx_tag),
-      .wr_addr_i   (tx_addr),
-      .wr_data_i   (tx_data),
-      .cfg_o       (tx_cfg),
-      .ack_valid_o (ack_valid),
-      .ack_ready_i (1'b1),
-      .ack_tag_o   (ack_tag),
-      .ack_addr_o  (ack_addr),
-      .ack_status_o(ack_status)
-  );
+  function automatic void list_mapped();
+    foreach (header[name]) begin
+      if (name.len() > 11 && name.substr(0, 10) == "KSC_RX_REG_") mapped[int'(header[name])] = 1'b1;
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
+        mapped[ksc_header_address(KindMap, link, patch)] = 1'b1;
+      end
+      mapped[ksc_header_address(KindFwdData, link, 0)] = 1'b1;
+      mapped[ksc_header_address(KindFwdAddr, link, 0)] = 1'b1;
+      mapped[ksc_header_address(KindFwdStatus, link, 0)] = 1'b1;
+      mapped[ksc_header_address(KindTxStatus, link, 0)] = 1'b1;
+      for (int index = 0; index < h("KSC_RX_LINK_COUNTERS"); index++) begin
+        mapped[ksc_header_address(KindLinkCnt, link, index)] = 1'b1;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int index = 0; index < h("KSC_RX_PORT_COUNTERS"); index++) begin
+        mapped[ksc_header_address(KindPortCnt, port, index)] = 1'b1;
+      end
+    end
+  endfunction
 
-  task automatic tx_write(input longint address, input longint data, input string status);
-    @(negedge clk);
-    tx_valid = 1'b1;
-    tx_tag   = tx_tag + 1'b1;
-    tx_addr  = KSC_TX_ADDR_W'(address);
-    tx_data  = 32'(data);
-    @(negedge clk);
-    tx_valid = 1'b0;
-    while (ack_valid !== 1'b1) @(negedge clk);
-    tb_check(ack_tag == tx_tag && ack_status == 8'(h(status)), $sformatf(
+  // Registers that the interface specification lists as read-only
+  function automatic void list_read_only(ref int unsigned addresses[$]);
+    addresses = '{
+        int'(h("KSC_RX_REG_ID")), int'(h("KSC_RX_REG_LANE_STATUS")), int'(h("KSC_RX_REG_CYCLE"))
+    };
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      addresses.push_back(ksc_header_address(KindFwdStatus, link, 0));
+      addresses.push_back(ksc_header_address(KindTxStatus, link, 0));
+    end
+  endfunction
+
+  task automatic check_errors();
+    logic [31:0] kept[int unsigned];
+    logic [31:0] rdata;
+    logic error;
+    int unsigned read_only[$];
+    int unsigned unmapped;
+
+    list_mapped();
+    list_read_only(read_only);
+
+    // Every word address: mapped ones answer, unmapped ones read 0 with PSLVERR and
+    // ignore a write. At 2 x 2 this includes the links and ports at or above the build's size,
+    // whose addresses must not alias onto the built ones.
+    unmapped = 0;
+    for (int unsigned address = 0; address < (1 << KSC_APB_ADDR_W); address += 4) begin
+      apb_transfer(1'b0, address, '0, 4'hF, rdata, error);
+      if (mapped.exists(address)) begin
+        tb_check(error === 1'b0, $sformatf("read of mapped address 0x%03h refused", address));
+        kept[address] = rdata;
+      end else begin
+        unmapped++;
+        tb_check(error === 1'b1 && rdata === '0, $sformatf(
+                 "read of unmapped address 0x%03h answers 0x%08h, PSLVERR %b", address, rdata, error
+                 ));
+      end
+    end
+    for (int unsigned address = 0; address < (1 << KSC_APB_ADDR_W); address += 4) begin
+      if (!mapped.exists(address)) expect_write_error(address, '1, 4'hF, "write to unmapped address");
+    end
+    foreach (kept[address]) begin
+      if (address == h("KSC_RX_REG_CYCLE")) continue;
+      expect_read(address, kept[address], "mapped register after writes to unmapped addresses");
+    end
+    $display("tb: %0d mapped and %0d unmapped word addresses", mapped.num(), unmapped);
+
+    // Read-only registers
+    foreach (read_only[i]) begin
+      apb_read(read_only[i], rdata);
+      expect_write_error(read_only[i], ~rdata, 4'hF, "write to a read-only register");
+      if (read_only[i] != h("KSC_RX_REG_CYCLE")) begin
+        expect_read(read_only[i], rdata, "read-only register after a write");
+      end
+    end
+
+    // Partial strobes
+    for (int strobes = 0; strobes < 15; strobes++) begin
+      expect_write_error(h("KSC_RX_REG_PERIOD"), 32'h0000_0FFF, 4'(strobes), $sformatf(
+                         "write with strobes %04b", strobes));
+    end
+    expect_read(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"), "PERIOD after partial writes");
+
+    // A busy forwarding queue refuses both of its writable registers
+    apb_write(h("KSC_RX_REG_FWD_CFG"), put("KSC_RX_FWD_CFG_TIMEOUT", 400) | put(
+              "KSC_RX_FWD_CFG_RETRY", 0));
+    apb_write(ksc_header_address(KindFwdData, 0, 0), 32'h0000_0005);
+    apb_write(ksc_header_address(KindFwdAddr, 0, 0), put(
+              "KSC_RX_FWD_ADDR_VALUE", h("KSC_TX_REG_SEND_DEADLINE")));
+    expect_write_error(ksc_header_address(KindFwdAddr, 0, 0), put(
+                       "KSC_RX_FWD_ADDR_VALUE", h("KSC_TX_REG_CTRL")), 4'hF,
+                       "FWD_ADDR write to a busy queue");
+    expect_write_error(ksc_header_address(KindFwdData, 0, 0), 32'h0000_0009, 4'hF,
+                       "FWD_DATA write to a busy queue");
+    expect_read(ksc_header_address(KindFwdData, 0, 0), 32'h0000_0005, "FWD_DATA of a busy queue");
+    expect_read(ksc_header_address(KindFwdAddr, 0, 0), put(
+                "KSC_RX_FWD_ADDR_VALUE", h("KSC_TX_REG_SEND_DEADLINE")), "FWD_ADDR of a busy queue");
+    wait_read(ksc_header_address(KindFwdStatus, 0, 0), h("KSC_RX_FWD_STATUS_BUSY_MASK"), 0,
+              WaitLimit, "unanswered forwarded write", rdata);
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), h("KSC_RX_IRQ_MASK"));
+    apb_write(h("KSC_RX_REG_FWD_CFG"), h("KSC_RX_FWD_CFG_RESET"));
+
+    // COMMIT while a commit is pending
+    apb_read(h("KSC_RX_REG_COMMIT"), rdata);
+    tb_check((rdata & h("KSC_RX_COMMIT_PENDING_MASK")) != 0, "no commit pending for the error check");
+    expect_write_error(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'h0070), 4'hF,
+                       "COMMIT while a commit is pending");
+    expect_read(h("KSC_RX_REG_COMMIT"), rdata, "COMMIT after a refused write");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transmit registers through forwarded writes
+  // ---------------------------------------------------------------------------
+
+  task automatic forward(input int unsigned link, input longint address, input longint data,
+                         output logic [31:0] status);
+    apb_write(ksc_header_address(KindFwdData, link, 0), 32'(data));
+    apb_write(ksc_header_address(KindFwdAddr, link, 0), 32'(put("KSC_RX_FWD_ADDR_VALUE", address)));
+    wait_read(ksc_header_address(KindFwdStatus, link, 0), h("KSC_RX_FWD_STATUS_BUSY_MASK"), 0,
+              WaitLimit, $sformatf("write to transmit register 0x%02h", address), status);
+  endtask
+
+  // A write over the link, answered with the header's acknowledgement code
+  task automatic tx_write(input longint address, input longint data, input string answer);
+    logic [31:0] status;
+    longint value;
+    forward(TxLink, address, data, status);
+    value = put("KSC_RX_FWD_STATUS_ACKED", 1) | put("KSC_RX_FWD_STATUS_TAG", tx_ack_tag) |
+        put("KSC_RX_FWD_STATUS_ATTEMPTS", 1) |
+        put("KSC_RX_FWD_STATUS_REFUSED", h(answer) != h("KSC_TX_ACK_DONE"));
+    tb_check(status === 32'(value), $sformatf(
+             "FWD_STATUS after a write to transmit register 0x%02h reads 0x%08h, expected 0x%08h",
+             address,
+             status,
+             value
+             ));
+    tb_check(tx_ack_status == 8'(h(answer)), $sformatf(
              "write to transmit register 0x%02h answered %0d, the header gives %s",
              address,
-             ack_status,
-             status
+             tx_ack_status,
+             answer
              ));
-    @(negedge clk);
   endtask
 
-  task automatic check_tx_view();
+  // Distance code 1 (d = 3) and automatic coding
+  function automatic longint patch_config(input bit enable);
+    return put("KSC_TX_PATCH_ENABLE", enable) | put("KSC_TX_PATCH_DISTANCE", 1) |
+        put("KSC_TX_PATCH_MODE", h("KSC_TX_MODE_AUTO"));
+  endfunction
+
+  task automatic configure_tx();
+    tx_write(ksc_header_address(KindTxPatch, 0, 0), patch_config(1), "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_COMMIT"), put("KSC_TX_COMMIT_ROUND", 0), "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_CTRL"), put("KSC_TX_CTRL_ENABLE", 1), "KSC_TX_ACK_DONE");
+  endtask
+
+  task automatic check_tx_registers();
     longint patch_value;
 
-    tb_check(tx_cfg.enable == h("KSC_TX_CTRL_RESET"), "transmit CTRL reset");
-    tb_check(tx_cfg.send_deadline == h("KSC_TX_SEND_DEADLINE_RESET"), "SEND_DEADLINE reset");
-    tb_check(tx_cfg.retry_horizon == h("KSC_TX_RETRY_HORIZON_RESET"), "RETRY_HORIZON reset");
-    tb_check(tx_cfg.switch_round == h("KSC_TX_COMMIT_RESET"), "transmit COMMIT reset");
-    tb_check(tx_cfg.patch_new == '0 && tx_cfg.patch_old == '0, "PATCH_CFG reset");
+    tb_check(u_tx.cfg.enable == h("KSC_TX_CTRL_RESET"), "transmit CTRL reset");
+    tb_check(u_tx.cfg.send_deadline == h("KSC_TX_SEND_DEADLINE_RESET"), "SEND_DEADLINE reset");
+    tb_check(u_tx.cfg.retry_horizon == h("KSC_TX_RETRY_HORIZON_RESET"), "RETRY_HORIZON reset");
+    tb_check(u_tx.cfg.switch_round == h("KSC_TX_COMMIT_RESET"), "transmit COMMIT reset");
+    tb_check(u_tx.cfg.patch_new == '0 && u_tx.cfg.patch_old == '0, "PATCH_CFG reset");
 
     tx_write(h("KSC_TX_REG_CTRL"), put("KSC_TX_CTRL_ENABLE", 1), "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_SEND_DEADLINE"), put("KSC_TX_SEND_DEADLINE_VALUE", 16'hA5C3),
@@ -600,18 +835,263 @@ module tb_regs_header;
         put("KSC_TX_PATCH_MODE", h("KSC_TX_MODE_SPARSE")) | put("KSC_TX_PATCH_HISTORY_RESET", 1);
     tx_write(ksc_header_address(KindTxPatch, 3, 0), patch_value, "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_COMMIT"), put("KSC_TX_COMMIT_ROUND", 16'h1234), "KSC_TX_ACK_DONE");
-    tb_check(tx_cfg.enable && tx_cfg.send_deadline == 16'hA5C3 && tx_cfg.retry_horizon == 16'h3C5A,
+    tb_check(u_tx.cfg.enable && u_tx.cfg.send_deadline == 16'hA5C3 &&
+                 u_tx.cfg.retry_horizon == 16'h3C5A,
              "transmit CTRL, SEND_DEADLINE and RETRY_HORIZON fields");
     tb_check(
-        tx_cfg.patch_new[3].enable && tx_cfg.patch_new[3].distance == 5 &&
-              tx_cfg.patch_new[3].comp_mode == COMP_SPARSE && tx_cfg.patch_new[3].history_reset,
+        u_tx.cfg.patch_new[3].enable && u_tx.cfg.patch_new[3].distance == 5 &&
+              u_tx.cfg.patch_new[3].comp_mode == COMP_SPARSE && u_tx.cfg.patch_new[3].history_reset,
         "PATCH_CFG fields");
-    tb_check(tx_cfg.switch_round == 16'h1234 && tx_cfg.switch_valid, "transmit COMMIT field");
+    tb_check(u_tx.cfg.switch_round == 16'h1234 && u_tx.cfg.switch_valid, "transmit COMMIT field");
 
+    // Refusals: an unknown address, and a commit that enables a patch with distance code 0
     tx_write(8'h03, 0, "KSC_TX_ACK_UNKNOWN");
     tx_write(ksc_header_address(KindTxPatch, 4, 0), put("KSC_TX_PATCH_ENABLE", 1),
              "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_COMMIT"), 0, "KSC_TX_ACK_REFUSED");
+
+    // Back to a working configuration: patch 0 at d = 3 from round 0
+    tx_write(ksc_header_address(KindTxPatch, 3, 0), 0, "KSC_TX_ACK_DONE");
+    tx_write(ksc_header_address(KindTxPatch, 4, 0), 0, "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_SEND_DEADLINE"), h("KSC_TX_SEND_DEADLINE_RESET"), "KSC_TX_ACK_DONE");
+    tx_write(h("KSC_TX_REG_RETRY_HORIZON"), h("KSC_TX_RETRY_HORIZON_RESET"), "KSC_TX_ACK_DONE");
+    configure_tx();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LANE_STATUS and TX_STATUS
+  // ---------------------------------------------------------------------------
+
+  // One patch round of patch 0 at d = 3, a single beat, after a strobe of the transmitter alone
+  task automatic ingest_round(input logic [15:0] tag);
+    @(negedge clk);
+    tx_strobe = 1'b1;
+    @(negedge clk);
+    tx_strobe = 1'b0;
+    repeat (4) @(negedge clk);
+    ingest_valid = 1'b1;
+    ingest_data = 64'h0000_0000_0000_0041;
+    ingest_last = 1'b1;
+    ingest_user = '{erasure: 1'b0, patch: '0, round: tag};
+    @(posedge clk);
+    while (ingest_ready !== 1'b1) @(posedge clk);
+    @(negedge clk);
+    ingest_valid = 1'b0;
+  endtask
+
+  function automatic longint tx_status(input bit restart, input bit locked, input longint lanes,
+                                       input bit enabled, input longint drops);
+    return put("KSC_RX_TX_STATUS_RESTART", restart) | put("KSC_RX_TX_STATUS_LOCKED", locked) |
+        put("KSC_RX_TX_STATUS_LANES", lanes) | put("KSC_RX_TX_STATUS_ENABLED", enabled) |
+        put("KSC_RX_TX_STATUS_DROPS", drops);
+  endfunction
+
+  task automatic wait_tx_status(input longint mask, input longint value, input string what);
+    logic [31:0] rdata;
+    wait_read(ksc_header_address(KindTxStatus, TxLink, 0), mask, value, WaitLimit, what, rdata);
+  endtask
+
+  task automatic wait_lanes(input longint lanes, input string what);
+    logic [31:0] rdata;
+    wait_read(h("KSC_RX_REG_LANE_STATUS"), '1, lanes_of(TxLink, lanes), WaitLimit, what, rdata);
+  endtask
+
+  task automatic start_tx();
+    tx_run = 1'b1;
+    lane_valid = '1;
+    return_valid = 1'b1;
+    wait_lanes(both_lanes(), "LANE_STATUS once the transmitter runs");
+
+    // The first STATUS with the return lane locked, so that no forwarded write is sent twice
+    wait_tx_status(h("KSC_RX_TX_STATUS_LOCKED_MASK"), h("KSC_RX_TX_STATUS_LOCKED_MASK"),
+                   "TX_STATUS with the return lane locked");
+  endtask
+
+  task automatic check_tx_status();
+    logic [31:0] rdata;
+    longint all;
+
+    all = '1;
+
+    // Flags of a running transmitter, once its restart blocks are over
+    wait_tx_status(all, tx_status(0, 1, both_lanes(), 1, 0), "TX_STATUS of a running transmitter");
+
+    // Lane 1 of the link not allowed: the transmitter goes to lane 0 alone
+    apb_write(h("KSC_RX_REG_LANE_ALLOW"), h(lane_allow_reset) & ~lanes_of(TxLink, 2));
+    wait_tx_status(all, tx_status(0, 1, 1, 1, 0), "TX_STATUS on lane 0 alone");
+    apb_write(h("KSC_RX_REG_LANE_ALLOW"), h(lane_allow_reset));
+    wait_tx_status(all, tx_status(0, 1, both_lanes(), 1, 0), "TX_STATUS on both lanes again");
+
+    // Return lane lost and found again
+    return_valid = 1'b0;
+    wait_tx_status(h("KSC_RX_TX_STATUS_LOCKED_MASK"), 0, "TX_STATUS with the return lane lost");
+    return_valid = 1'b1;
+    wait_tx_status(all, tx_status(0, 1, both_lanes(), 1, 0), "TX_STATUS with the return lane back");
+
+    // A segment that can't meet a send deadline of 0 goes out as a DROP notice
+    tx_write(h("KSC_TX_REG_SEND_DEADLINE"), put("KSC_TX_SEND_DEADLINE_VALUE", 0), "KSC_TX_ACK_DONE");
+    apb_read(h("KSC_RX_REG_ROUND"), rdata);
+    ingest_round(16'(rdata));
+    wait_tx_status(all, tx_status(0, 1, both_lanes(), 1, 1), "TX_STATUS after one DROP notice");
+    tx_write(h("KSC_TX_REG_SEND_DEADLINE"), h("KSC_TX_SEND_DEADLINE_RESET"), "KSC_TX_ACK_DONE");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+
+  // Applies the staged map, PERIOD and LATENCY from two rounds on, once the previous switch
+  // round is four rounds old
+  task automatic commit_map(output logic [31:0] status);
+    logic [31:0] commit;
+    logic [31:0] round;
+    apb_read(h("KSC_RX_REG_COMMIT"), commit);
+    apb_read(h("KSC_RX_REG_ROUND"), round);
+    while ((commit & h("KSC_RX_COMMIT_PENDING_MASK")) != 0 ||
+           16'(round - (commit & h("KSC_RX_COMMIT_ROUND_MASK"))) < 4 ||
+           16'(round - (commit & h("KSC_RX_COMMIT_ROUND_MASK"))) >= 16'h8000) begin
+      run_rounds(1);
+      apb_read(h("KSC_RX_REG_COMMIT"), commit);
+      apb_read(h("KSC_RX_REG_ROUND"), round);
+    end
+    apb_write(h("KSC_RX_REG_COMMIT"), put("KSC_RX_COMMIT_ROUND", 16'(round + 2)));
+    repeat (NUM_LINKS * KSC_MAX_PATCHES + 4) @(negedge clk);
+    apb_read(h("KSC_RX_REG_COMMIT"), status);
+  endtask
+
+  // Runs one cause and gives the interrupt bits that the specification has it raise
+  task automatic raise(input string cause, ref string bits[$]);
+    logic [31:0] rdata;
+    bits = {};
+    case (cause)
+      "forwarded write not acknowledged": begin
+        apb_write(h("KSC_RX_REG_FWD_CFG"), put("KSC_RX_FWD_CFG_TIMEOUT", 40) | put(
+                  "KSC_RX_FWD_CFG_RETRY", 0));
+        forward(0, h("KSC_TX_REG_CTRL"), 1, rdata);
+        tb_check((rdata & h("KSC_RX_FWD_STATUS_FAILED_MASK")) != 0, "forwarded write not failed");
+        apb_write(h("KSC_RX_REG_FWD_CFG"), h("KSC_RX_FWD_CFG_RESET"));
+        bits = '{"FWD_FAIL"};
+      end
+      "refused commit": begin
+        apb_write(h("KSC_RX_REG_PERIOD"), put("KSC_RX_PERIOD_VALUE", 100));
+        commit_map(rdata);
+        tb_check((rdata & h("KSC_RX_COMMIT_REFUSED_MASK")) != 0, "commit with P = 100 not refused");
+        apb_write(h("KSC_RX_REG_PERIOD"), h("KSC_RX_PERIOD_RESET"));
+        bits = '{"CONFIG_ERROR"};
+      end
+      "segment before its strobe": begin
+        apb_read(h("KSC_RX_REG_ROUND"), rdata);
+        ingest_round(16'(rdata + 1));
+        repeat (200) @(negedge clk);
+        bits = '{"NUMBERING"};
+      end
+      "lane lost": begin
+        lane_valid[1] = 1'b0;
+        wait_lanes(1, "LANE_STATUS with lane 1 lost");
+        bits = '{"LANE_DOWN"};
+      end
+      "lane back": begin
+        lane_valid[1] = 1'b1;
+        wait_lanes(both_lanes(), "LANE_STATUS with lane 1 back");
+        bits = '{"LANE_UP"};
+      end
+      "short decoder stall": begin
+        tready[0] = 1'b0;
+        @(negedge clk);
+        while (tvalid[0] !== 1'b1) @(negedge clk);
+        repeat (4) @(negedge clk);
+        tready[0] = 1'b1;
+        repeat (20) @(negedge clk);
+        bits = '{"DECODER_FAULT"};
+      end
+      "decoder stall of six periods": begin
+        tready[0] = 1'b0;
+        repeat (6 * h("KSC_RX_PERIOD_RESET")) @(negedge clk);
+        tready[0] = 1'b1;
+        repeat (20) @(negedge clk);
+        bits = '{"DECODER_FAULT", "WORD_DROP"};
+      end
+      "transmitter reset": begin
+        tx_run = 1'b0;
+        repeat (10) @(negedge clk);
+        tx_run = 1'b1;
+        wait_read(h("KSC_RX_REG_IRQ_STATUS"), bit_of("KSC_RX_IRQ_RESTART"), bit_of(
+                  "KSC_RX_IRQ_RESTART"), WaitLimit, "restart interrupt", rdata);
+        wait_lanes(both_lanes(), "LANE_STATUS after a transmitter reset");
+
+        // The periodic STATUS comes after the restart blocks, so a segment is sent at once,
+        // which the transmitter follows with a STATUS
+        configure_tx();
+        apb_read(h("KSC_RX_REG_ROUND"), rdata);
+        ingest_round(16'(rdata));
+        wait_tx_status('1, tx_status(1, 1, both_lanes(), 1, 0),
+                       "TX_STATUS in the restart blocks after a transmitter reset");
+        bits = '{"RESTART", "LANE_DOWN", "LANE_UP"};
+      end
+      default: $fatal(1, "tb: no cause %s", cause);
+    endcase
+  endtask
+
+  // One cause: IRQ_STATUS holds its bits alone, irq_o follows IRQ_ENABLE, and a write of ones
+  // clears them
+  task automatic check_cause(input string cause, ref bit raised[string]);
+    string bits[$];
+    longint mask;
+    longint want;
+
+    mask = h("KSC_RX_IRQ_MASK");
+    expect_read(h("KSC_RX_REG_IRQ_STATUS"), 0, {"IRQ_STATUS before the cause: ", cause});
+    raise(cause, bits);
+    want = 0;
+    foreach (bits[b]) begin
+      want |= bit_of({"KSC_RX_IRQ_", bits[b]});
+      raised[bits[b]] = 1'b1;
+    end
+    expect_read(h("KSC_RX_REG_IRQ_STATUS"), want, {"IRQ_STATUS after the cause: ", cause});
+    tb_check(irq === 1'b1, {"irq_o low after the cause: ", cause});
+    apb_write(h("KSC_RX_REG_IRQ_ENABLE"), mask & ~want);
+    tb_check(irq === 1'b0, {"irq_o high with its bits disabled after the cause: ", cause});
+    apb_write(h("KSC_RX_REG_IRQ_ENABLE"), mask);
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), want);
+    expect_read(h("KSC_RX_REG_IRQ_STATUS"), 0, {"IRQ_STATUS cleared after the cause: ", cause});
+    tb_check(irq === 1'b0, {"irq_o high once cleared after the cause: ", cause});
+  endtask
+
+  task automatic check_interrupts();
+    string causes[$];
+    bit raised[string];
+    logic [31:0] status;
+
+    apb_write(h("KSC_RX_REG_IRQ_STATUS"), h("KSC_RX_IRQ_MASK"));
+    apb_write(h("KSC_RX_REG_IRQ_ENABLE"), h("KSC_RX_IRQ_MASK"));
+    apb_write(h("KSC_RX_REG_CTRL"), put("KSC_RX_CTRL_ENABLE", 1));
+    causes = '{"forwarded write not acknowledged", "refused commit", "segment before its strobe",
+               "lane lost", "lane back"};
+    foreach (causes[i]) check_cause(causes[i], raised);
+
+    // Port 0 takes patch 0 of the transmitter's link in slot 0, so that release words go out
+    apb_write(ksc_header_address(KindMap, TxLink, 0), put("KSC_RX_MAP_ENABLE", 1));
+    commit_map(status);
+    tb_check((status & (h("KSC_RX_COMMIT_ACTIVE_MASK") | h("KSC_RX_COMMIT_REFUSED_MASK") | h(
+             "KSC_RX_COMMIT_PENDING_MASK"))) == h("KSC_RX_COMMIT_ACTIVE_MASK"), $sformatf(
+             "COMMIT of the port 0 map reads 0x%08h", status));
+    strobe_gap = 0;
+    rounds_on = 1'b1;
+    causes = '{"short decoder stall", "decoder stall of six periods"};
+    foreach (causes[i]) check_cause(causes[i], raised);
+    stop_rounds();
+    check_cause("transmitter reset", raised);
+
+    // A bit that this test has no cause for is named, so that it is seen
+    foreach (header[name]) begin
+      if (name.len() > 17 && name.substr(0, 10) == "KSC_RX_IRQ_" &&
+          name.substr(name.len() - 6, name.len() - 1) == "_SHIFT") begin
+        string bit_name;
+        bit_name = name.substr(11, name.len() - 7);
+        if (!raised.exists(bit_name)) $display("tb: NOTE no cause raises IRQ bit %s here", bit_name);
+      end
+    end
+    $display("tb: %0d interrupt bits raised by their causes and cleared", raised.num());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -621,21 +1101,34 @@ module tb_regs_header;
   initial begin
     cycle = 0;
     round_strobe = 1'b0;
-    phy_rx_data = '1;
-    phy_rx_valid = '0;
-    tx_valid = 1'b0;
-    tx_tag = '0;
-    tx_addr = '0;
-    tx_data = '0;
+    tx_strobe = 1'b0;
+    rounds_on = 1'b0;
+    strobe_gap = 0;
+    tx_run = 1'b0;
+    lane_valid = '0;
+    return_valid = 1'b0;
+    ingest_valid = 1'b0;
+    ingest_data = '0;
+    ingest_last = 1'b0;
+    ingest_user = '0;
+    tready = '1;
+    tx_ack_tag = '0;
+    tx_ack_status = '0;
     lane_allow_reset = $sformatf("KSC_RX_LANE_ALLOW_RESET(%0d)", NUM_LINKS);
 
     compare_names();
 
+    // The transmitter stays in reset until the receive build's reset values are read
     u_clock.release_reset(4);
     release_cycle = cycle;
-    check_tx_view();
     check_reset_values();
     check_fields();
+    check_errors();
+
+    start_tx();
+    check_tx_registers();
+    check_tx_status();
+    check_interrupts();
 
     tb_finish();
   end

@@ -15,6 +15,7 @@
   logic [NUM_LINKS-1:0][KSC_NUM_LANES-1:0] phy_rx_valid;
   logic [NUM_LINKS-1:0][7:0] ret_tx_data;
   logic [NUM_PORTS-1:0] tvalid;
+  logic [NUM_PORTS-1:0] tready;
   logic [NUM_PORTS-1:0][KSC_WORD_W-1:0] tdata;
   ksc_port_user_t [NUM_PORTS-1:0] tuser;
   logic [NUM_PORTS-1:0] tlast;
@@ -41,7 +42,7 @@
       .pready_o       (apb.response.ready),
       .pslverr_o      (apb.response.slverr),
       .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i('1),
+      .m_axis_tready_i(tready),
       .m_axis_tdata_o (tdata),
       .m_axis_tuser_o (tuser),
       .m_axis_tlast_o (tlast),

@@ -106,6 +106,7 @@ module tb_rx_top_reset;
     round_strobe = 1'b0;
     phy_rx_data  = '1;
     phy_rx_valid = '0;
+    tready = '1;
 
     // A transfer offered in the first cycle after the synchronized release
     // is taken at once
