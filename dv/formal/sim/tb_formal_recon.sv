@@ -64,6 +64,7 @@ module tb_formal_recon;
   initial begin
     int unsigned errors;
     int unsigned done;
+    tb_ksc_common_pkg::tb_seed_process(0);
     worst  = 0;
     errors = 0;
     done   = 0;

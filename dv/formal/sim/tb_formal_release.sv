@@ -96,6 +96,7 @@ module tb_formal_release;
   initial begin
     int unsigned errors;
     int unsigned gap;
+    tb_ksc_common_pkg::tb_seed_process(0);
     errors = 0;
     rst_n = 1'b0;
     init = 1'b1;

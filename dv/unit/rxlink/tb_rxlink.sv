@@ -195,11 +195,12 @@ module tb_rxlink;
     if (seg.fate == SendLengthAlias) begin
       // The CRC-7 polynomial on the last header byte keeps the check passing and
       // flips the lowest length bit. One byte short, the receiver frames the
-      // next header one byte early and counts a header-check failure there. One
+      // next header one byte early and counts a header-check failure there,
+      // unless the last CRC-32 byte left over is 0xFF, which reads as idle. One
       // byte long, the segment ends on the first byte of the next header, which
       // the search takes with no header-check failure.
       bytes[4] = bytes[4] ^ 8'h89;
-      if (seg.payload.size() % 2 == 1) header_hits++;
+      if (seg.payload.size() % 2 == 1 && bytes[bytes.size()-1] != 8'hFF) header_hits++;
     end
     if (seg.fate == SendLengthLong) begin
       // A header hit in several bits that still passes its check, with a
@@ -1581,9 +1582,12 @@ module tb_rxlink;
 
   assign reader_held = sent_bytes >= reader_hold_from && sent_bytes < reader_hold_to;
 
-  always @(posedge clk) begin
-    seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
-    random_nak_ready <= ($urandom_range(0, 99) < 90);
+  initial begin
+    tb_seed_process(1);
+    forever @(posedge clk) begin
+      seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
+      random_nak_ready <= ($urandom_range(0, 99) < 90);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1791,6 +1795,7 @@ module tb_rxlink;
 
   initial begin
     int value;
+    tb_seed_process(0);
     if ($value$plusargs("lanes=%d", value)) lanes = value;
     if ($value$plusargs("segments=%d", value)) segments = value;
     if ($value$plusargs("skew=%d", value)) skew = value;
