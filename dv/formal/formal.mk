@@ -20,6 +20,7 @@ FORMAL_CHECKS := \
   release.timing_short \
   release.timing_dense \
   release.timebase \
+  release.timing_due \
   pack.queue \
   pack.inputs \
   pack.reservation
@@ -30,7 +31,6 @@ FORMAL_CHECKS := \
 FORMAL_OPEN_CHECKS := \
   release.timing \
   release.timing_long \
-  release.timing_due \
   recon.d3 \
   recon.d5 \
   recon.d5_raw \

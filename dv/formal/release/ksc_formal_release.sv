@@ -117,10 +117,17 @@ module ksc_formal_release
   logic [Rounds-1:0] waiting_q;
   logic [Rounds-1:0] owed_q;
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] release_q;
+  logic [Rounds-1:0] open_here;
+  // The bookkeeping the properties read: with fixed P and L our absolute due
+  // cycles, with free due cycles the cycles until due (see below)
+  logic [Rounds-1:0] waiting;
+  logic [Rounds-1:0] owed;
+  logic [Rounds-1:0] due_now;
   logic [Rounds-1:0][KSC_ROUND_W-1:0] owed_round_q;
   logic [Rounds-1:0] due_apart;
   logic [Rounds-1:0] slot_free;
   logic [KSC_LATENCY_W-1:0] lead;
+  logic [Rounds-1:0][KSC_LATENCY_W-1:0] rem;
 
   // Ages, P and L of an owing slot stay below 2^15, so sums fit in 16 bits
   localparam int unsigned WideW = 16;
@@ -153,7 +160,7 @@ module ksc_formal_release
       .strobed_q_o      (strobed_q),
       .strobe_q_o       (strobe_q),
       .set_allowed_o    (),
-      .open_here_o      (),
+      .open_here_o      (open_here),
       .filled_q_o       (filled_q),
       .waiting_q_o      (waiting_q),
       .owed_q_o         (owed_q),
@@ -195,10 +202,55 @@ module ksc_formal_release
     assign base_due_q = u_timebase.due_q;
     assign base_slot_round_q = u_timebase.slot_round_q;
 
+    // Our absolute due cycles
+    assign waiting = waiting_q;
+    assign owed = owed_q;
+    for (genvar s = 0; s < Rounds; s++) begin : gen_due_now
+      assign due_now[s] = (release_q[s] == cycle_q);
+    end
+    assign rem = '0;
+
   end else begin : gen_free_due
 
-    // Our own counters stand in for the timebase, and a slot that was never
-    // loaded shows any due cycle
+    // Our own counters stand in for the timebase. Each round slot keeps the
+    // cycles until its due cycle instead of the due cycle itself: rem_q is
+    // loaded with lead - 1 by the strobe that opens the slot and counts down
+    // to 0 in cycle T(r). So no rule of the proof does arithmetic over the
+    // free-running cycle count, except the due cycle handed to the release
+    // unit, cycle + rem. A slot whose T(r) has passed, or that was never
+    // loaded, shows any due cycle.
+    logic [Rounds-1:0][KSC_LATENCY_W-1:0] rem_q;
+    logic [Rounds-1:0] rem_wait_q;
+    logic [Rounds-1:0] rem_owe_q;
+
+    for (genvar s = 0; s < Rounds; s++) begin : gen_rem
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rem_q[s] <= '0;
+          rem_wait_q[s] <= 1'b0;
+          rem_owe_q[s] <= 1'b0;
+        end else if (open_here[s]) begin
+          rem_q[s] <= lead - 1'b1;
+          rem_wait_q[s] <= 1'b1;
+          rem_owe_q[s] <= enable && (slots != '0);
+        end else if (rem_wait_q[s]) begin
+          if (rem_q[s] == '0) begin
+            rem_wait_q[s] <= 1'b0;
+            rem_owe_q[s] <= 1'b0;
+          end else begin
+            rem_q[s] <= rem_q[s] - 1'b1;
+          end
+        end
+      end
+
+      assign due[s] = rem_wait_q[s] ? (cycle_q + KSC_CYCLE_W'(rem_q[s])) : spare_due_i[s];
+      assign due_now[s] = rem_wait_q[s] && (rem_q[s] == '0);
+    end
+
+    assign waiting = rem_wait_q;
+    assign owed = rem_owe_q;
+    assign rem = rem_q;
+
     assign cycle = cycle_q;
     assign round = round_q;
     assign round_valid = strobed_q;
@@ -206,10 +258,6 @@ module ksc_formal_release
     assign strobe = strobe_q;
     assign ts = '0;
     assign slot_valid = filled_q;
-
-    for (genvar s = 0; s < Rounds; s++) begin : gen_due
-      assign due[s] = filled_q[s] ? release_q[s] : spare_due_i[s];
-    end
 
     assign base_cycle_q = cycle_q;
     assign base_round_q = round_q;
@@ -220,7 +268,7 @@ module ksc_formal_release
     assign base_filled_q = filled_q;
     assign base_slot_valid_q = filled_q;
     assign base_ts_q = '0;
-    assign base_due_q = release_q;
+    assign base_due_q = due;
     assign base_slot_round_q = owed_round_q;
 
   end
@@ -352,11 +400,11 @@ module ksc_formal_release
 
   assign word_beat = tvalid && (tuser.kind == BEAT_RELEASE);
   assign word_slot = tuser.round[RsW-1:0];
-  assign word_expected = owed_q[word_slot] && (release_q[word_slot] == cycle_q) &&
+  assign word_expected = owed[word_slot] && due_now[word_slot] &&
       (owed_round_q[word_slot] == tuser.round);
 
   for (genvar s = 0; s < Rounds; s++) begin : gen_owed
-    assign missed[s] = owed_q[s] && (release_q[s] == cycle_q) &&
+    assign missed[s] = owed[s] && due_now[s] &&
         !(word_beat && (word_slot == RsW'(s)));
   end
 
@@ -415,14 +463,14 @@ module ksc_formal_release
       (strobed_q == base_round_valid_q) && (!strobed_q || !set_pending_q) &&
       (base_strobe_q == (since_strobe_q == (KSC_PERIOD_W + 1)'(1))) &&
       (since_strobe_q != '0) && (strobed_q || ((since_strobe_q == '1) &&
-      (base_filled_q == '0) && (owed_q == '0))) &&
+      (base_filled_q == '0) && (owed == '0))) &&
       (base_slot_valid_q == base_filled_q);
   assign port_idle = (u_release.u_port.word_count_q == '0) && !u_release.u_sched.stalled_q &&
       !u_release.u_sched.stall_cut_q;
-  assign idle_without_slots = proceeds || ((owed_q == '0) && (u_release.u_sched.has_word_q == '0) &&
+  assign idle_without_slots = proceeds || ((owed == '0) && (u_release.u_sched.has_word_q == '0) &&
       !u_release.u_sched.walk_active_q && !u_release.u_sched.stage_a_valid_q);
-  assign walk_owed = (!u_release.u_sched.walk_active_q || owed_q[u_release.u_sched.walk_rs_q]) &&
-      (!u_release.u_sched.stage_a_valid_q || owed_q[u_release.u_sched.stage_a_rs_q]);
+  assign walk_owed = (!u_release.u_sched.walk_active_q || owed[u_release.u_sched.walk_rs_q]) &&
+      (!u_release.u_sched.stage_a_valid_q || owed[u_release.u_sched.stage_a_rs_q]);
   assign walk_in_step = (!u_release.u_sched.walk_active_q ||
       ((u_release.u_sched.walk_used_q == slots) && ((u_release.u_sched.walk_slot_q == '0) ||
       (u_release.u_sched.stage_a_valid_q &&
@@ -482,59 +530,104 @@ module ksc_formal_release
     logic stage_a_here;
 
     assign opening[s] = u_release.u_sched.opening[s];
-    assign age[s] = cycle_q - base_ts_q[s];
-    assign remaining[s] = release_q[s] - cycle_q;
-    assign fresh[s] = FREE_DUE ? (strobe_q && (round_q[RsW-1:0] == RsW'(s))) : (age[s] == 1);
-
-    if (!FREE_DUE) begin : gen_age
-      assign age_wide[s] = (age[s] > KSC_CYCLE_W'({WideW{1'b1}})) ? '1 : WideW'(age[s]);
-    end else begin : gen_lead
-      assign age_wide[s] = (remaining[s] > KSC_CYCLE_W'(FreeLatency)) ? '1 :
-          FreeLatency - WideW'(remaining[s]);
-    end
     assign due_cycle = base_due_q[s];
-
-    assign fresh_lead[s] = !waiting_q[s] || !fresh[s] || ((owed_round_q[s] == round_q) &&
-        (remaining[s] >= KSC_CYCLE_W'(KSC_LATENCY_MIN - 1)) &&
-        (remaining[s] < KSC_CYCLE_W'(3 * KSC_PERIOD_MAX)));
-    assign slot_owed_matches[s] = (!FREE_DUE || ((!owed_q[s] || waiting_q[s]) &&
-        (!waiting_q[s] || filled_q[s]) && fresh_lead[s])) && (!owed_q[s] ||
-        (proceeds && strobed_q && base_filled_q[s] && (release_q[s] == due_cycle) &&
-        (FREE_DUE || (due_cycle == base_ts_q[s] + KSC_CYCLE_W'(latency))) &&
-        (owed_round_q[s] == base_slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
-        (age_wide[s] >= 1) && (age_wide[s] <= latency_wide)));
-
-    assign slot_behind[s] = FREE_DUE || !owed_q[s] || behind_ok[s];
-
     assign walk_here = u_release.u_sched.walk_active_q && (u_release.u_sched.walk_rs_q == RsW'(s));
     assign stage_a_here = u_release.u_sched.stage_a_valid_q &&
         (u_release.u_sched.stage_a_rs_q == RsW'(s));
-    assign slot_opening[s] = !proceeds || ((opening[s] == (owed_q[s] && fresh[s])) &&
+
+    if (!FREE_DUE) begin : gen_age_rules
+
+      // Each owing slot by its age, the cycles since its strobe
+      assign age[s] = cycle_q - base_ts_q[s];
+      assign remaining[s] = release_q[s] - cycle_q;
+      assign fresh[s] = (age[s] == 1);
+      assign age_wide[s] = (age[s] > KSC_CYCLE_W'({WideW{1'b1}})) ? '1 : WideW'(age[s]);
+      assign fresh_lead[s] = 1'b1;
+
+      assign slot_owed_matches[s] = !owed_q[s] ||
+          (proceeds && strobed_q && base_filled_q[s] && (release_q[s] == due_cycle) &&
+          (due_cycle == base_ts_q[s] + KSC_CYCLE_W'(latency)) &&
+          (owed_round_q[s] == base_slot_round_q[s]) && (owed_round_q[s][RsW-1:0] == RsW'(s)) &&
+          (age_wide[s] >= 1) && (age_wide[s] <= latency_wide));
+
+      assign slot_behind[s] = !owed_q[s] || behind_ok[s];
+
+      assign in_walk = (age_wide[s] + WideW'(CutAge) >= latency_wide + 1) &&
+          (age_wide[s] + 16 <= latency_wide);
+      assign in_stage_a = (age_wide[s] + WideW'(CutAge) >= latency_wide + 2) &&
+          (age_wide[s] + 15 <= latency_wide);
+
+      assign slot_phase[s] = !(owed_q[s] && !fresh[s]) || (u_release.u_sched.armed_q[s] &&
+          (u_release.u_sched.cut_target_q[s] == due_cycle - KSC_CYCLE_W'(CutAge + 1)) &&
+          (u_release.u_sched.word_target_q[s] == due_cycle - KSC_CYCLE_W'(2)) &&
+          (u_release.u_sched.cut_now_q[s] == (age_wide[s] + WideW'(CutAge) == latency_wide)) &&
+          (u_release.u_sched.cut_done_q[s] == (age_wide[s] + WideW'(CutAge) > latency_wide)) &&
+          (u_release.u_sched.word_now_q[s] == (age_wide[s] + 1 == latency_wide)) &&
+          (u_release.u_sched.word_done_q[s] == (age_wide[s] == latency_wide)) &&
+          !u_release.u_sched.cut_pending_q[s] &&
+          (u_release.u_sched.has_word_q[s] == (age_wide[s] + 14 >= latency_wide)) &&
+          (u_release.u_table.round_q[s] == owed_round_q[s]));
+
+      assign slot_walk[s] = !(owed_q[s] && !fresh[s]) || ((walk_here == in_walk) &&
+          (!in_walk || (age_wide[s] + WideW'(CutAge) ==
+          latency_wide + 1 + WideW'(u_release.u_sched.walk_slot_q))) &&
+          (stage_a_here == in_stage_a) && (!in_stage_a || (age_wide[s] + WideW'(CutAge) ==
+          latency_wide + 2 + WideW'(u_release.u_sched.stage_a_slot_q))));
+
+    end else begin : gen_rem_rules
+
+      // Each owing slot by its cycles until due, r = rem: the table above
+      // read from T(r) backwards. Cut-off at r = 32, walk for r = 31 down to
+      // 16, stage A one cycle behind it, word complete from r = 14, word
+      // event at r = 1 and the word at r = 0. Only the targets that the
+      // scheduler holds as cycle numbers are tied to the cycle count.
+      logic [KSC_LATENCY_W-1:0] r;
+
+      assign r = rem[s];
+      assign age[s] = '0;
+      assign remaining[s] = KSC_CYCLE_W'(r);
+      assign age_wide[s] = '0;
+      assign fresh[s] = strobe_q && (round_q[RsW-1:0] == RsW'(s));
+
+      // In the cycle the release unit sees the strobe, the slot holds its
+      // lead less one, the new round, and a lead within range
+      assign fresh_lead[s] = !waiting[s] || !fresh[s] || ((owed_round_q[s] == round_q) &&
+          (r >= KSC_LATENCY_W'(KSC_LATENCY_MIN - 1)) &&
+          (r < KSC_LATENCY_W'(3 * KSC_PERIOD_MAX)));
+
+      assign slot_owed_matches[s] = (!proceeds || (owed[s] == waiting[s])) &&
+          (!waiting[s] || filled_q[s]) && fresh_lead[s] &&
+          (!owed[s] || (proceeds && strobed_q && (owed_round_q[s][RsW-1:0] == RsW'(s))));
+
+      assign slot_behind[s] = 1'b1;
+
+      assign in_walk = (r <= KSC_LATENCY_W'(31)) && (r >= KSC_LATENCY_W'(16));
+      assign in_stage_a = (r <= KSC_LATENCY_W'(30)) && (r >= KSC_LATENCY_W'(15));
+
+      assign slot_phase[s] = !(owed[s] && !fresh[s]) || (u_release.u_sched.armed_q[s] &&
+          (u_release.u_sched.cut_target_q[s] == due_cycle - KSC_CYCLE_W'(CutAge + 1)) &&
+          (u_release.u_sched.word_target_q[s] == due_cycle - KSC_CYCLE_W'(2)) &&
+          (u_release.u_sched.cut_now_q[s] == (r == KSC_LATENCY_W'(CutAge))) &&
+          (u_release.u_sched.cut_done_q[s] == (r < KSC_LATENCY_W'(CutAge))) &&
+          (u_release.u_sched.word_now_q[s] == (r == KSC_LATENCY_W'(1))) &&
+          (u_release.u_sched.word_done_q[s] == (r == '0)) &&
+          !u_release.u_sched.cut_pending_q[s] &&
+          (u_release.u_sched.has_word_q[s] == (r <= KSC_LATENCY_W'(14))) &&
+          (u_release.u_table.round_q[s] == owed_round_q[s]));
+
+      assign slot_walk[s] = !(owed[s] && !fresh[s]) || ((walk_here == in_walk) &&
+          (!in_walk || (KSC_LATENCY_W'(u_release.u_sched.walk_slot_q) == KSC_LATENCY_W'(31) - r)) &&
+          (stage_a_here == in_stage_a) &&
+          (!in_stage_a || (KSC_LATENCY_W'(u_release.u_sched.stage_a_slot_q) ==
+          KSC_LATENCY_W'(30) - r)));
+
+    end
+
+    assign slot_opening[s] = !proceeds || ((opening[s] == (owed[s] && fresh[s])) &&
         (!opening[s] || (!u_release.u_sched.cut_now_q[s] && !u_release.u_sched.word_now_q[s] &&
         !u_release.u_sched.cut_pending_q[s] && !walk_here && !stage_a_here)));
-    assign in_walk = (age_wide[s] + WideW'(CutAge) >= latency_wide + 1) &&
-        (age_wide[s] + 16 <= latency_wide);
-    assign in_stage_a = (age_wide[s] + WideW'(CutAge) >= latency_wide + 2) &&
-        (age_wide[s] + 15 <= latency_wide);
 
-    assign slot_phase[s] = !(owed_q[s] && !fresh[s]) || (u_release.u_sched.armed_q[s] &&
-        (u_release.u_sched.cut_target_q[s] == due_cycle - KSC_CYCLE_W'(CutAge + 1)) &&
-        (u_release.u_sched.word_target_q[s] == due_cycle - KSC_CYCLE_W'(2)) &&
-        (u_release.u_sched.cut_now_q[s] == (age_wide[s] + WideW'(CutAge) == latency_wide)) &&
-        (u_release.u_sched.cut_done_q[s] == (age_wide[s] + WideW'(CutAge) > latency_wide)) &&
-        (u_release.u_sched.word_now_q[s] == (age_wide[s] + 1 == latency_wide)) &&
-        (u_release.u_sched.word_done_q[s] == (age_wide[s] == latency_wide)) &&
-        !u_release.u_sched.cut_pending_q[s] &&
-        (u_release.u_sched.has_word_q[s] == (age_wide[s] + 14 >= latency_wide)) &&
-        (u_release.u_table.round_q[s] == owed_round_q[s]));
-
-    assign slot_walk[s] = !(owed_q[s] && !fresh[s]) || ((walk_here == in_walk) &&
-        (!in_walk || (age_wide[s] + WideW'(CutAge) ==
-        latency_wide + 1 + WideW'(u_release.u_sched.walk_slot_q))) && (stage_a_here == in_stage_a) &&
-        (!in_stage_a || (age_wide[s] + WideW'(CutAge) ==
-        latency_wide + 2 + WideW'(u_release.u_sched.stage_a_slot_q))));
-
-    assign slot_retired[s] = !proceeds || owed_q[s] || (!u_release.u_sched.cut_now_q[s] &&
+    assign slot_retired[s] = !proceeds || owed[s] || (!u_release.u_sched.cut_now_q[s] &&
         !u_release.u_sched.word_now_q[s] && !u_release.u_sched.cut_pending_q[s] && !walk_here &&
         !stage_a_here && (!u_release.u_sched.armed_q[s] ||
         (u_release.u_sched.cut_done_q[s] && u_release.u_sched.word_done_q[s])) &&
@@ -552,14 +645,21 @@ module ksc_formal_release
     end
   end
 
-  // Owing slots are further apart in age than a walk takes
+  // Owing slots are further apart in age (or in cycles until due) than a
+  // walk takes
   logic slots_apart;
 
   always_comb begin
     slots_apart = 1'b1;
     for (int unsigned a = 0; a < Rounds; a++) begin
       for (int unsigned b = a + 1; b < Rounds; b++) begin
-        if (owed_q[a] && owed_q[b] && (age_wide[a] < age_wide[b] + WideW'(CutAge)) &&
+        if (FREE_DUE) begin
+          if (owed[a] && owed[b] &&
+              ({1'b0, rem[a]} < {1'b0, rem[b]} + (KSC_LATENCY_W + 1)'(CutAge)) &&
+              ({1'b0, rem[b]} < {1'b0, rem[a]} + (KSC_LATENCY_W + 1)'(CutAge))) begin
+            slots_apart = 1'b0;
+          end
+        end else if (owed_q[a] && owed_q[b] && (age_wide[a] < age_wide[b] + WideW'(CutAge)) &&
             (age_wide[b] < age_wide[a] + WideW'(CutAge))) begin
           slots_apart = 1'b0;
         end
@@ -572,6 +672,19 @@ module ksc_formal_release
 
   assign lead_in_range = (lead >= KSC_LATENCY_W'(KSC_LATENCY_MIN)) &&
       ({1'b0, lead} <= (KSC_LATENCY_W + 1)'(3 * KSC_PERIOD_MAX));
+
+  // DueApart and SlotFree in cycles until due: at a strobe the new T lies
+  // lead cycles ahead and a waiting slot's T rem cycles ahead, so the new T
+  // is at least a cut-off after every T still ahead when the lead exceeds
+  // each such rem by 32 or more, and the slot the strobe opens is not waiting
+  logic [Rounds-1:0] rem_apart;
+  logic [Rounds-1:0] rem_free;
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_rem_due
+    assign rem_apart[s] = !waiting[s] ||
+        ({1'b0, lead} >= {1'b0, rem[s]} + (KSC_LATENCY_W + 1)'(KSC_CUTOFF_CYCLES));
+    assign rem_free[s] = !open_here[s] || !waiting[s];
+  end
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -590,8 +703,8 @@ module ksc_formal_release
   always_comb begin
     if (FREE_DUE && round_strobe_i) begin
       assume (lead_in_range);
-      assume (&due_apart);
-      assume (&slot_free);
+      assume (&rem_apart);
+      assume (&rem_free);
     end
   end
 
@@ -654,6 +767,13 @@ module ksc_formal_release
   `KSC_ASSERT(SlotsApart, slots_apart)
   `KSC_ASSERT(DueApart, &due_apart)
   `KSC_ASSERT(SlotFree, &slot_free)
+  if (FREE_DUE) begin : gen_free_due_rules
+    // The same rules in cycles until due, which the proof with free due
+    // cycles assumes, and a lead within range
+    `KSC_ASSUME(LeadInRange, round_strobe_i |-> lead_in_range)
+    `KSC_ASSUME(RemApart, round_strobe_i |-> (&rem_apart))
+    `KSC_ASSUME(RemFree, round_strobe_i |-> (&rem_free))
+  end
   `KSC_COVER(WordSent, word_beat)
 `endif
 

@@ -9,6 +9,8 @@ module tb_formal_release;
   // Period and latency of the bounded proof, or 0 for random ones
   parameter int unsigned PERIOD = 0;
   parameter int unsigned LATENCY = 0;
+  // Free due cycles: each round's lead is drawn within DueApart, up to 3P
+  parameter bit FREE_DUE = 1'b0;
 
   localparam int unsigned MinWords = 50;
 
@@ -25,10 +27,13 @@ module tb_formal_release;
   logic cell_req;
   ksc_cell_t cell_in;
   logic [KSC_ROUND_SLOT_W-1:0] cell_age;
+  logic [KSC_LATENCY_W-1:0] lead;
+  logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] spare_due;
 
   ksc_formal_release #(
-      .PERIOD (PERIOD),
-      .LATENCY(LATENCY)
+      .PERIOD  (PERIOD),
+      .LATENCY (LATENCY),
+      .FREE_DUE(FREE_DUE)
   ) u_harness (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -43,13 +48,13 @@ module tb_formal_release;
       .cell_req_i       (cell_req),
       .cell_i           (cell_in),
       .cell_age_i       (cell_age),
-      .lead_i           ('0),
-      .spare_due_i      ('0)
+      .lead_i           (lead),
+      .spare_due_i      (spare_due)
   );
 
   // The timebase proof's harness sees the same strobes where P is within
   // the specification
-  if (PERIOD == 0) begin : gen_timebase_check
+  if (PERIOD == 0 && !FREE_DUE) begin : gen_timebase_check
     ksc_formal_timebase u_timebase_harness (
         .clk_i            (clk),
         .rst_ni           (rst_n),
@@ -83,6 +88,19 @@ module tb_formal_release;
     cell_age <= KSC_ROUND_SLOT_W'($urandom);
   endtask
 
+  // A lead at least 32 cycles beyond every due cycle still ahead, at least
+  // L_min and at most 3P
+  function automatic logic [KSC_LATENCY_W-1:0] pick_lead();
+    int unsigned low;
+    low = KSC_LATENCY_MIN;
+    for (int unsigned s = 0; s < KSC_OPEN_ROUNDS; s++) begin
+      if (u_harness.waiting[s] && (int'(u_harness.rem[s]) + KSC_CUTOFF_CYCLES > low)) begin
+        low = int'(u_harness.rem[s]) + KSC_CUTOFF_CYCLES;
+      end
+    end
+    return KSC_LATENCY_W'($urandom_range(low, 3 * int'(period)));
+  endfunction
+
   int unsigned words;
 
   always_ff @(posedge clk) begin
@@ -115,6 +133,8 @@ module tb_formal_release;
     cell_req = 1'b0;
     cell_in = '0;
     cell_age = '0;
+    lead = latency;
+    spare_due = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     init  <= 1'b0;
@@ -124,12 +144,19 @@ module tb_formal_release;
       strobe_now = (gap >= period) && chance(50);
       round_strobe <= strobe_now;
       gap = strobe_now ? 1 : gap + 1;
+      if (FREE_DUE) begin
+        // The lead reads the harness's slots after this cycle's updates
+        @(negedge clk);
+        lead <= pick_lead();
+        spare_due <= {$urandom, $urandom, $urandom};
+      end
       round_set_valid <= !u_harness.strobed_q && !strobe_now && chance(5);
       round_set <= KSC_ROUND_W'($urandom);
       drive_cell();
       @(posedge clk);
     end
-    $display("P %0d, L %0d, slots %h: %0d release words", period, latency, slots, words);
+    $display("P %0d, L %0d%s, slots %h: %0d release words", period, latency,
+             FREE_DUE ? " (free leads up to 3P)" : "", slots, words);
     if (words < MinWords) begin
       $error("too few release words to cover the properties");
       errors++;
