@@ -21,6 +21,9 @@ FORMAL_CHECKS := \
   release.timing_dense \
   release.timebase \
   release.timing_due \
+  roundtrip.d3 \
+  roundtrip.d5_raw \
+  roundtrip.d5_sparse \
   pack.queue \
   pack.inputs \
   pack.reservation

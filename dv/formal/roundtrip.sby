@@ -1,21 +1,32 @@
+# One-step check: the harness has no state, so a bounded check of depth 1
+# covers every input, and run_check.sh reports it as a one-step proof.
+# one-step
 [tasks]
 d3
-d5
+d5_auto d5
+d5_raw d5
+d5_sparse d5
+d5_rice d5
 
 [options]
-mode prove
+mode bmc
+depth 1
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
-d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
+d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
+d5_auto: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=0 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
+d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
+d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=2 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
+d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=3 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
 prep -top ksc_formal_roundtrip
 
 [files]
 rtl/common/ksc_assert.svh
 rtl/common/ksc_pkg.sv
+dv/formal/recon/ksc_formal_choose.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_decode.sv
 dv/formal/recon/ksc_formal_roundtrip.sv

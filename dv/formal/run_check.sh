@@ -23,7 +23,10 @@ engine=$(echo "$engines" | sed -n "s/^$task: \(.*\)/\1/p" | head -n 1)
 if [ -z "$engine" ]; then
   engine=$(echo "$engines" | grep -v ':' | head -n 1)
 fi
-if [ "$mode" = bmc ]; then
+if grep -q '^# one-step' "$sby_file"; then
+  # A harness without state: depth 1 covers every input
+  kind="unbounded, one step"
+elif [ "$mode" = bmc ]; then
   kind="bounded, depth $depth"
 elif [ "$mode" = prove ] && [ "${engine%% *}" = smtbmc ]; then
   kind="unbounded, induction depth ${depth:-20}"

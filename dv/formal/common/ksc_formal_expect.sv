@@ -31,7 +31,9 @@ module ksc_formal_expect
       .mode_i   (mode_i),
       .coding_o (coding),
       .length_o (length),
-      .payload_o(payload)
+      .payload_o(payload),
+      .bits_o   (),
+      .bytes_o  ()
   );
 
   always_ff @(posedge clk_i) begin

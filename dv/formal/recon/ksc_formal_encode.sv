@@ -1,4 +1,16 @@
 // DATA segment of one round as the interface specification codes it
+// (doc/interface.rst, "Payload codings"), written from the specification and
+// not from the coder's RTL. The defects are first listed in ascending order
+// with their gaps, and each coding is written from that list:
+//
+// RAW: the n event bits in index order, padded with zeros to a byte.
+// SPARSE: the indices in ascending order, each in ceil(log2 n) bits, padded
+// with zeros to a byte.
+// RICE k: for each defect its gap g (quiet stabilizers since the previous
+// defect, or since index 0) as g >> k ones, a zero and the k low bits of g,
+// padded with ones to a byte.
+//
+// The coding sent is the one ksc_formal_choose gives for those lengths.
 `include "ksc_assert.svh"
 
 module ksc_formal_encode
@@ -10,7 +22,10 @@ module ksc_formal_encode
     input  ksc_comp_mode_e                  mode_i,
     output logic           [           2:0] coding_o,
     output logic           [ KSC_LEN_W-1:0] length_o,
-    output logic           [KSC_WORD_W-1:0] payload_o
+    output logic           [KSC_WORD_W-1:0] payload_o,
+    // Stream bits before padding, and payload bytes, of every coding
+    output logic           [KSC_NUM_CODINGS-1:0][11:0] bits_o,
+    output logic           [KSC_NUM_CODINGS-1:0][11:0] bytes_o
 );
 
   // Rounds of up to 64 stabilizers, so the RAW bytes and every payload that
@@ -18,110 +33,146 @@ module ksc_formal_encode
   localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
   localparam int unsigned Stabilizers = Distance * Distance - 1;
   localparam int unsigned IndexWidth = $clog2(Stabilizers);
+  localparam int unsigned RawBits = 8 * ((Stabilizers + 7) / 8);
+  localparam int unsigned IndexW = $clog2(Stabilizers + 1);
   localparam int unsigned BitsW = 12;
   localparam int unsigned PositionW = 8;
 
-  // Stream bits of every coding, before padding
+  // ---------------------------------------------------------------------------
+  // The defects in ascending order: index[j] of the j-th defect and its gap
+  // ---------------------------------------------------------------------------
+
+  logic [Stabilizers-1:0] events;
+  logic [Stabilizers-1:0][IndexW-1:0] rank;
+  logic [IndexW-1:0] count;
+  logic [Stabilizers-1:0][IndexW-1:0] index;
+  logic [Stabilizers-1:0][PositionW-1:0] gap;
+  logic [Stabilizers-1:0] listed;
+
+  assign events = events_i[Stabilizers-1:0];
+
+  always_comb begin
+    // Defects below each stabilizer
+    count = '0;
+    for (int unsigned i = 0; i < Stabilizers; i++) begin
+      rank[i] = count;
+      count = count + IndexW'(events[i]);
+    end
+    for (int unsigned j = 0; j < Stabilizers; j++) begin
+      index[j] = '0;
+      for (int unsigned i = 0; i < Stabilizers; i++) begin
+        if (events[i] && rank[i] == IndexW'(j)) begin
+          index[j] = index[j] | IndexW'(i);
+        end
+      end
+      listed[j] = IndexW'(j) < count;
+      gap[j] = (j == 0) ? PositionW'(index[0]) :
+          PositionW'(index[j]) - PositionW'(index[j-1]) - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream bits and bytes of every coding
+  // ---------------------------------------------------------------------------
+
   logic [KSC_NUM_CODINGS-1:0][BitsW-1:0] bits;
   logic [KSC_NUM_CODINGS-1:0][BitsW-1:0] bytes;
 
   always_comb begin
-    logic [BitsW-1:0] gap;
     bits = '0;
-    for (int unsigned c = 0; c < KSC_NUM_CODINGS; c++) begin
-      gap = '0;
-      for (int unsigned i = 0; i < Stabilizers; i++) begin
-        if (c == CODING_RAW) begin
-          bits[c] = bits[c] + 1'b1;
-        end else if (events_i[i]) begin
-          if (c == CODING_SPARSE) begin
-            bits[c] = bits[c] + BitsW'(IndexWidth);
-          end else begin
-            bits[c] = bits[c] + (gap >> c) + BitsW'(c + 1);
-          end
-          gap = '0;
-        end else begin
-          gap = gap + 1'b1;
+    bits[CODING_RAW] = BitsW'(Stabilizers);
+    bits[CODING_SPARSE] = BitsW'(count) * BitsW'(IndexWidth);
+    for (int unsigned c = CODING_RICE2; c <= CODING_RICE6; c++) begin
+      for (int unsigned j = 0; j < Stabilizers; j++) begin
+        if (listed[j]) begin
+          bits[c] = bits[c] + BitsW'(gap[j] >> c) + BitsW'(c + 1);
         end
       end
+    end
+    for (int unsigned c = 0; c < KSC_NUM_CODINGS; c++) begin
       bytes[c] = (bits[c] + BitsW'(7)) >> 3;
     end
   end
 
-  // The shortest coding in bytes, ties to the lowest number. A forced coding
-  // that is longer than RAW goes as RAW.
-  logic [2:0] rice_best;
+  // The coding sent, by the specification's choice
+  logic [BitsW-1:0] length;
+
+  ksc_formal_choose #(
+      .BYTES_W(BitsW)
+  ) u_choose (
+      .bytes_i (bytes),
+      .mode_i  (mode_i),
+      .coding_o(coding_o),
+      .length_o(length)
+  );
+
+  assign length_o = KSC_LEN_W'(length);
+  assign bits_o = bits;
+  assign bytes_o = bytes;
+
+  // ---------------------------------------------------------------------------
+  // Payload of the chosen coding, stream bit k in bit k
+  // ---------------------------------------------------------------------------
+
+  // A sent stream ends within the RAW bytes, so only those bits are built
+  logic [RawBits-1:0] sparse_stream;
+  logic [RawBits-1:0] rice_stream;
+  logic [RawBits-1:0] stream;
+  logic [RawBits-1:0] in_length;
 
   always_comb begin
-    rice_best = CODING_RICE2;
-    for (int unsigned c = CODING_RICE3; c <= CODING_RICE6; c++) begin
-      if (bytes[c] < bytes[rice_best]) begin
-        rice_best = 3'(c);
+    sparse_stream = '0;
+    for (int unsigned j = 0; j < Stabilizers; j++) begin
+      for (int unsigned b = 0; b < IndexWidth; b++) begin
+        if (j * IndexWidth + b < RawBits) begin
+          sparse_stream[j*IndexWidth+b] = listed[j] && index[j][b];
+        end
       end
     end
-    unique case (mode_i)
-      COMP_RAW:  coding_o = CODING_RAW;
-      COMP_SPARSE: begin
-        coding_o = (bytes[CODING_SPARSE] > bytes[CODING_RAW]) ? CODING_RAW : CODING_SPARSE;
-      end
-      COMP_RICE: coding_o = (bytes[rice_best] > bytes[CODING_RAW]) ? CODING_RAW : rice_best;
-      default: begin
-        coding_o = CODING_RAW;
-        for (int unsigned c = CODING_SPARSE; c <= CODING_RICE6; c++) begin
-          if (bytes[c] < bytes[coding_o]) begin
-            coding_o = 3'(c);
+  end
+
+  // RICE k: code j starts where code j - 1 ends. A stream bit belongs to the
+  // unary run of a code, to its zero or to its low bits, or lies after the
+  // last code, where it is padding.
+  always_comb begin
+    logic [PositionW-1:0] position;
+    logic [PositionW-1:0] run;
+    logic [PositionW-1:0] offset;
+    logic [2:0] k;
+    k = coding_o;
+    rice_stream = '1;
+    position = '0;
+    for (int unsigned j = 0; j < Stabilizers; j++) begin
+      if (listed[j]) begin
+        run = PositionW'(gap[j] >> k);
+        for (int unsigned p = 0; p < RawBits; p++) begin
+          // The zero after the run, then the low bits
+          offset = PositionW'(p) - (position + run);
+          if (offset == '0) begin
+            rice_stream[p] = 1'b0;
+          end else if (offset <= PositionW'(k)) begin
+            rice_stream[p] = gap[j][offset-1'b1];
           end
         end
+        position = position + run + PositionW'(k) + 1'b1;
       end
-    endcase
+    end
   end
-
-  assign length_o = KSC_LEN_W'(bytes[coding_o]);
-
-  // Payload of the chosen coding, stream bit k in bit k. Its stream ends
-  // within the RAW bytes, so the position never passes 64 and the bits that
-  // a shift drops are never sent.
-  logic [KSC_WORD_W-1:0] stream;
 
   always_comb begin
-    logic [ PositionW-1:0] position;
-    logic [ PositionW-1:0] gap;
-    logic [ PositionW-1:0] run;
-    logic [KSC_WORD_W-1:0] code;
-    logic [KSC_WORD_W-1:0] padding;
-    stream = '0;
-    position = '0;
-    gap = '0;
-    for (int unsigned i = 0; i < Stabilizers; i++) begin
-      if (events_i[i]) begin
-        if (coding_o == CODING_SPARSE) begin
-          code = KSC_WORD_W'(i);
-          stream = stream | (code << position);
-          position = position + PositionW'(IndexWidth);
-        end else begin
-          // Ones for gap >> k, a zero, then the k low bits of the gap
-          run = gap >> coding_o;
-          code = (KSC_WORD_W'(1) << run) - 1'b1;
-          code = code | (KSC_WORD_W'(gap & ((PositionW'(1) << coding_o) - 1'b1)) << (run + 1'b1));
-          stream = stream | (code << position);
-          position = position + run + PositionW'(coding_o) + 1'b1;
-        end
-        gap = '0;
-      end else begin
-        gap = gap + 1'b1;
-      end
+    for (int unsigned p = 0; p < RawBits; p++) begin
+      in_length[p] = (PositionW'(p) < PositionW'({length_o, 3'b000}));
     end
-
-    // RICE pads with ones, SPARSE with zeros
     if (coding_o == CODING_RAW) begin
-      stream = events_i & KSC_WORD_W'((65'd1 << Stabilizers) - 1);
-    end else if (coding_o != CODING_SPARSE) begin
-      padding = (KSC_WORD_W'(1) << {length_o, 3'b000}) - 1'b1;
-      padding = padding & ~((KSC_WORD_W'(1) << position) - 1'b1);
-      stream  = stream | padding;
+      stream = RawBits'(events);
+    end else if (coding_o == CODING_SPARSE) begin
+      stream = sparse_stream;
+    end else begin
+      stream = rice_stream;
     end
+    stream = stream & in_length;
   end
 
-  assign payload_o = stream;
+  assign payload_o = KSC_WORD_W'(stream);
 
 endmodule

@@ -13,7 +13,10 @@ module ksc_formal_roundtrip
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     // Compression mode of the check, or -1 to leave it free
-    parameter int MODE = -1
+    parameter int MODE = -1,
+    // Coding sent, or -1 for any: a check may be split into the cases of
+    // the coding that the encoder sends
+    parameter int CODING = -1
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -43,7 +46,9 @@ module ksc_formal_roundtrip
       .mode_i   (comp_mode_i),
       .coding_o (coding),
       .length_o (length),
-      .payload_o(payload)
+      .payload_o(payload),
+      .bits_o   (),
+      .bytes_o  ()
   );
 
   ksc_formal_decode #(
@@ -81,6 +86,9 @@ module ksc_formal_roundtrip
   always_comb begin
     if (MODE >= 0) begin
       assume (comp_mode_i == ksc_comp_mode_e'(MODE));
+    end
+    if (CODING >= 0) begin
+      assume (coding == 3'(CODING));
     end
     RoundTrip : assert (round_trip);
     PayloadInLength : assert (in_length);

@@ -16,6 +16,7 @@ dv/formal/common/ksc_formal_reset.sv
 dv/formal/common/ksc_formal_choice.sv
 dv/formal/common/ksc_formal_coder_round.sv
 dv/formal/common/ksc_formal_expect.sv
+dv/formal/recon/ksc_formal_choose.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_recon.sv
 dv/formal/sim/tb_formal_pkg.sv

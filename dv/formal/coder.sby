@@ -1,0 +1,43 @@
+[tasks]
+extract
+select
+size_d3
+size_d5
+
+[options]
+mode prove
+extract: depth 2
+select: depth 2
+size_d3: depth 10
+size_d5: depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+extract: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract: prep -top ksc_formal_extract
+select: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_select ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_select.sv
+select: hierarchy -top ksc_formal_select
+select: proc
+select: cutpoint w:u_size.total_valid_q w:u_size.total_round_q w:u_size.total_sparse_q w:u_size.total_rice_q
+select: prep -top ksc_formal_select
+size_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
+size_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
+size_d3: prep -top ksc_formal_size
+size_d5: prep -top ksc_formal_size
+memory_map -rom-only
+opt_clean
+
+[files]
+rtl/common/ksc_assert.svh
+rtl/common/ksc_pkg.sv
+rtl/tx/ksc_tx_coder_pkg.sv
+rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_size.sv
+dv/formal/common/ksc_formal_reset.sv
+dv/formal/recon/ksc_formal_choose.sv
+dv/formal/recon/ksc_formal_encode.sv
+dv/formal/coder/ksc_formal_extract.sv
+dv/formal/coder/ksc_formal_select.sv
+dv/formal/coder/ksc_formal_size.sv

@@ -1,0 +1,218 @@
+// Proof harness of the coder's pass one up to the round's totals
+// (ksc_tx_coder_size: input stage, extraction and the bit counts) against
+// the specification's encoder: at every round's end the SPARSE total and the
+// five RICE totals are the stream bits that the specification's codings give
+// for the round's events (SizesExact). RAW needs no count, its length is the
+// RAW bytes of the distance.
+//
+// Rounds come as the ingest sends them at d = 3 and 5: one beat holds the
+// whole round, with first, last, events, beat 0 and the distance code
+// DIST_CODE; the events, the mode and the times are free, and pass two
+// returns store words and round places at free times within what it holds.
+// The harness keeps the events of every accepted round in order and checks
+// the head at each round's end.
+//
+// SlicesInOrder is the input rule of the extraction stage, proved here on
+// the stage that feeds it: the input stage hands on slices 0, 1, ... of its
+// word in consecutive cycles, the defects left after slice s are the
+// word's defects less 8 (s + 1), and the last slice is the one with at most
+// eight left, so slices 0 to ceil(p / 8) - 1 go out once each; the restart
+// and first-slice flags mark a round's first slice and the final flag its
+// last one. RoundsInFlight ties our queue to the rounds in the pipeline.
+// The induction runs deeper than the pipeline is long, so every round whose
+// totals it checks entered within the path.
+`include "ksc_assert.svh"
+
+module ksc_formal_size
+  import ksc_pkg::*;
+  import ksc_tx_coder_pkg::*;
+#(
+    parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            init_i,
+    input logic                            evt_valid_i,
+    input logic           [KSC_WORD_W-1:0] events_i,
+    input ksc_comp_mode_e                  comp_mode_i,
+    input logic                            free_valid_i
+);
+
+  localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
+  localparam int unsigned Stabilizers = Distance * Distance - 1;
+  localparam logic [KSC_WORD_W-1:0] EventMask = KSC_WORD_W'((65'd1 << Stabilizers) - 1);
+  localparam int unsigned Depth = 8;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  // The sizing stage's side is {first slice, final slice, 64-bit round
+  // context}, so the final-slice flag is bit 64
+  localparam int unsigned FinalBit = 64;
+
+  ksc_formal_reset u_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (init_i),
+      .first_o()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pass one under the ingest's rules
+  // ---------------------------------------------------------------------------
+
+  ksc_event_beat_t evt;
+  logic evt_ready;
+  logic free_valid;
+  logic round_valid;
+  ksc_coder_round_t round;
+  logic unused_we;
+  logic [KSC_STORE_ADDR_W-1:0] unused_waddr;
+  logic [KSC_STORE_W-1:0] unused_wdata;
+
+  always_comb begin
+    evt = '0;
+    evt.events = events_i & EventMask;
+    evt.distance = DIST_CODE;
+    evt.comp_mode = comp_mode_i;
+    evt.first = 1'b1;
+    evt.last = 1'b1;
+    evt.has_events = 1'b1;
+    evt.status = ROUND_OK;
+  end
+
+  // Pass two frees one word and one round place per sized round
+  assign free_valid = free_valid_i && (u_size.rounds_q != '0) && (u_size.used_q != '0);
+
+  ksc_tx_coder_size u_size (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .evt_valid_i  (evt_valid_i),
+      .evt_ready_o  (evt_ready),
+      .evt_i        (evt),
+      .store_we_o   (unused_we),
+      .store_waddr_o(unused_waddr),
+      .store_wdata_o(unused_wdata),
+      .round_valid_o(round_valid),
+      .round_o      (round),
+      .free_valid_i (free_valid),
+      .free_words_i (KSC_BEAT_W'(1))
+  );
+
+  // ---------------------------------------------------------------------------
+  // Our queue of accepted rounds, and the specification's sizes of its head
+  // ---------------------------------------------------------------------------
+
+  logic [Depth-1:0][KSC_WORD_W-1:0] queue_q;
+  logic [PtrW-1:0] wptr_q;
+  logic [PtrW-1:0] rptr_q;
+  logic [CountW-1:0] count_q;
+  logic accept;
+  logic total_valid;
+
+  assign accept = evt_valid_i && evt_ready;
+  assign total_valid = u_size.total_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wptr_q  <= '0;
+      rptr_q  <= '0;
+      count_q <= '0;
+    end else begin
+      wptr_q  <= wptr_q + PtrW'(accept);
+      rptr_q  <= rptr_q + PtrW'(total_valid);
+      count_q <= count_q + CountW'(accept) - CountW'(total_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      queue_q[wptr_q] <= evt.events;
+    end
+  end
+
+  logic [KSC_NUM_CODINGS-1:0][11:0] spec_bits;
+  logic [KSC_NUM_CODINGS-1:0][11:0] unused_bytes;
+  logic [2:0] unused_coding;
+  logic [KSC_LEN_W-1:0] unused_length;
+  logic [KSC_WORD_W-1:0] unused_payload;
+
+  ksc_formal_encode #(
+      .DIST_CODE(DIST_CODE)
+  ) u_spec (
+      .events_i (queue_q[rptr_q]),
+      .mode_i   (COMP_AUTO),
+      .coding_o (unused_coding),
+      .length_o (unused_length),
+      .payload_o(unused_payload),
+      .bits_o   (spec_bits),
+      .bytes_o  (unused_bytes)
+  );
+
+  logic sizes_exact;
+
+  always_comb begin
+    sizes_exact = (count_q != '0) &&
+        (u_size.total_sparse_q == KSC_SIZE_BITS_W'(spec_bits[CODING_SPARSE]));
+    for (int unsigned k = 0; k < KSC_RICE_CODINGS; k++) begin
+      if (u_size.total_rice_q[k] != KSC_SIZE_BITS_W'(spec_bits[CODING_RICE2+k])) begin
+        sizes_exact = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [KSC_POP_W-1:0] ones(input logic [KSC_WORD_W-1:0] word);
+    logic [KSC_POP_W-1:0] total;
+    total = '0;
+    for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
+      total = total + KSC_POP_W'(word[b]);
+    end
+    return total;
+  endfunction
+
+  logic slices_in_order;
+  logic rounds_in_flight;
+  logic [CountW-1:0] in_flight;
+
+  // The input stage's slice s of a word with p defects has p - 8 s left,
+  // it is the last one when at most 8 are left, and only slice 0 of a
+  // round's word is its first slice and carries the restart
+  assign slices_in_order = !u_size.in_valid_q ||
+      ((ones(u_size.in_events_q) == u_size.in_left_q + KSC_POP_W'({u_size.in_slice_q, 3'b000})) &&
+      (u_size.in_last_slice_q == (u_size.in_left_q <= KSC_POP_W'(KSC_SLICE_DEFECTS))) &&
+      (u_size.in_first_q == (u_size.in_slice_q == '0)) && u_size.in_last_q &&
+      (u_size.in_beat_q == '0) && (u_size.ctx_q.distance == DIST_CODE));
+
+  // Rounds between the input stage and the totals: the one in the input
+  // stage, one per final slice in the extraction, and one at the totals
+  always_comb begin
+    in_flight = CountW'(u_size.in_valid_q) + CountW'(total_valid);
+    if (u_size.u_extract.rank_valid_q && u_size.u_extract.rank_side_q[FinalBit]) begin
+      in_flight = in_flight + 1'b1;
+    end
+    if (u_size.u_extract.pick_valid_q && u_size.u_extract.pick_side_q[FinalBit]) begin
+      in_flight = in_flight + 1'b1;
+    end
+    if (u_size.ext_valid && u_size.ext_side.final_slice) begin
+      in_flight = in_flight + 1'b1;
+    end
+  end
+
+  assign rounds_in_flight = (count_q == in_flight);
+
+`ifdef FORMAL
+  SizesExact :
+  assert property (@(posedge clk_i) !rst_ni || !total_valid || sizes_exact);
+  SlicesInOrder :
+  assert property (@(posedge clk_i) !rst_ni || slices_in_order);
+  RoundsInFlight :
+  assert property (@(posedge clk_i) !rst_ni || rounds_in_flight);
+`else
+  `KSC_ASSERT(SizesExact, total_valid |-> sizes_exact)
+  `KSC_ASSERT(SlicesInOrder, slices_in_order)
+  `KSC_ASSERT(RoundsInFlight, rounds_in_flight)
+`endif
+
+endmodule
