@@ -30,6 +30,9 @@ module ksc_tx_regs
   localparam logic [KSC_TX_TIME_W-1:0] SendDeadlineReset = KSC_TX_TIME_W'(KSC_SEND_DEADLINE_DEFAULT);
   localparam logic [KSC_TX_TIME_W-1:0] RetryHorizonReset = '1;
   localparam logic [KSC_TX_ADDR_W-1:0] PatchAddrMask = 8'hF0;
+  localparam logic [KSC_KEY_INTERVAL_W-1:0] KeyIntervalReset =
+      KSC_KEY_INTERVAL_W'(KSC_KEY_INTERVAL_DEFAULT);
+  localparam logic [KSC_TX_TIME_W-1:0] NakWaitReset = KSC_TX_TIME_W'(KSC_NAK_WAIT_DEFAULT);
 
   localparam logic [7:0] StatusDone = 8'd0;
   localparam logic [7:0] StatusUnknown = 8'd1;
@@ -38,6 +41,8 @@ module ksc_tx_regs
   logic enable_q;
   logic [KSC_TX_TIME_W-1:0] send_deadline_q;
   logic [KSC_TX_TIME_W-1:0] retry_horizon_q;
+  logic [KSC_KEY_INTERVAL_W-1:0] key_interval_q;
+  logic [KSC_TX_TIME_W-1:0] nak_wait_q;
   ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] staged_q;
   ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] patch_old_q;
   ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] patch_new_q;
@@ -72,6 +77,9 @@ module ksc_tx_regs
       unique case (wr_addr_i)
         KSC_TX_REG_CTRL, KSC_TX_REG_SEND_DEADLINE, KSC_TX_REG_RETRY_HORIZON: status = StatusDone;
         KSC_TX_REG_COMMIT: status = staged_bad ? StatusRefused : StatusDone;
+        KSC_TX_REG_KEY_INTERVAL:
+        status = (wr_data_i[KSC_KEY_INTERVAL_W-1:0] == '0) ? KSC_WRITE_VALUE_REFUSED : StatusDone;
+        KSC_TX_REG_NAK_WAIT: status = StatusDone;
         default: status = StatusUnknown;
       endcase
     end
@@ -85,6 +93,8 @@ module ksc_tx_regs
       enable_q <= 1'b0;
       send_deadline_q <= SendDeadlineReset;
       retry_horizon_q <= RetryHorizonReset;
+      key_interval_q <= KeyIntervalReset;
+      nak_wait_q <= NakWaitReset;
       staged_q <= '0;
       patch_old_q <= '0;
       patch_new_q <= '0;
@@ -98,6 +108,8 @@ module ksc_tx_regs
           KSC_TX_REG_CTRL: enable_q <= wr_data_i[0];
           KSC_TX_REG_SEND_DEADLINE: send_deadline_q <= wr_data_i[KSC_TX_TIME_W-1:0];
           KSC_TX_REG_RETRY_HORIZON: retry_horizon_q <= wr_data_i[KSC_TX_TIME_W-1:0];
+          KSC_TX_REG_KEY_INTERVAL: key_interval_q <= wr_data_i[KSC_KEY_INTERVAL_W-1:0];
+          KSC_TX_REG_NAK_WAIT: nak_wait_q <= wr_data_i[KSC_TX_TIME_W-1:0];
           KSC_TX_REG_COMMIT: begin
             patch_old_q <= patch_new_q;
             patch_new_q <= staged_q;
@@ -116,6 +128,8 @@ module ksc_tx_regs
     cfg_o.enable = enable_q;
     cfg_o.send_deadline = send_deadline_q;
     cfg_o.retry_horizon = retry_horizon_q;
+    cfg_o.key_interval = key_interval_q;
+    cfg_o.nak_wait = nak_wait_q;
     cfg_o.patch_old = patch_old_q;
     cfg_o.patch_new = patch_new_q;
     cfg_o.switch_round = switch_round_q;
@@ -149,6 +163,7 @@ module ksc_tx_regs
   `KSC_ASSERT(WriteFieldsKnown, wr_valid_i |-> !$isunknown({wr_tag_i, wr_addr_i, wr_data_i}))
   `KSC_ASSERT(AckHeld, ack_valid_o && !ack_ready_i |=> ack_valid_o && $stable(ack_data))
   `KSC_ASSERT(AckCountBound, ack_count <= AckCountWidth'(AckDepth))
+  `KSC_ASSERT(KeyIntervalNonZero, key_interval_q != '0)
   for (genvar p = 0; p < KSC_MAX_PATCHES; p++) begin : gen_version_checks
     `KSC_ASSERT(NewDistanceValid,
                 patch_new_q[p].enable |-> ksc_distance_valid(patch_new_q[p].distance))
@@ -156,6 +171,8 @@ module ksc_tx_regs
                 patch_old_q[p].enable |-> ksc_distance_valid(patch_old_q[p].distance))
   end
   `KSC_COVER(CommitRefused, apply && wr_addr_i == KSC_TX_REG_COMMIT && status == StatusRefused)
+  `KSC_COVER(KeyIntervalRefused,
+             apply && wr_addr_i == KSC_TX_REG_KEY_INTERVAL && status == KSC_WRITE_VALUE_REFUSED)
   `KSC_COVER(WriteDropped, wr_valid_i && !ack_push_ready)
 
 endmodule
