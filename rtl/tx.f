@@ -1,6 +1,7 @@
 // Transmit build, top ksc_tx_top
 -f rtl/common.f
 rtl/tx/ksc_tx_coder_pkg.sv
+rtl/tx/ksc_tx_ingest_history.sv
 rtl/tx/ksc_tx_ingest.sv
 rtl/tx/ksc_tx_coder_extract.sv
 rtl/tx/ksc_tx_coder_size.sv

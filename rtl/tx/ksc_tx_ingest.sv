@@ -102,16 +102,38 @@ module ksc_tx_ingest
   ksc_tx_patch_cfg_t cfg_new;
   ksc_tx_patch_cfg_t cfg_round;
   logic              cfg_reset;
+  logic              cfg_enabled;
+  logic              old_enabled;
+  logic              new_enabled;
+  ksc_pair_mode_e    cfg_pair_mode;
 
   assign use_new = cfg_i.switch_valid && ksc_round_at_or_after(in_user_q.round, cfg_i.switch_round);
   assign cfg_old = cfg_i.patch_old[in_user_q.patch];
   assign cfg_new = cfg_i.patch_new[in_user_q.patch];
   assign cfg_round = use_new ? cfg_new : cfg_old;
   assign cfg_reset = use_new && (cfg_new.history_reset || (cfg_new.distance != cfg_old.distance));
+  assign cfg_enabled = use_new && new_enabled && !old_enabled;
+  assign old_enabled = cfg_old.enable && ksc_distance_valid(cfg_old.distance);
+  assign new_enabled = cfg_new.enable && ksc_distance_valid(cfg_new.distance);
+
+  // The unused pair mode value reads as OFF
+  always_comb begin
+    unique case (cfg_round.pair_mode)
+      PAIR_AUTO:   cfg_pair_mode = PAIR_AUTO;
+      PAIR_ALWAYS: cfg_pair_mode = PAIR_ALWAYS;
+      default:     cfg_pair_mode = PAIR_OFF;
+    endcase
+  end
 
   // Fields used by other units
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.send_deadline, cfg_i.retry_horizon, cfg_round.history_reset};
+  assign unused_cfg = ^{
+    cfg_i.send_deadline,
+    cfg_i.retry_horizon,
+    cfg_i.key_interval,
+    cfg_i.nak_wait,
+    cfg_round.history_reset
+  };
 
   // ---------------------------------------------------------------------------
   // Decision stage registers
@@ -130,6 +152,8 @@ module ksc_tx_ingest
   ksc_comp_mode_e                       dec_comp_mode_q;
   logic                                 dec_use_new_q;
   logic                                 dec_cfg_reset_q;
+  logic                                 dec_cfg_enabled_q;
+  ksc_pair_mode_e                       dec_pair_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,6 +169,8 @@ module ksc_tx_ingest
       dec_comp_mode_q    <= COMP_AUTO;
       dec_use_new_q      <= 1'b0;
       dec_cfg_reset_q    <= 1'b0;
+      dec_cfg_enabled_q  <= 1'b0;
+      dec_pair_mode_q    <= PAIR_OFF;
     end else begin
       dec_beat_q   <= in_beat_q;
       dec_strobe_q <= in_strobe_q;
@@ -159,6 +185,8 @@ module ksc_tx_ingest
         dec_comp_mode_q    <= cfg_round.comp_mode;
         dec_use_new_q      <= use_new;
         dec_cfg_reset_q    <= cfg_reset;
+        dec_cfg_enabled_q  <= cfg_enabled;
+        dec_pair_mode_q    <= cfg_pair_mode;
       end
     end
   end
@@ -193,6 +221,10 @@ module ksc_tx_ingest
   logic                                                   open_zero_d;
   logic                                                   open_hist_bad_q;
   logic                                                   open_hist_bad_d;
+  ksc_pair_mode_e                                         open_pair_mode_q;
+  ksc_pair_mode_e                                         open_pair_mode_d;
+  logic                                                   open_prev_data_q;
+  logic                                                   open_prev_data_d;
 
   logic                                                   skip_q;
   logic                                                   skip_d;
@@ -210,6 +242,9 @@ module ksc_tx_ingest
   logic            [KSC_MAX_PATCHES-1:0][KSC_ROUND_W-1:0] next_tag_d;
   logic            [KSC_MAX_PATCHES-1:0]                  applied_q;
   logic            [KSC_MAX_PATCHES-1:0]                  applied_d;
+  // The event history holds the patch's last round as a DATA round
+  logic            [KSC_MAX_PATCHES-1:0]                  data_held_q;
+  logic            [KSC_MAX_PATCHES-1:0]                  data_held_d;
   logic                                                   commit_valid_q;
   logic            [    KSC_ROUND_W-1:0]                  commit_round_q;
   logic                                                   commit_change;
@@ -239,6 +274,7 @@ module ksc_tx_ingest
   logic                                                   round_ends;
   hist_state_e                                            patch_state;
   logic                                                   reset_pending;
+  logic                                                   enable_pending;
 
   assign commit_change = (cfg_i.switch_valid != commit_valid_q) ||
                          (cfg_i.switch_round != commit_round_q);
@@ -254,6 +290,8 @@ module ksc_tx_ingest
     open_erasure_d         = open_erasure_q;
     open_zero_d            = open_zero_q;
     open_hist_bad_d        = open_hist_bad_q;
+    open_pair_mode_d       = open_pair_mode_q;
+    open_prev_data_d       = open_prev_data_q;
     skip_d                 = skip_q;
     skip_patch_d           = skip_patch_q;
     skip_tag_d             = skip_tag_q;
@@ -261,6 +299,7 @@ module ksc_tx_ingest
     hist_state_d           = hist_state_q;
     next_tag_d             = next_tag_q;
     applied_d              = applied_q;
+    data_held_d            = data_held_q;
 
     close_valid            = 1'b0;
     close_word             = '0;
@@ -284,6 +323,7 @@ module ksc_tx_ingest
     round_ends             = 1'b0;
     patch_state            = hist_state_q[dec_user_q.patch];
     reset_pending          = 1'b0;
+    enable_pending         = 1'b0;
 
     // Closing word of the open round, filled in if the round ends without a beat
     close_word.patch       = open_patch_q;
@@ -294,6 +334,7 @@ module ksc_tx_ingest
     close_word.last        = 1'b1;
     close_word.status      = ROUND_INCOMPLETE;
     close_word.strobe_time = open_time_q;
+    close_word.pair_mode   = open_pair_mode_q;
 
     // Strobe while a round is open
     still_open             = open_q;
@@ -302,6 +343,7 @@ module ksc_tx_ingest
       if (open_q) begin
         close_valid                = 1'b1;
         hist_state_d[open_patch_q] = HIST_INVALID;
+        data_held_d[open_patch_q]  = 1'b0;
         still_open                 = 1'b0;
       end
     end
@@ -326,6 +368,7 @@ module ksc_tx_ingest
         if (still_open && !continues) begin
           close_valid                = 1'b1;
           hist_state_d[open_patch_q] = HIST_INVALID;
+          data_held_d[open_patch_q]  = 1'b0;
         end
 
         if (continues) begin
@@ -336,12 +379,15 @@ module ksc_tx_ingest
           round_hist_bad      = open_hist_bad_q;
           round_time          = open_time_q;
           word_meta.comp_mode = open_comp_mode_q;
+          word_meta.pair_mode = open_pair_mode_q;
+          word_meta.prev_data = open_prev_data_q;
         end else begin
           // First beat: history state after any close in this cycle
           if (close_valid && (open_patch_q == dec_user_q.patch)) begin
             patch_state = HIST_INVALID;
           end
-          reset_pending = dec_use_new_q && dec_cfg_reset_q && !applied_q[dec_user_q.patch];
+          reset_pending  = dec_use_new_q && dec_cfg_reset_q && !applied_q[dec_user_q.patch];
+          enable_pending = dec_use_new_q && dec_cfg_enabled_q && !applied_q[dec_user_q.patch];
           if (dec_use_new_q) begin
             applied_d[dec_user_q.patch] = 1'b1;
           end
@@ -352,6 +398,10 @@ module ksc_tx_ingest
           round_hist_bad = !round_zero && ((patch_state == HIST_INVALID) ||
                              (next_tag_q[dec_user_q.patch] != dec_user_q.round));
           word_meta.comp_mode = dec_comp_mode_q;
+          word_meta.pair_mode = dec_pair_mode_q;
+          // A close of this patch in the same cycle makes the history bad
+          word_meta.prev_data = data_held_q[dec_user_q.patch] && !round_zero &&
+              !round_hist_bad && !enable_pending;
         end
 
         round_beats = ksc_beats(round_distance);
@@ -379,6 +429,7 @@ module ksc_tx_ingest
         if (round_ends) begin
           open_d = 1'b0;
           next_tag_d[dec_user_q.patch] = dec_tag_next_q;
+          data_held_d[dec_user_q.patch] = 1'b0;
           if (dec_last_q != expect_last) begin
             word_meta.status = ROUND_INCOMPLETE;
             hist_state_d[dec_user_q.patch] = HIST_INVALID;
@@ -399,6 +450,7 @@ module ksc_tx_ingest
             word_meta.status = ROUND_OK;
             word_meta.reset = round_zero;
             hist_state_d[dec_user_q.patch] = HIST_VALID;
+            data_held_d[dec_user_q.patch] = 1'b1;
           end
         end else begin
           open_d           = 1'b1;
@@ -411,6 +463,8 @@ module ksc_tx_ingest
           open_erasure_d   = round_erasure;
           open_zero_d      = round_zero;
           open_hist_bad_d  = round_hist_bad;
+          open_pair_mode_d = word_meta.pair_mode;
+          open_prev_data_d = word_meta.prev_data;
         end
       end
     end
@@ -432,6 +486,8 @@ module ksc_tx_ingest
       open_erasure_q   <= 1'b0;
       open_zero_q      <= 1'b0;
       open_hist_bad_q  <= 1'b0;
+      open_pair_mode_q <= PAIR_OFF;
+      open_prev_data_q <= 1'b0;
       skip_q           <= 1'b0;
       skip_patch_q     <= '0;
       skip_tag_q       <= '0;
@@ -439,6 +495,7 @@ module ksc_tx_ingest
       hist_state_q     <= {KSC_MAX_PATCHES{HIST_RESET}};
       next_tag_q       <= '0;
       applied_q        <= '0;
+      data_held_q      <= '0;
       commit_valid_q   <= 1'b0;
       commit_round_q   <= '0;
     end else begin
@@ -452,6 +509,8 @@ module ksc_tx_ingest
       open_erasure_q   <= open_erasure_d;
       open_zero_q      <= open_zero_d;
       open_hist_bad_q  <= open_hist_bad_d;
+      open_pair_mode_q <= open_pair_mode_d;
+      open_prev_data_q <= open_prev_data_d;
       skip_q           <= skip_d;
       skip_patch_q     <= skip_patch_d;
       skip_tag_q       <= skip_tag_d;
@@ -459,6 +518,7 @@ module ksc_tx_ingest
       hist_state_q     <= hist_state_d;
       next_tag_q       <= next_tag_d;
       applied_q        <= applied_d;
+      data_held_q      <= data_held_d;
       commit_valid_q   <= cfg_i.switch_valid;
       commit_round_q   <= cfg_i.switch_round;
     end
@@ -467,78 +527,31 @@ module ksc_tx_ingest
   assign discard_o = discard;
 
   // ---------------------------------------------------------------------------
-  // History RAM
+  // History RAMs and event stage
   // ---------------------------------------------------------------------------
 
-  logic [KSC_WORD_W-1:0] hist_rdata;
+  logic            out_close_q;
+  ksc_event_beat_t out_close_word_q;
+  logic            out_word_q;
+  ksc_event_beat_t out_word;
 
-  // Read and write share the address; the RAM returns the previous round.
-  ksc_ram_1r1w #(
-      .DEPTH(KSC_HISTORY_DEPTH),
-      .WIDTH(KSC_WORD_W)
-  ) u_history (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (word_valid),
-      .waddr_i(hist_addr),
-      .wdata_i(dec_data_q),
-      .re_i   (word_valid),
-      .raddr_i(hist_addr),
-      .rdata_o(hist_rdata)
+  ksc_tx_ingest_history u_history (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .close_valid_i   (close_valid),
+      .close_word_i    (close_word),
+      .word_valid_i    (word_valid),
+      .word_meta_i     (word_meta),
+      .word_data_i     (dec_data_q),
+      .word_zero_i     (word_zero),
+      .word_mask_i     (word_mask),
+      .word_mask_bits_i(word_mask_bits),
+      .addr_i          (hist_addr),
+      .close_valid_o   (out_close_q),
+      .close_word_o    (out_close_word_q),
+      .word_valid_o    (out_word_q),
+      .word_o          (out_word)
   );
-
-  // ---------------------------------------------------------------------------
-  // Event stage
-  // ---------------------------------------------------------------------------
-
-  logic                             out_close_q;
-  ksc_event_beat_t                  out_close_word_q;
-  logic                             out_word_q;
-  ksc_event_beat_t                  out_word_meta_q;
-  logic            [KSC_WORD_W-1:0] out_data_q;
-  logic                             out_zero_q;
-  logic                             out_mask_q;
-  logic            [           6:0] out_mask_bits_q;
-  logic            [KSC_WORD_W-1:0] out_keep;
-  ksc_event_beat_t                  out_word;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_close_q      <= 1'b0;
-      out_close_word_q <= '0;
-      out_word_q       <= 1'b0;
-      out_word_meta_q  <= '0;
-      out_zero_q       <= 1'b0;
-      out_mask_q       <= 1'b0;
-      out_mask_bits_q  <= 7'd64;
-    end else begin
-      out_close_q <= close_valid;
-      out_word_q  <= word_valid;
-      if (close_valid) begin
-        out_close_word_q <= close_word;
-      end
-      if (word_valid) begin
-        out_word_meta_q <= word_meta;
-        out_zero_q      <= word_zero;
-        out_mask_q      <= word_mask;
-        out_mask_bits_q <= word_mask_bits;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (word_valid) begin
-      out_data_q <= dec_data_q;
-    end
-  end
-
-  always_comb begin
-    for (int bit_index = 0; bit_index < KSC_WORD_W; bit_index++) begin
-      out_keep[bit_index] = !out_mask_q || (7'(bit_index) < out_mask_bits_q);
-    end
-    out_word = out_word_meta_q;
-    out_word.events = (out_data_q ^ (out_zero_q ? '0 : hist_rdata)) & out_keep;
-  end
 
   // ---------------------------------------------------------------------------
   // Output queue, up to two pushes per cycle
@@ -618,6 +631,11 @@ module ksc_tx_ingest
   `KSC_ASSERT(CloseNeedsOpen, close_valid |-> open_q)
   `KSC_ASSERT(OpenBeatBound, open_q |-> open_beat_q < ksc_beats(open_distance_q))
   `KSC_ASSERT(OpenDistanceValid, open_q |-> ksc_distance_valid(open_distance_q))
+  `KSC_ASSERT(PrevDataNeedsHistory, word_valid && word_meta.prev_data |-> !word_zero)
+  `KSC_ASSERT(PrevDataWholeRound,
+              word_valid && !word_meta.first |-> word_meta.prev_data == open_prev_data_q)
+  `KSC_COVER(PrevDataRound, word_valid && word_meta.first && word_meta.prev_data)
+  `KSC_COVER(PrevDataEnableCleared, word_valid && enable_pending && data_held_q[dec_user_q.patch])
 
 `ifndef SYNTHESIS
   // Output words form whole rounds: first opens, last closes, nothing between rounds
