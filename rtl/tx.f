@@ -17,4 +17,5 @@ rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
 rtl/tx/ksc_tx_return.sv
 rtl/tx/ksc_tx_regs.sv
+rtl/tx/ksc_tx_pair_state.sv
 rtl/tx/ksc_tx_top.sv

@@ -34,7 +34,15 @@ module ksc_tx_framer
     output logic            [KSC_NUM_LANES-1:0]      byte_valid_o,
     output logic            [KSC_NUM_LANES-1:0][7:0] byte_o,
     input  logic            [KSC_NUM_LANES-1:0]      byte_ready_i,
-    output logic            [KSC_POINTER_W-1:0]      pointer_o
+    output logic            [KSC_POINTER_W-1:0]      pointer_o,
+    // Events for the pair state
+    output logic                                     nak_known_o,
+    output logic            [  KSC_PATCH_W-1:0]      nak_patch_o,
+    output logic                                     nak_full_o,
+    output logic                                     drop_valid_o,
+    output logic            [  KSC_PATCH_W-1:0]      drop_patch_o,
+    output logic                                     data_end_valid_o,
+    output logic            [  KSC_PATCH_W-1:0]      data_end_patch_o
 );
 
   localparam int unsigned StoreBytes = KSC_TXBUF_WORDS * KSC_BYTES_PER_WORD;
@@ -208,6 +216,43 @@ module ksc_tx_framer
 
   assign index_rdata = index_forward_q ? index_forward_data_q : index_ram_rdata;
 
+  // Patch of each index entry, in flops beside the RAM so that a NAK of
+  // either kind finds its patch in the cycle it arrives. The lookup runs on
+  // the return lane's sequence field in every cycle, and the NAK_REPORT that
+  // qualifies it never enters the framer. An entry counts from its build
+  // until its number is retired, 65 numbers later, whatever its deadline did.
+  localparam logic [KSC_SEQ_W-1:0] SeqWindow = KSC_SEQ_W'(KSC_SEQ_WINDOW);
+
+  logic [KSC_REPLAY_ENTRIES-1:0] index_held_q;
+  logic [KSC_REPLAY_ENTRIES-1:0][KSC_PATCH_W-1:0] index_patch_q;
+  logic [KSC_SEQ_W-1:0] index_retired;
+  logic [KSC_SEQ_W-1:0] nak_since;
+  logic nak_known_q;
+  logic [KSC_PATCH_W-1:0] nak_patch_q;
+
+  assign index_retired = built_seq_q - KSC_SEQ_W'(KSC_SEQ_WINDOW + 1);
+  assign nak_since = built_seq_q - nak_seq_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_held_q  <= '0;
+      index_patch_q <= '0;
+      nak_known_q   <= 1'b0;
+      nak_patch_q   <= '0;
+    end else begin
+      index_held_q[index_retired] <= 1'b0;
+      if (index_we) begin
+        index_held_q[built_seq_q]  <= 1'b1;
+        index_patch_q[built_seq_q] <= seg_i.desc.patch;
+      end
+      nak_known_q <= index_held_q[nak_seq_i] && nak_since != '0 && nak_since <= SeqWindow;
+      nak_patch_q <= index_patch_q[nak_seq_i];
+    end
+  end
+
+  assign nak_known_o = nak_known_q;
+  assign nak_patch_o = nak_patch_q;
+
   // Scheduler
   logic [PtrW-1:0] new_ptr;
   logic [AheadW-1:0] ahead;
@@ -221,37 +266,42 @@ module ksc_tx_framer
   ksc_tx_sched #(
       .PTR_W(PtrW)
   ) u_sched (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .time_i         (time_i),
-      .send_deadline_i(cfg_i.send_deadline),
-      .retry_horizon_i(cfg_i.retry_horizon),
-      .enable_i       (cfg_i.enable),
-      .ret_locked_i   (ret_locked_i),
-      .lane_mask_i    (lane_mask_i),
-      .restart_i      (restart_i),
-      .nak_valid_i    (nak_valid_i),
-      .nak_seq_i      (nak_seq_i),
-      .ack_valid_i    (ack_valid_i),
-      .ack_ready_o    (ack_ready_o),
-      .ack_tag_i      (ack_tag_i),
-      .ack_addr_i     (ack_addr_i),
-      .ack_status_i   (ack_status_i),
-      .built_seq_i    (built_seq_q),
-      .ready_seq_i    (ready_seq),
-      .write_ptr_i    (write_ptr_q),
-      .send_seq_o     (send_seq),
-      .new_ptr_o      (new_ptr),
-      .index_re_o     (index_re),
-      .index_raddr_o  (index_raddr),
-      .index_rdata_i  (index_rdata),
-      .ahead_i        (ahead),
-      .job_valid_o    (job_valid),
-      .job_ready_i    (job_ready),
-      .job_header_o   (job_header),
-      .job_from_ram_o (job_from_ram),
-      .job_start_o    (job_start),
-      .job_control_o  (job_control)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .send_deadline_i (cfg_i.send_deadline),
+      .retry_horizon_i (cfg_i.retry_horizon),
+      .enable_i        (cfg_i.enable),
+      .ret_locked_i    (ret_locked_i),
+      .lane_mask_i     (lane_mask_i),
+      .restart_i       (restart_i),
+      .nak_valid_i     (nak_valid_i),
+      .nak_seq_i       (nak_seq_i),
+      .ack_valid_i     (ack_valid_i),
+      .ack_ready_o     (ack_ready_o),
+      .ack_tag_i       (ack_tag_i),
+      .ack_addr_i      (ack_addr_i),
+      .ack_status_i    (ack_status_i),
+      .built_seq_i     (built_seq_q),
+      .ready_seq_i     (ready_seq),
+      .write_ptr_i     (write_ptr_q),
+      .send_seq_o      (send_seq),
+      .new_ptr_o       (new_ptr),
+      .index_re_o      (index_re),
+      .index_raddr_o   (index_raddr),
+      .index_rdata_i   (index_rdata),
+      .ahead_i         (ahead),
+      .job_valid_o     (job_valid),
+      .job_ready_i     (job_ready),
+      .job_header_o    (job_header),
+      .job_from_ram_o  (job_from_ram),
+      .job_start_o     (job_start),
+      .job_control_o   (job_control),
+      .nak_full_o      (nak_full_o),
+      .drop_valid_o    (drop_valid_o),
+      .drop_patch_o    (drop_patch_o),
+      .data_end_valid_o(data_end_valid_o),
+      .data_end_patch_o(data_end_patch_o)
   );
 
   // Emitter
@@ -319,9 +369,16 @@ module ksc_tx_framer
     end
   end
 
-  // The patch versions are for the ingest
+  // The patch versions are for the ingest, the pair settings for the pair state
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.patch_old, cfg_i.patch_new, cfg_i.switch_round, cfg_i.switch_valid};
+  assign unused_cfg = ^{
+    cfg_i.patch_old,
+    cfg_i.patch_new,
+    cfg_i.switch_round,
+    cfg_i.switch_valid,
+    cfg_i.key_interval,
+    cfg_i.nak_wait
+  };
 
   // Segment framing as the coder promises it
   logic in_segment_q;
@@ -352,6 +409,8 @@ module ksc_tx_framer
   `KSC_ASSERT(StoreNotOverrun, used <= StoreLimit)
   `KSC_ASSERT(CommitBehindWrite, write_ptr_q - commit_ptr_q < PtrW'(KSC_BYTES_PER_WORD))
   `KSC_ASSERT(UnsentBound, unsent <= UnsentLimit)
+  `KSC_ASSERT(NakPatchKnown, nak_known_q |-> !$isunknown(nak_patch_q))
+  `KSC_COVER(NakOfRetiredEntry, nak_valid_i && !index_held_q[nak_seq_i])
   `KSC_ASSERT(AssignAfterWindowStarted,
               accept && seg_i.first |-> unsent < KSC_SEQ_W'(KSC_SEQ_WINDOW))
 

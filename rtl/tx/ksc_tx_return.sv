@@ -1,6 +1,6 @@
 // Return-lane receiver. The lane aligner gives us the data words of each block
-// once it has locked, and a byte-serial parser picks NAK, WRITE and LANE
-// messages out of the idle fill. A message is passed on only when its CRC-8
+// once it has locked, and a byte-serial parser picks NAK, NAK_REPORT, WRITE
+// and LANE messages out of the idle fill. A message is passed on only when its CRC-8
 // matches, and an unknown type byte is skipped on its own. Losing the lock
 // drops a half-received message, and no NAK is passed on while unlocked.
 `include "ksc_assert.svh"
@@ -15,6 +15,7 @@ module ksc_tx_return
     input  logic                               ret_rx_valid_i,
     output logic                               nak_valid_o,
     output logic           [    KSC_SEQ_W-1:0] nak_seq_o,
+    output logic                               report_valid_o,
     output logic                               wr_valid_o,
     output logic           [    KSC_TAG_W-1:0] wr_tag_o,
     output logic           [KSC_TX_ADDR_W-1:0] wr_addr_o,
@@ -79,10 +80,11 @@ module ksc_tx_return
     known_type = 1'b1;
     last_for_type = NakLast;
     unique case (align_data)
-      MSG_NAK:   last_for_type = NakLast;
-      MSG_WRITE: last_for_type = WriteLast;
-      MSG_LANE:  last_for_type = LaneLast;
-      default:   known_type = 1'b0;
+      MSG_NAK:        last_for_type = NakLast;
+      MSG_WRITE:      last_for_type = WriteLast;
+      MSG_LANE:       last_for_type = LaneLast;
+      MSG_NAK_REPORT: last_for_type = NakLast;
+      default:        known_type = 1'b0;
     endcase
   end
 
@@ -121,6 +123,7 @@ module ksc_tx_return
   // Outputs
   logic deliver;
   logic nak_valid_q;
+  logic report_valid_q;
   logic wr_valid_q;
   logic lane_valid_q;
   logic [KSC_SEQ_W-1:0] nak_seq_q;
@@ -134,6 +137,7 @@ module ksc_tx_return
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nak_valid_q <= 1'b0;
+      report_valid_q <= 1'b0;
       wr_valid_q <= 1'b0;
       lane_valid_q <= 1'b0;
       nak_seq_q <= '0;
@@ -142,8 +146,9 @@ module ksc_tx_return
       wr_data_q <= '0;
       lane_mask_q <= '0;
     end else begin
-      nak_valid_q  <= deliver && type_q == MSG_NAK;
-      wr_valid_q   <= deliver && type_q == MSG_WRITE;
+      nak_valid_q <= deliver && type_q == MSG_NAK;
+      report_valid_q <= deliver && type_q == MSG_NAK_REPORT;
+      wr_valid_q <= deliver && type_q == MSG_WRITE;
       lane_valid_q <= deliver && type_q == MSG_LANE;
       if (deliver) begin
         nak_seq_q <= field_q[0][KSC_SEQ_W-1:0];
@@ -158,6 +163,7 @@ module ksc_tx_return
   // The lock is checked again on the way out, so a NAK never follows a lost lock
   assign nak_valid_o = nak_valid_q && align_locked;
   assign nak_seq_o = nak_seq_q;
+  assign report_valid_o = report_valid_q && align_locked;
   assign wr_valid_o = wr_valid_q;
   assign wr_tag_o = wr_tag_q;
   assign wr_addr_o = wr_addr_q;
@@ -173,10 +179,11 @@ module ksc_tx_return
 
   // Assertions
   `KSC_ASSERT_KNOWN(PhyValidKnown, ret_rx_valid_i)
-  `KSC_ASSERT(OneMessageAtATime, $onehot0({nak_valid_q, wr_valid_q, lane_valid_q}))
-  `KSC_ASSERT(NakOnlyWhileLocked, nak_valid_o |-> locked_o)
+  `KSC_ASSERT(OneMessageAtATime, $onehot0({nak_valid_q, report_valid_q, wr_valid_q, lane_valid_q}))
+  `KSC_ASSERT(NakOnlyWhileLocked, (nak_valid_o || report_valid_o) |-> locked_o)
   `KSC_ASSERT(CountInMessage, busy_q |-> count_q != '0 && count_q <= last_q)
   `KSC_COVER(NakTaken, nak_valid_o)
+  `KSC_COVER(NakReportTaken, report_valid_o)
   `KSC_COVER(WriteTaken, wr_valid_o)
   `KSC_COVER(LaneTaken, lane_valid_o)
   `KSC_COVER(BadCheck, align_locked && align_valid && at_check && !check_good)

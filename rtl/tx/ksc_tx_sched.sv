@@ -53,7 +53,13 @@ module ksc_tx_sched
     output ksc_seg_header_t                     job_header_o,
     output logic                                job_from_ram_o,
     output logic            [        PTR_W-1:0] job_start_o,
-    output logic            [   KSC_WORD_W-1:0] job_control_o
+    output logic            [   KSC_WORD_W-1:0] job_control_o,
+    // Events for the pair state
+    output logic                                nak_full_o,
+    output logic                                drop_valid_o,
+    output logic            [  KSC_PATCH_W-1:0] drop_patch_o,
+    output logic                                data_end_valid_o,
+    output logic            [  KSC_PATCH_W-1:0] data_end_patch_o
 );
 
   localparam int unsigned Entries = KSC_REPLAY_ENTRIES;
@@ -94,6 +100,8 @@ module ksc_tx_sched
     logic [OffsetW-1:0] finish;
     logic [KSC_TX_TIME_W-1:0] strobe_time;
     logic drop;
+    logic data;
+    logic [KSC_PATCH_W-1:0] patch;
   } original_t;
 
   function automatic ksc_seg_header_t seal(input ksc_seg_header_t header);
@@ -137,6 +145,7 @@ module ksc_tx_sched
       .nak_valid_i        (nak_valid_i),
       .nak_seq_i          (nak_seq_i),
       .nak_reject_o       (nak_reject),
+      .nak_full_o         (nak_full_o),
       .copy_offer_i       (copy_offer),
       .copy_seq_i         (copy_seq),
       .nak_pending_o      (nak_pending),
@@ -374,6 +383,7 @@ module ksc_tx_sched
   // is withdrawn, since it has not started.
   logic job_original_q;
   logic job_nak_q;
+  logic job_data_q;
   logic [KSC_TX_TIME_W-1:0] job_strobe_q;
   logic job_handoff;
   logic job_withdraw;
@@ -394,6 +404,7 @@ module ksc_tx_sched
       job_bytes_q <= '0;
       job_original_q <= 1'b0;
       job_nak_q <= 1'b0;
+      job_data_q <= 1'b0;
       job_strobe_q <= '0;
     end else if (decide) begin
       job_valid_q <= take_job;
@@ -405,6 +416,7 @@ module ksc_tx_sched
         job_bytes_q <= AheadW'(header.length) + AheadW'(SegmentOverhead);
         job_original_q <= consume[SOURCE_NEW];
         job_nak_q <= consume[SOURCE_NAK];
+        job_data_q <= consume[SOURCE_NEW] && entry_desc[SOURCE_NEW].kind == SEG_DATA;
         job_strobe_q <= entry_desc[SOURCE_NEW].strobe_time;
       end
     end else if (job_withdraw) begin
@@ -439,7 +451,9 @@ module ksc_tx_sched
           start: handed_q,
           finish: handed_q + OffsetW'(job_bytes_q),
           strobe_time: job_strobe_q,
-          drop: job_header_q.kind == SEG_DROP
+          drop: job_header_q.kind == SEG_DROP,
+          data: job_data_q,
+          patch: job_header_q.patch
       };
 
   ksc_fifo #(
@@ -489,6 +503,12 @@ module ksc_tx_sched
   assign end_elapsed = time_i - sending_entry_q.strobe_time;
   assign copy_seq = sending_entry_q.seq;
   assign copy_offer = original_ended && !sending_entry_q.drop && end_elapsed > retry_horizon_i;
+
+  // A DATA original that was dropped ends with its DROP notice
+  assign drop_valid_o = count_drop;
+  assign drop_patch_o = entry_desc[SOURCE_NEW].patch;
+  assign data_end_valid_o = original_ended && sending_entry_q.data;
+  assign data_end_patch_o = sending_entry_q.patch;
 
   assign job_valid_o = job_valid_q;
   assign job_header_o = job_header_q;

@@ -17,6 +17,7 @@ module ksc_tx_sched_queue
     input  logic                          nak_valid_i,
     input  logic [         KSC_SEQ_W-1:0] nak_seq_i,
     output logic                          nak_reject_o,
+    output logic                          nak_full_o,
     // Late original that has just ended on the lanes
     input  logic                          copy_offer_i,
     input  logic [         KSC_SEQ_W-1:0] copy_seq_i,
@@ -117,6 +118,7 @@ module ksc_tx_sched_queue
       nak_push_ready && !(copy_push && copy_seq_i == nak_seq_i) &&
       !(copy_pop_i && copy_entry_seq_i == nak_seq_i);
   assign nak_reject_o = nak_valid_i && !nak_push;
+  assign nak_full_o = nak_valid_i && ret_locked_i && !nak_push_ready;
 
   // Copy booking
   assign copy_push = copy_offer_i && live_i[copy_seq_i] && !replayed_q[copy_seq_i];
@@ -163,5 +165,6 @@ module ksc_tx_sched_queue
   `KSC_COVER(CopyStackFull, copy_push && !copy_pop_i && copy_count_q == CopyCountW'(CopyDepth))
   `KSC_COVER(NakBeforeStart, nak_valid_i && live_i[nak_seq_i] && !nak_sent)
   `KSC_COVER(NakIgnored, nak_reject_o)
+  `KSC_COVER(NakQueueFull, nak_full_o)
 
 endmodule

@@ -40,6 +40,7 @@ module ksc_tx_top
   // Return lane and registers
   logic nak_valid;
   logic [KSC_SEQ_W-1:0] nak_seq;
+  logic report_valid;
   logic wr_valid;
   logic [KSC_TAG_W-1:0] wr_tag;
   logic [KSC_TX_ADDR_W-1:0] wr_addr;
@@ -61,6 +62,7 @@ module ksc_tx_top
       .ret_rx_valid_i(ret_rx_valid_i),
       .nak_valid_o   (nak_valid),
       .nak_seq_o     (nak_seq),
+      .report_valid_o(report_valid),
       .wr_valid_o    (wr_valid),
       .wr_tag_o      (wr_tag),
       .wr_addr_o     (wr_addr),
@@ -93,6 +95,9 @@ module ksc_tx_top
   logic seg_valid;
   logic seg_ready;
   ksc_tx_payload_t seg;
+  logic [KSC_MAX_PATCHES-1:0] pair_allowed;
+  logic decision_valid;
+  ksc_pair_decision_t decision;
 
   ksc_tx_ingest u_ingest (
       .clk_i          (clk_i),
@@ -122,6 +127,14 @@ module ksc_tx_top
       .seg_o      (seg)
   );
 
+  // Until the coder decides on pairing itself, a DATA segment's build stands
+  // for its decision, and no round is paired
+  assign decision_valid = seg_valid && seg_ready && seg.first && seg.desc.kind == SEG_DATA;
+  assign decision = '{patch: seg.desc.patch, paired: seg.desc.coding == CODING_PAIR};
+
+  logic unused_pair_allowed;
+  assign unused_pair_allowed = ^pair_allowed;
+
   // Framer and lanes
   ksc_lane_mask_t active_mask;
   logic restart;
@@ -129,29 +142,85 @@ module ksc_tx_top
   logic [KSC_NUM_LANES-1:0][7:0] byte_data;
   logic [KSC_NUM_LANES-1:0] byte_ready;
   logic [KSC_POINTER_W-1:0] pointer;
+  logic nak_known;
+  logic [KSC_PATCH_W-1:0] nak_patch;
+  logic nak_full;
+  logic drop_valid;
+  logic [KSC_PATCH_W-1:0] drop_patch;
+  logic data_end_valid;
+  logic [KSC_PATCH_W-1:0] data_end_patch;
 
   ksc_tx_framer u_framer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .seg_valid_i (seg_valid),
-      .seg_ready_o (seg_ready),
-      .seg_i       (seg),
-      .time_i      (time_q),
-      .cfg_i       (cfg),
-      .nak_valid_i (nak_valid),
-      .nak_seq_i   (nak_seq),
-      .ret_locked_i(ret_locked),
-      .ack_valid_i (ack_valid),
-      .ack_ready_o (ack_ready),
-      .ack_tag_i   (ack_tag),
-      .ack_addr_i  (ack_addr),
-      .ack_status_i(ack_status),
-      .lane_mask_i (active_mask),
-      .restart_i   (restart),
-      .byte_valid_o(byte_valid),
-      .byte_o      (byte_data),
-      .byte_ready_i(byte_ready),
-      .pointer_o   (pointer)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .seg_valid_i     (seg_valid),
+      .seg_ready_o     (seg_ready),
+      .seg_i           (seg),
+      .time_i          (time_q),
+      .cfg_i           (cfg),
+      .nak_valid_i     (nak_valid),
+      .nak_seq_i       (nak_seq),
+      .ret_locked_i    (ret_locked),
+      .ack_valid_i     (ack_valid),
+      .ack_ready_o     (ack_ready),
+      .ack_tag_i       (ack_tag),
+      .ack_addr_i      (ack_addr),
+      .ack_status_i    (ack_status),
+      .lane_mask_i     (active_mask),
+      .restart_i       (restart),
+      .byte_valid_o    (byte_valid),
+      .byte_o          (byte_data),
+      .byte_ready_i    (byte_ready),
+      .pointer_o       (pointer),
+      .nak_known_o     (nak_known),
+      .nak_patch_o     (nak_patch),
+      .nak_full_o      (nak_full),
+      .drop_valid_o    (drop_valid),
+      .drop_patch_o    (drop_patch),
+      .data_end_valid_o(data_end_valid),
+      .data_end_patch_o(data_end_patch)
+  );
+
+  // Pair state. A round's last word tells whether the round itself rules
+  // out pairing, and a NAK of either kind names its patch a cycle after it
+  // arrives.
+  logic round_done;
+  logic round_key;
+  logic nak_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_any_q <= 1'b0;
+    end else begin
+      nak_any_q <= nak_valid || report_valid;
+    end
+  end
+
+  assign round_done = evt_valid && evt_ready && evt.last;
+  assign round_key = evt.status != ROUND_OK || evt.reset || !evt.prev_data ||
+      evt.pair_mode == PAIR_OFF;
+
+  ksc_tx_pair_state u_pair_state (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .time_i           (time_q),
+      .key_interval_i   (cfg.key_interval),
+      .nak_wait_i       (cfg.nak_wait),
+      .round_done_i     (round_done),
+      .round_patch_i    (evt.patch),
+      .round_key_i      (round_key),
+      .decision_valid_i (decision_valid),
+      .decision_i       (decision),
+      .nak_patch_valid_i(nak_any_q && nak_known),
+      .nak_patch_i      (nak_patch),
+      .drop_valid_i     (drop_valid),
+      .drop_patch_i     (drop_patch),
+      .data_end_valid_i (data_end_valid),
+      .data_end_patch_i (data_end_patch),
+      .nak_full_i       (nak_full),
+      .lane_msg_i       (lane_valid),
+      .ret_locked_i     (ret_locked),
+      .pair_allowed_o   (pair_allowed)
   );
 
   ksc_tx_lane u_lane (
@@ -193,7 +262,7 @@ module ksc_tx_top
   logic return_taken;
 
   assign lanes_idle   = phy_tx_data_o == {KSC_NUM_LANES{KSC_IDLE_BYTE}};
-  assign return_taken = nak_valid || wr_valid || lane_valid;
+  assign return_taken = nak_valid || report_valid || wr_valid || lane_valid;
 `endif
 
   `KSC_ASSERT_KNOWN_CLK(ReadyKnown, s_axis_tready_o, clk_i, rst_n)
