@@ -1,6 +1,6 @@
 // Transmit registers alone: writes that find the acknowledgement queue full
 // get no WRITE_ACK, and the same write sent again once the queue has room is
-// applied and acknowledged
+// applied and acknowledged. With +pair, the pair-coding registers instead.
 `timescale 1ns / 1ps
 
 module tb_tx_regs;
@@ -74,6 +74,68 @@ module tb_tx_regs;
     end
   endtask
 
+  // Reset values, KEY_INTERVAL from 1 to 15 with 0 refused, NAK_WAIT, and
+  // the pair mode staged and committed with the other patch fields
+  task automatic pair_registers();
+    tb_check(cfg.key_interval == 4'd8 && cfg.nak_wait == 16'd1024, $sformatf(
+             "reset values: KEY_INTERVAL %0d NAK_WAIT %0d", cfg.key_interval, cfg.nak_wait));
+    tb_check(cfg.send_deadline == 16'(KSC_SEND_DEADLINE_DEFAULT) && !cfg.enable,
+             "other reset values changed");
+    ack_ready = 1'b1;
+
+    write(8'h50, KSC_TX_REG_KEY_INTERVAL, 32'd3);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h50, KSC_TX_REG_KEY_INTERVAL, 8'd0);
+    tb_check(cfg.key_interval == 4'd3, $sformatf("KEY_INTERVAL %0d after a write of 3",
+                                                  cfg.key_interval));
+
+    write(8'h51, KSC_TX_REG_KEY_INTERVAL, 32'd0);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h51, KSC_TX_REG_KEY_INTERVAL, 8'd3);
+    tb_check(cfg.key_interval == 4'd3, $sformatf("KEY_INTERVAL %0d after a refused write of 0",
+                                                  cfg.key_interval));
+
+    write(8'h52, KSC_TX_REG_KEY_INTERVAL, 32'd15);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h52, KSC_TX_REG_KEY_INTERVAL, 8'd0);
+    tb_check(cfg.key_interval == 4'd15, "KEY_INTERVAL 15 not taken");
+
+    write(8'h53, KSC_TX_REG_KEY_INTERVAL, 32'd1);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h53, KSC_TX_REG_KEY_INTERVAL, 8'd0);
+    tb_check(cfg.key_interval == 4'd1, "KEY_INTERVAL 1 not taken");
+
+    write(8'h54, KSC_TX_REG_NAK_WAIT, 32'h0000_ABCD);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h54, KSC_TX_REG_NAK_WAIT, 8'd0);
+    tb_check(cfg.nak_wait == 16'hABCD, $sformatf("NAK_WAIT %h", cfg.nak_wait));
+    write(8'h55, KSC_TX_REG_NAK_WAIT, 32'd0);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h55, KSC_TX_REG_NAK_WAIT, 8'd0);
+    tb_check(cfg.nak_wait == 16'd0, "NAK_WAIT 0 not taken");
+
+    // Pair mode in PATCH_CFG [9:8]: staged until COMMIT
+    write(8'h56, KSC_TX_REG_PATCH_BASE + 8'd2, 32'h0000_0100 | 32'h0000_0007);
+    write(8'h57, KSC_TX_REG_PATCH_BASE + 8'd5, 32'h0000_0200 | 32'h0000_0007);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h56, KSC_TX_REG_PATCH_BASE + 8'd2, 8'd0);
+    expect_ack(8'h57, KSC_TX_REG_PATCH_BASE + 8'd5, 8'd0);
+    tb_check(cfg.patch_new[2].pair_mode == PAIR_OFF && cfg.patch_new[5].pair_mode == PAIR_OFF,
+             "pair mode applied before COMMIT");
+    write(8'h58, KSC_TX_REG_COMMIT, 32'd20);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h58, KSC_TX_REG_COMMIT, 8'd0);
+    tb_check(cfg.patch_new[2].pair_mode == PAIR_AUTO && cfg.patch_new[5].pair_mode == PAIR_ALWAYS &&
+             cfg.patch_new[2].enable && cfg.patch_new[2].distance == 4'd3, $sformatf(
+             "committed patches 2 and 5: %h %h", cfg.patch_new[2], cfg.patch_new[5]));
+    tb_check(cfg.patch_old[2].pair_mode == PAIR_OFF, "old version holds a pair mode");
+    write(8'h59, KSC_TX_REG_COMMIT, 32'd30);
+    repeat (3) @(posedge clk);
+    expect_ack(8'h59, KSC_TX_REG_COMMIT, 8'd0);
+    tb_check(cfg.patch_old[5].pair_mode == PAIR_ALWAYS, "pair mode not kept in the old version");
+    tb_check(acks.size() == 0, "WRITE_ACKs left over");
+  endtask
+
   initial begin
     wr_valid = 1'b0;
     wr_tag = '0;
@@ -82,6 +144,11 @@ module tb_tx_regs;
     ack_ready = 1'b0;
     u_clock.release_reset(5);
     repeat (2) @(posedge clk);
+
+    if ($test$plusargs("pair")) begin
+      pair_registers();
+      tb_finish();
+    end
 
     // The framer takes no acknowledgement: four writes fill the queue, and
     // the three after them find it full
