@@ -10,14 +10,17 @@ module ksc_tx_coder
   import ksc_pkg::*;
   import ksc_tx_coder_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            evt_valid_i,
-    output logic            evt_ready_o,
-    input  ksc_event_beat_t evt_i,
-    output logic            seg_valid_o,
-    input  logic            seg_ready_i,
-    output ksc_tx_payload_t seg_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     evt_valid_i,
+    output logic                                     evt_ready_o,
+    input  ksc_event_beat_t                          evt_i,
+    input  logic               [KSC_MAX_PATCHES-1:0] pair_allowed_i,
+    output logic                                     decision_valid_o,
+    output ksc_pair_decision_t                       decision_o,
+    output logic                                     seg_valid_o,
+    input  logic                                     seg_ready_i,
+    output ksc_tx_payload_t                          seg_o
 );
 
   localparam int unsigned RoundPtrW = $clog2(KSC_ROUND_QUEUE);
@@ -85,6 +88,14 @@ module ksc_tx_coder
       .raddr_i(store_raddr),
       .rdata_o(store_rdata)
   );
+
+  // Coding decision of each DATA round
+  assign decision_valid_o  = sized_valid && sized_round.desc.kind == SEG_DATA;
+  assign decision_o.patch  = sized_round.desc.patch;
+  assign decision_o.paired = 1'b0;
+
+  logic unused_pair_allowed;
+  assign unused_pair_allowed = ^pair_allowed_i;
 
   // Sized rounds; the credit in pass one keeps this queue from filling. An
   // empty queue passes a round on in the cycle it is sized.

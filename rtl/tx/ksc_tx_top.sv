@@ -111,15 +111,21 @@ module ksc_tx_top
       .discard_o      (discard)
   );
 
+  logic unused_decision_valid;
+  ksc_pair_decision_t unused_decision;
+
   ksc_tx_coder u_coder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .evt_valid_i(evt_valid),
-      .evt_ready_o(evt_ready),
-      .evt_i      (evt),
-      .seg_valid_o(seg_valid),
-      .seg_ready_i(seg_ready),
-      .seg_o      (seg)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .evt_valid_i     (evt_valid),
+      .evt_ready_o     (evt_ready),
+      .evt_i           (evt),
+      .pair_allowed_i  ('0),
+      .decision_valid_o(unused_decision_valid),
+      .decision_o      (unused_decision),
+      .seg_valid_o     (seg_valid),
+      .seg_ready_i     (seg_ready),
+      .seg_o           (seg)
   );
 
   // Framer and lanes

@@ -40,14 +40,17 @@ module ksc_formal_coder_round
   end
 
   ksc_tx_coder u_coder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .evt_valid_i(evt_valid),
-      .evt_ready_o(evt_ready),
-      .evt_i      (evt),
-      .seg_valid_o(seg_valid_o),
-      .seg_ready_i(seg_ready_i),
-      .seg_o      (seg_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .evt_valid_i     (evt_valid),
+      .evt_ready_o     (evt_ready),
+      .evt_i           (evt),
+      .pair_allowed_i  ('0),
+      .decision_valid_o(),
+      .decision_o      (),
+      .seg_valid_o     (seg_valid_o),
+      .seg_ready_i     (seg_ready_i),
+      .seg_o           (seg_o)
   );
 
 endmodule

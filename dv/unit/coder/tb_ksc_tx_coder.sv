@@ -161,14 +161,17 @@ module tb_ksc_tx_coder;
   always #1.389 clk = ~clk;
 
   ksc_tx_coder u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .evt_valid_i(evt_valid),
-      .evt_ready_o(evt_ready),
-      .evt_i      (evt),
-      .seg_valid_o(seg_valid),
-      .seg_ready_i(seg_ready),
-      .seg_o      (seg)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .evt_valid_i     (evt_valid),
+      .evt_ready_o     (evt_ready),
+      .evt_i           (evt),
+      .pair_allowed_i  ('0),
+      .decision_valid_o(),
+      .decision_o      (),
+      .seg_valid_o     (seg_valid),
+      .seg_ready_i     (seg_ready),
+      .seg_o           (seg)
   );
 
   // ---------------------------------------------------------------------------
