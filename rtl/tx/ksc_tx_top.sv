@@ -116,30 +116,19 @@ module ksc_tx_top
       .discard_o      (discard)
   );
 
-  logic unused_decision_valid;
-  ksc_pair_decision_t unused_decision;
-
   ksc_tx_coder u_coder (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .evt_valid_i     (evt_valid),
       .evt_ready_o     (evt_ready),
       .evt_i           (evt),
-      .pair_allowed_i  ('0),
-      .decision_valid_o(unused_decision_valid),
-      .decision_o      (unused_decision),
+      .pair_allowed_i  (pair_allowed),
+      .decision_valid_o(decision_valid),
+      .decision_o      (decision),
       .seg_valid_o     (seg_valid),
       .seg_ready_i     (seg_ready),
       .seg_o           (seg)
   );
-
-  // Until the coder decides on pairing itself, a DATA segment's build stands
-  // for its decision, and no round is paired
-  assign decision_valid = seg_valid && seg_ready && seg.first && seg.desc.kind == SEG_DATA;
-  assign decision = '{patch: seg.desc.patch, paired: seg.desc.coding == CODING_PAIR};
-
-  logic unused_pair_allowed;
-  assign unused_pair_allowed = ^pair_allowed;
 
   // Framer and lanes
   ksc_lane_mask_t active_mask;
