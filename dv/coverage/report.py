@@ -14,9 +14,10 @@ TARGET = 90.0
 
 # Units, first match wins; the same grouping as the mutation table plus the shared files and tops
 UNITS = [
-    ("ingest", ["rtl/tx/ksc_tx_ingest.sv"]),
+    ("ingest", ["rtl/tx/ksc_tx_ingest*.sv"]),
     ("coder", ["rtl/tx/ksc_tx_coder*.sv"]),
-    ("framer", ["rtl/tx/ksc_tx_framer.sv", "rtl/tx/ksc_tx_sched*.sv", "rtl/tx/ksc_tx_emit.sv"]),
+    ("framer", ["rtl/tx/ksc_tx_framer.sv", "rtl/tx/ksc_tx_sched*.sv", "rtl/tx/ksc_tx_emit.sv",
+                "rtl/tx/ksc_tx_pair_state.sv"]),
     ("tx_lane", ["rtl/tx/ksc_tx_lane.sv", "rtl/tx/ksc_tx_return.sv", "rtl/tx/ksc_tx_regs.sv"]),
     ("rx_lane", ["rtl/rx/ksc_rx_lane.sv", "rtl/common/ksc_lane_align.sv"]),
     ("segment", ["rtl/rx/ksc_rx_segment*.sv", "rtl/rx/ksc_rx_segbuf.sv", "rtl/rx/ksc_rx_return_tx.sv"]),

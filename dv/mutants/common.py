@@ -14,9 +14,10 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test
 # Unit, its RTL, the tests that must catch its faults, and the build that
 # elaborates it when it has no test of its own yet
 UNITS = [
-    ("ingest", ["rtl/tx/ksc_tx_ingest.sv"], "txlink_top_* top_*"),
+    ("ingest", ["rtl/tx/ksc_tx_ingest*.sv"], "txlink_top_* top_*"),
     ("coder", ["rtl/tx/ksc_tx_coder*.sv"], "coder_*"),
-    ("framer", ["rtl/tx/ksc_tx_framer.sv", "rtl/tx/ksc_tx_sched*.sv", "rtl/tx/ksc_tx_emit.sv"],
+    ("framer", ["rtl/tx/ksc_tx_framer.sv", "rtl/tx/ksc_tx_sched*.sv", "rtl/tx/ksc_tx_emit.sv",
+                "rtl/tx/ksc_tx_pair_state.sv"],
      "txlink_*"),
     ("tx_lane", ["rtl/tx/ksc_tx_lane.sv", "rtl/tx/ksc_tx_return.sv", "rtl/tx/ksc_tx_regs.sv"],
      "txlink_*"),

@@ -10,13 +10,18 @@ module tb_txlink_pair;
   import tb_ksc_common_pkg::*;
 
   localparam int unsigned Patches = 16;
-  localparam int unsigned Distance = 3;
-  localparam int unsigned Stabilizers = 8;
+  localparam int unsigned MaxBits = KSC_MAX_BEATS * KSC_WORD_W;
   localparam int unsigned Period = 600;
   // Decisions this close to the model's pair-ready time are not judged,
   // because the lane monitor sees an original end a few cycles after the
   // framer does
   localparam int unsigned ReadyMargin = 16;
+
+  // Distance code, and the patch size it gives
+  int unsigned distance_code = 1;
+  int unsigned stabilizers;
+  int unsigned beats;
+  int unsigned flip_percent = 20;
 
   logic clk;
   longint unsigned cycle = 0;
@@ -152,6 +157,13 @@ module tb_txlink_pair;
   int unsigned return_word;
   bit return_off;
   int unsigned nak_full_count = 0;
+  int unsigned bypass_count = 0;
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && u_dut.u_ingest.u_history.word_valid_i && u_dut.u_ingest.u_history.out_word_q &&
+        u_dut.u_ingest.u_history.out_addr_q == u_dut.u_ingest.u_history.addr_i) begin
+      bypass_count++;
+    end
+  end
   always @(posedge clk) if (rst_n === 1'b1 && u_dut.nak_full) nak_full_count++;
 
   task automatic send_message(input byte unsigned message[$]);
@@ -268,7 +280,16 @@ module tb_txlink_pair;
   // Measurement source
   // ---------------------------------------------------------------------------
 
-  logic [Patches-1:0][Stabilizers-1:0] results;
+  logic [Patches-1:0][MaxBits-1:0] results;
+  // Events of the last round of each patch, and what the ingest must hand
+  // the coder with each round: the previous round's events when it holds
+  // that round as DATA with the previous tag
+  logic [Patches-1:0][MaxBits-1:0] last_events;
+  logic [MaxBits-1:0] expected_prev[int unsigned];
+  bit expected_prev_data[int unsigned];
+  ksc_pair_mode_e expected_mode[int unsigned];
+  int unsigned words_checked;
+  int unsigned prev_words_checked;
   int unsigned rounds_sent;
   // Round-level rules: the previous round reached the coder as DATA with the
   // previous tag, and what the next round carries
@@ -282,6 +303,61 @@ module tb_txlink_pair;
   // Every round flips the same two stabilizers, so its events repeat
   bit repeat_events;
 
+  // One patch round, with the model's round-level rules. The strobe goes
+  // with the first beat when asked, so that rounds can follow back to back.
+  task automatic send_patch(input int unsigned p, input int unsigned round, input bit strobe);
+    bit data;
+    int unsigned key;
+    logic [MaxBits-1:0] previous;
+    previous = results[p];
+    if (repeat_events) begin
+      results[p] ^= MaxBits'(8'b0010_0100);
+    end else begin
+      for (int i = 0; i < stabilizers; i++) begin
+        if ($urandom_range(0, 99) < flip_percent) results[p][i] = ~results[p][i];
+      end
+    end
+
+    // A reset round is DATA. Otherwise an unusable measurement history or a
+    // tag out of order gives a HISTORY erasure, and the readout flag a
+    // READOUT erasure that leaves the history unusable.
+    key = p * 65536 + round;
+    expected_prev_data[key] = prev_data[p] && prev_tag[p] + 1 == round && !reset_next[p];
+    expected_prev[key] = last_events[p];
+    expected_mode[key] = off_now[p] ? PAIR_OFF : PAIR_ALWAYS;
+    if (reset_next[p]) begin
+      data = 1'b1;
+      hist_valid[p] = 1'b1;
+      last_events[p] = results[p];
+    end else if (!hist_valid[p] || prev_tag[p] + 1 != round) begin
+      data = 1'b0;
+      hist_valid[p] = !erase_next[p];
+    end else begin
+      data = !erase_next[p];
+      hist_valid[p] = !erase_next[p];
+      last_events[p] = results[p] ^ previous;
+    end
+    if (!data || !expected_prev_data[key] || off_now[p]) set_key(p);
+
+    for (int b = 0; b < beats; b++) begin
+      round_strobe <= strobe && b == 0;
+      s_valid <= 1'b1;
+      s_data <= results[p][64*b+:64];
+      s_last <= b == beats - 1;
+      s_user <= '{erasure: erase_next[p], patch: 4'(p), round: 16'(round)};
+      @(posedge clk);
+      while (!s_ready) begin
+        round_strobe <= 1'b0;
+        @(posedge clk);
+      end
+    end
+    round_strobe <= 1'b0;
+    prev_data[p] = data;
+    prev_tag[p] = round;
+    erase_next[p] = 1'b0;
+    reset_next[p] = 1'b0;
+  endtask
+
   task automatic send_round();
     int unsigned round;
     round = rounds_sent;
@@ -290,47 +366,42 @@ module tb_txlink_pair;
     @(posedge clk);
     round_strobe <= 1'b0;
     for (int p = 0; p < Patches; p++) begin
-      bit data;
       if (skip_next[p]) begin
         skip_next[p] = 1'b0;
         continue;
       end
-      if (repeat_events) begin
-        results[p] ^= Stabilizers'(8'b0010_0100);
-      end else begin
-        for (int i = 0; i < Stabilizers; i++) begin
-          if ($urandom_range(0, 99) < 20) results[p][i] = ~results[p][i];
-        end
-      end
-      // A reset round is DATA. Otherwise an unusable measurement history or
-      // a tag out of order gives a HISTORY erasure, and the readout flag a
-      // READOUT erasure that leaves the history unusable.
-      if (reset_next[p]) begin
-        data = 1'b1;
-        hist_valid[p] = 1'b1;
-      end else if (!hist_valid[p] || prev_tag[p] + 1 != round) begin
-        data = 1'b0;
-        hist_valid[p] = !erase_next[p];
-      end else begin
-        data = !erase_next[p];
-        hist_valid[p] = !erase_next[p];
-      end
-      if (!data || reset_next[p] || !prev_data[p] || prev_tag[p] + 1 != round || off_now[p]) begin
-        set_key(p);
-      end
-      s_valid <= 1'b1;
-      s_data  <= 64'(results[p]);
-      s_last  <= 1'b1;
-      s_user  <= '{erasure: erase_next[p], patch: 4'(p), round: 16'(round)};
-      @(posedge clk);
-      while (!s_ready) @(posedge clk);
-      prev_data[p] = data;
-      prev_tag[p] = round;
-      erase_next[p] = 1'b0;
-      reset_next[p] = 1'b0;
+      send_patch(p, round, 1'b0);
     end
     s_valid <= 1'b0;
   endtask
+
+  // Event words into the coder against the model
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && u_dut.evt_valid && u_dut.evt_ready && u_dut.evt.has_events) begin
+      int unsigned key;
+      int unsigned beat;
+      key = u_dut.evt.patch * 65536 + u_dut.evt.round;
+      beat = u_dut.evt.beat;
+      if (!expected_prev_data.exists(key)) begin
+        tb_error($sformatf("event word of patch %0d round %0d, which was not sent",
+                           u_dut.evt.patch, u_dut.evt.round));
+      end else begin
+        tb_check(u_dut.evt.prev_data == expected_prev_data[key] &&
+                 u_dut.evt.pair_mode == expected_mode[key], $sformatf(
+                 "patch %0d round %0d beat %0d: prev_data %0d pair mode %0d, expected %0d and %0d",
+                 u_dut.evt.patch, u_dut.evt.round, beat, u_dut.evt.prev_data, u_dut.evt.pair_mode,
+                 expected_prev_data[key], expected_mode[key]));
+        if (expected_prev_data[key]) begin
+          tb_check(u_dut.evt.prev_events == expected_prev[key][64*beat+:64], $sformatf(
+                   "patch %0d round %0d beat %0d: previous events %h, expected %h",
+                   u_dut.evt.patch, u_dut.evt.round, beat, u_dut.evt.prev_events,
+                   expected_prev[key][64*beat+:64]));
+          prev_words_checked++;
+        end
+        words_checked++;
+      end
+    end
+  end
 
   task automatic run_rounds(input int unsigned count);
     repeat (count) begin
@@ -358,7 +429,7 @@ module tb_txlink_pair;
   task automatic configure(input int unsigned pair_mode);
     while (!u_dut.ret_locked) @(posedge clk);
     for (int p = 0; p < Patches; p++) begin
-      send_write(8'(p), 8'(8'h10 + p), 32'(1 | (Distance << 1) | (pair_mode << 8)));
+      send_write(8'(p), 8'(8'h10 + p), 32'(1 | (distance_code << 1) | (pair_mode << 8)));
     end
     send_write(8'h40, 8'h04, 32'(rounds_sent));
     send_write(8'h41, 8'h00, 32'h1);
@@ -379,6 +450,13 @@ module tb_txlink_pair;
     s_last = 1'b0;
     s_user = '0;
     results = '0;
+    last_events = '0;
+    words_checked = 0;
+    prev_words_checked = 0;
+    void'($value$plusargs("code=%d", distance_code));
+    void'($value$plusargs("flips=%d", flip_percent));
+    stabilizers = (2 * distance_code + 1) * (2 * distance_code + 1) - 1;
+    beats = (stabilizers + 63) / 64;
     rounds_sent = 0;
     return_word = 0;
     return_off = 1'b0;
@@ -403,6 +481,29 @@ module tb_txlink_pair;
     repeat_events = 1'b0;
     intervals_reached = 0;
     u_clock.release_reset(5);
+
+    // Event words only: erasures, a tag break and, with one patch, rounds
+    // back to back
+    if ($test$plusargs("events")) begin
+      configure(PAIR_ALWAYS);
+      run_rounds(3);
+      erase_next[1] = 1'b1;
+      skip_next[2] = 1'b1;
+      run_rounds(4);
+      mid_round();
+      // Patch 0 alone, one round per cycle while TREADY allows
+      for (int r = 0; r < 40; r++) begin
+        send_patch(0, rounds_sent, 1'b1);
+        rounds_sent++;
+      end
+      s_valid <= 1'b0;
+      repeat (2000) @(posedge clk);
+      $display("%0d event words checked, %0d with previous events, %0d bypassed reads",
+               words_checked, prev_words_checked, bypass_count);
+      tb_check(prev_words_checked != 0, "no word carried previous events");
+      if (beats == 1) tb_check(bypass_count != 0, "no read met the event history's write");
+      tb_finish();
+    end
 
     if ($test$plusargs("interval")) begin
       // A round that repeats two events is a one-byte PAIR (NONE, mask 11),
@@ -506,8 +607,8 @@ module tb_txlink_pair;
       int unsigned switch_round;
       mid_round();
       switch_round = rounds_sent + 1;
-      send_write(8'h50, 8'h19, 32'(1 | (Distance << 1) | (PAIR_OFF << 8)));
-      send_write(8'h51, 8'h1A, 32'(1 | (Distance << 1) | (1 << 7) | (PAIR_ALWAYS << 8)));
+      send_write(8'h50, 8'h19, 32'(1 | (distance_code << 1) | (PAIR_OFF << 8)));
+      send_write(8'h51, 8'h1A, 32'(1 | (distance_code << 1) | (1 << 7) | (PAIR_ALWAYS << 8)));
       send_write(8'h53, 8'h04, 32'(switch_round));
       run_rounds(1);
       expect_round('1, "before the switch round");
@@ -519,8 +620,8 @@ module tb_txlink_pair;
       run_rounds(1);
       expect_round(all_but(9), "patch 9 OFF, patch 10 after its reset round");
       mid_round();
-      send_write(8'h54, 8'h19, 32'(1 | (Distance << 1) | (PAIR_ALWAYS << 8)));
-      send_write(8'h56, 8'h1A, 32'(1 | (Distance << 1) | (PAIR_ALWAYS << 8)));
+      send_write(8'h54, 8'h19, 32'(1 | (distance_code << 1) | (PAIR_ALWAYS << 8)));
+      send_write(8'h56, 8'h1A, 32'(1 | (distance_code << 1) | (PAIR_ALWAYS << 8)));
       send_write(8'h55, 8'h04, 32'(switch_round + 5));
       run_rounds(3);
       expect_round(all_but(9), "patch 9 still OFF");
