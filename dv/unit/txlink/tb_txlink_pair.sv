@@ -490,6 +490,25 @@ module tb_txlink_pair;
       erase_next[1] = 1'b1;
       skip_next[2] = 1'b1;
       run_rounds(4);
+      // Patch 3 disabled for five rounds, then enabled again: its first round
+      // back has lost its tag order, and no previous events
+      begin
+        int unsigned switch_round;
+        mid_round();
+        switch_round = rounds_sent + 1;
+        send_write(8'h30, 8'h13, 32'((distance_code << 1) | (PAIR_ALWAYS << 8)));
+        send_write(8'h31, 8'h04, 32'(switch_round));
+        run_rounds(1);
+        for (int r = 0; r < 5; r++) begin
+          skip_next[3] = 1'b1;
+          if (r == 4) begin
+            send_write(8'h32, 8'h13, 32'(1 | (distance_code << 1) | (PAIR_ALWAYS << 8)));
+            send_write(8'h33, 8'h04, 32'(switch_round + 5));
+          end
+          run_rounds(1);
+        end
+        run_rounds(2);
+      end
       mid_round();
       // Patch 0 alone, one round per cycle while TREADY allows
       for (int r = 0; r < 40; r++) begin
@@ -619,11 +638,12 @@ module tb_txlink_pair;
                    "switch round: patch 9 OFF, patch 10 reset");
       run_rounds(1);
       expect_round(all_but(9), "patch 9 OFF, patch 10 after its reset round");
+      run_rounds(2);
       mid_round();
       send_write(8'h54, 8'h19, 32'(1 | (distance_code << 1) | (PAIR_ALWAYS << 8)));
       send_write(8'h56, 8'h1A, 32'(1 | (distance_code << 1) | (PAIR_ALWAYS << 8)));
       send_write(8'h55, 8'h04, 32'(switch_round + 5));
-      run_rounds(3);
+      run_rounds(1);
       expect_round(all_but(9), "patch 9 still OFF");
       off_now[9] = 1'b0;
       run_rounds(1);
