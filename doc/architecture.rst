@@ -38,11 +38,19 @@ Transmit build
 
 The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word.
 
+For pair coding the ingest also hands the coder the previous round's events of the same beat. They come from a second 160 x 64 RAM, the event history, which is read at the beat's address in the same cycle as the measurement history. It can only be written one cycle later, once the XOR has produced the new events. A read that meets that write at the same address, which happens only when a one-beat round of a patch follows its previous round in the next cycle, takes the written word from a bypass register. A per-patch bit records that the event history holds the patch's last round as DATA. With the tag check and the reset and enable of the round it gives ``prev_data``, which is fixed at a round's first beat, and ``prev_events`` is zero whenever ``prev_data`` is clear, so unwritten RAM words never reach the coder. The pair mode of the round's configuration version goes along, with the unused value 3 read as OFF. Both history RAMs and the event stage sit in ``ksc_tx_ingest_history``.
+
 The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. A 10-word gate holds a segment's words until its last word is in and then passes them on consecutive cycles, so the framer can start a segment on the lanes as soon as its first word is stored (cut-through) without ever running dry. Erased rounds become zero-length ERASURE segments with their cause.
 
 The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. It has two parts of its own: ``ksc_tx_sched_queue`` holds the NAK queue, the copy stack and the replayed and booked flags of the index, and ``ksc_tx_sched_prefetch`` keeps one prefetched index entry for each of the NAK head, the next new segment and the copy head, and sweeps the index for passed deadlines in the read cycles those leave free. The decision, the job register, the live flags and the tracking of originals on the lanes stay in ``ksc_tx_sched``. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
 
-The **lane transmitter** (``ksc_tx_lane``) inserts the 4-byte markers at every 256-word block on both lanes, stripes bytes over two lanes or sends them all on one, fills idle cycles with ``0xFF`` and changes the lane mask only at a block start. The **return lane** (``ksc_tx_return``) aligns the return lane and parses NAK, WRITE and LANE messages. The **registers** (``ksc_tx_regs``) apply WRITE messages, keep two configuration versions with the switch round, and queue the acknowledgements.
+Beside the index RAM the framer keeps the patch of every entry in flops (128 x 4 bits), with a held bit that is set when the entry is written and cleared when its number is retired, 65 numbers later. The lookup runs on the return lane's sequence field in every cycle, so a NAK of either kind finds its patch one cycle after it arrives without a read port of the RAM, and a NAK_REPORT never enters the scheduler. A deadline that has passed does not stop the lookup, because the receiver may still lack that round. The scheduler reports the DROP notices it decides with their patch, a NAK that finds the NAK queue full, and the end of each DATA original on the lanes (or of the DROP notice sent in its place) with its patch, from the tracking of originals that already books the proactive copies.
+
+The **lane transmitter** (``ksc_tx_lane``) inserts the 4-byte markers at every 256-word block on both lanes, stripes bytes over two lanes or sends them all on one, fills idle cycles with ``0xFF`` and changes the lane mask only at a block start. The **return lane** (``ksc_tx_return``) aligns the return lane and parses NAK, NAK_REPORT, WRITE and LANE messages. A NAK_REPORT has the NAK's length and check and leaves on its own valid signal with the shared sequence field. The **registers** (``ksc_tx_regs``) apply WRITE messages, keep two configuration versions with the switch round, and queue the acknowledgements. KEY_INTERVAL refuses a write of 0 with status 3 and keeps its value, and the pair mode is staged and committed with the other patch fields.
+
+The **pair state** (``ksc_tx_pair_state``) decides which patches the coder may pair. Per patch it keeps the key-needed flag, the run of pair-coded rounds and the pair-ready state, and it drives ``pair_allowed`` from registers loaded with the next state, so a decision or a cause in one cycle already acts on a decision in the next. The flag is set at reset and by every cause of the replay protocol's key rules in the cycle it is seen. The causes that belong to a round (pair mode OFF, the reset bit, a first enabled round, a previous round that was not DATA with the previous tag, and any erasure) are taken from the round's last event word as the coder accepts it, so they make that round itself a key round, and an erased round, which has no decision, leaves the flag for the next DATA round. A NAK of either kind, a DROP notice, a full NAK queue, a LANE message and an unlocked return lane come from the framer and the return lane. A coding decision that did not pair clears the flag and the run unless a cause falls in the same cycle. A decision that paired extends the run, and the flag is set once the run reaches KEY_INTERVAL.
+
+Pair-ready is cleared at every DATA decision of the patch. We count the patch's DATA rounds that are decided but whose original has not yet ended on the lanes, because the coder and the store can hold several rounds of one patch. When that count returns to zero the time is stamped, and the patch is ready again once the free-running time has moved NAK_WAIT past the stamp. A stamp per patch against the shared time takes the place of 16 running counters, and the comparison runs every cycle, so the 16-bit time cannot wrap past it.
 
 Receive build
 -------------

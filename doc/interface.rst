@@ -486,7 +486,7 @@ The return lane carries one byte per cycle from the receiver to the transmitter 
      - 3
      - ``04``, sequence, check
 
-A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it and does not count it among the ignored NAKs of its STATUS segment. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
 
 Transmit registers
 ------------------
@@ -526,7 +526,7 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - 1024
    * - ``0x10`` + p
      - PATCH_CFG p
-     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS). Staged.
+     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS, 3 read as OFF). Staged.
      - 0
 
 Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.

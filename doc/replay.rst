@@ -122,15 +122,15 @@ A PAIR segment (pair coding, *Kagu-SCL interface specification*) can be decoded 
 The transmitter keeps two bits of state per patch. The *key-needed* flag makes the next DATA round a key round. It is set at reset and by any of these:
 
 - the patch's pair mode is OFF for the round;
-- the round has the reset bit (history reset, distance change or enable of the patch);
+- the round has the reset bit (history reset or distance change), or is the patch's first round after it is enabled;
 - round r − 1 was not a DATA round with tag r − 1 (an ERASURE, or a tag break);
 - a DROP notice of any segment of the patch;
-- a NAK or NAK_REPORT naming a segment of the patch, found through the patch number kept in the replay index entry (a NAK whose entry has been overwritten sets nothing);
+- a NAK or NAK_REPORT naming a segment of the patch, found through the patch number kept in the replay index entry (a NAK of a number that has left the 64-number window counts as overwritten and sets nothing, while a passed deadline does not matter);
 - KEY_INTERVAL pair-coded rounds of the patch in a row;
 - the return lane is not locked (every patch, for as long as it lasts);
-- a LANE message, or a NAK that finds the NAK queue full (every patch, because the transmitter can no longer tell which rounds the receiver holds).
+- a LANE message, or a NAK that arrives while the NAK queue is full, whether or not it would have been queued (every patch, because the transmitter can no longer tell which rounds the receiver holds).
 
-It is cleared when a key round of the patch is coded. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1. A retransmission or a proactive copy changes neither bit.
+It is cleared when a key round of the patch is coded. The first three causes belong to the round being coded, so they make that round itself a key round, and its next round may pair again. An ERASURE has no coding decision, so the flag it sets waits for the next DATA round. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. When several DATA segments of the patch are built before the first has ended, it waits for the last of them, and a DROP notice sent in place of an original counts as that original's end. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1, and so does a cause that falls in the cycle of the decision. A retransmission or a proactive copy changes neither bit.
 
 NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss that shows only at the next header or STATUS segment, the NAK's wait on the return lane, and the channel delay D each way. We set NAK_WAIT = 2D + 128. When the round trip is longer than the spacing of a patch's rounds, pairing simply stops, which is the price of a bounded loss.
 
