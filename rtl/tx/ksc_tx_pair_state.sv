@@ -1,11 +1,9 @@
-// Pair state of the transmitter. Per patch we keep the key-needed flag, the
+// Pair state of the transmitter. Per patch it keeps the key-needed flag, the
 // run of pair-coded rounds and the pair-ready state, and the coder may pair a
-// round only while the flag is clear and the patch is ready. Every cause sets
-// the flag in the cycle it is seen, and a coding decision that did not pair
-// clears it unless a cause falls in the same cycle. Pair-ready drops at each
-// DATA decision and comes back NAK_WAIT cycles after the last of the patch's
-// DATA originals has ended on the lanes, timed by a stamp per patch against
-// the free-running time.
+// round only while the flag is clear and the patch is ready. Causes set the
+// flag in the cycle they are seen, a decision that did not pair clears it, and
+// pair-ready returns NAK_WAIT cycles after the last of the patch's DATA
+// originals has ended on the lanes, timed by a stamp against the shared time.
 `include "ksc_assert.svh"
 
 module ksc_tx_pair_state
