@@ -3,6 +3,7 @@
 rtl/tx/ksc_tx_coder_pkg.sv
 rtl/tx/ksc_tx_ingest.sv
 rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_pack.sv
 rtl/tx/ksc_tx_coder_emit.sv

@@ -1,6 +1,7 @@
-// Defect coder. Pass one sizes all seven codings of a round while its event
-// words go into a 32-word store, and pass two reads the words back and emits
-// the chosen coding as payload words. Rounds move between the passes through
+// Defect coder. Pass one sizes all seven codings of a round and PAIR while its
+// event words go into a 32-word store, with the previous round's words and the
+// repeat mask in two rings addressed like it, and pass two reads the words
+// back and emits the chosen coding as payload words. Rounds move between the passes through
 // a queue of descriptors, so pass two of one round overlaps pass one of the
 // next ones. Payload words wait in a gate until their segment's last word is
 // in, so every segment leaves on consecutive cycles while the framer is ready.
@@ -34,44 +35,61 @@ module ksc_tx_coder
   localparam int unsigned GateCountW = $clog2(GateDepth + 1);
   localparam logic [GatePtrW-1:0] GateLast = GatePtrW'(GateDepth - 1);
 
-  logic                                    store_we;
-  logic             [KSC_STORE_ADDR_W-1:0] store_waddr;
-  logic             [     KSC_STORE_W-1:0] store_wdata;
-  logic                                    store_re;
-  logic             [KSC_STORE_ADDR_W-1:0] store_raddr;
-  logic             [     KSC_STORE_W-1:0] store_rdata;
-  logic                                    sized_valid;
-  ksc_coder_round_t                        sized_round;
-  logic                                    sized_ready;
-  logic                                    round_valid;
-  logic                                    round_ready;
-  ksc_coder_round_t                        round;
-  logic                                    free_valid;
-  logic             [      KSC_BEAT_W-1:0] free_words;
-  logic                                    slice_valid;
-  logic                                    slice_ready;
-  ksc_coder_slice_t                        slice;
-  logic                                    pack_valid;
-  logic                                    pack_ready;
-  ksc_coder_slice_t                        pack_slice;
-  logic                                    word_valid;
-  logic                                    word_ready;
-  ksc_tx_payload_t                         word;
+  logic                                                              store_we;
+  logic             [KSC_STORE_ADDR_W-1:0]                           store_waddr;
+  logic             [     KSC_STORE_W-1:0]                           store_wdata;
+  logic                                                              store_re;
+  logic             [      KSC_WORD_W-1:0]                           prev_wdata;
+  logic             [      KSC_WORD_W-1:0]                           prev_rdata;
+  logic             [  KSC_MASK_BANKS-1:0]                           mask_we;
+  logic             [  KSC_MASK_BANKS-1:0][KSC_MASK_BANK_ADDR_W-1:0] mask_waddr;
+  logic             [  KSC_MASK_BANKS-1:0][          KSC_WORD_W-1:0] mask_wdata;
+  logic             [  KSC_MASK_BANKS-1:0][          KSC_WORD_W-1:0] mask_bank_rdata;
+  logic                                                              mask_re;
+  logic             [KSC_STORE_ADDR_W-1:0]                           mask_raddr;
+  logic             [      KSC_WORD_W-1:0]                           mask_rdata;
+  logic                                                              mask_bank_q;
+  logic             [KSC_STORE_ADDR_W-1:0]                           store_raddr;
+  logic             [     KSC_STORE_W-1:0]                           store_rdata;
+  logic                                                              sized_valid;
+  ksc_coder_round_t                                                  sized_round;
+  logic                                                              sized_ready;
+  logic                                                              round_valid;
+  logic                                                              round_ready;
+  ksc_coder_round_t                                                  round;
+  logic                                                              free_valid;
+  logic             [      KSC_BEAT_W-1:0]                           free_words;
+  logic                                                              slice_valid;
+  logic                                                              slice_ready;
+  ksc_coder_slice_t                                                  slice;
+  logic                                                              pack_valid;
+  logic                                                              pack_ready;
+  ksc_coder_slice_t                                                  pack_slice;
+  logic                                                              word_valid;
+  logic                                                              word_ready;
+  ksc_tx_payload_t                                                   word;
 
   // Pass one
   ksc_tx_coder_size u_size (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .evt_valid_i  (evt_valid_i),
-      .evt_ready_o  (evt_ready_o),
-      .evt_i        (evt_i),
-      .store_we_o   (store_we),
-      .store_waddr_o(store_waddr),
-      .store_wdata_o(store_wdata),
-      .round_valid_o(sized_valid),
-      .round_o      (sized_round),
-      .free_valid_i (free_valid),
-      .free_words_i (free_words)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .evt_valid_i     (evt_valid_i),
+      .evt_ready_o     (evt_ready_o),
+      .evt_i           (evt_i),
+      .store_we_o      (store_we),
+      .store_waddr_o   (store_waddr),
+      .store_wdata_o   (store_wdata),
+      .round_valid_o   (sized_valid),
+      .round_o         (sized_round),
+      .free_valid_i    (free_valid),
+      .free_words_i    (free_words),
+      .prev_wdata_o    (prev_wdata),
+      .mask_we_o       (mask_we),
+      .mask_waddr_o    (mask_waddr),
+      .mask_wdata_o    (mask_wdata),
+      .pair_allowed_i  (pair_allowed_i),
+      .decision_valid_o(decision_valid_o),
+      .decision_o      (decision_o)
   );
 
   // Word store
@@ -89,13 +107,47 @@ module ksc_tx_coder
       .rdata_o(store_rdata)
   );
 
-  // Coding decision of each DATA round
-  assign decision_valid_o  = sized_valid && sized_round.desc.kind == SEG_DATA;
-  assign decision_o.patch  = sized_round.desc.patch;
-  assign decision_o.paired = 1'b0;
+  // Previous round's events, beside the store
+  ksc_ram_1r1w #(
+      .DEPTH(KSC_STORE_WORDS),
+      .WIDTH(KSC_WORD_W)
+  ) u_prev (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(prev_wdata),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(prev_rdata)
+  );
 
-  logic unused_pair_allowed;
-  assign unused_pair_allowed = ^pair_allowed_i;
+  // Repeat mask ring, even and odd ring addresses
+  for (genvar bank = 0; bank < KSC_MASK_BANKS; bank++) begin : gen_mask_bank
+    ksc_ram_1r1w #(
+        .DEPTH(KSC_MASK_BANK_WORDS),
+        .WIDTH(KSC_WORD_W)
+    ) u_mask (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (mask_we[bank]),
+        .waddr_i(mask_waddr[bank]),
+        .wdata_i(mask_wdata[bank]),
+        .re_i   (mask_re && mask_raddr[0] == 1'(bank)),
+        .raddr_i(mask_raddr[KSC_STORE_ADDR_W-1:1]),
+        .rdata_o(mask_bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_bank_q <= 1'b0;
+    end else if (mask_re) begin
+      mask_bank_q <= mask_raddr[0];
+    end
+  end
+
+  assign mask_rdata = mask_bank_rdata[mask_bank_q];
 
   // Sized rounds; the credit in pass one keeps this queue from filling. An
   // empty queue passes a round on in the cycle it is sized.
@@ -141,6 +193,10 @@ module ksc_tx_coder
       .store_re_o   (store_re),
       .store_raddr_o(store_raddr),
       .store_rdata_i(store_rdata),
+      .prev_rdata_i (prev_rdata),
+      .mask_re_o    (mask_re),
+      .mask_raddr_o (mask_raddr),
+      .mask_rdata_i (mask_rdata),
       .slice_valid_o(slice_valid),
       .slice_ready_i(slice_ready),
       .slice_o      (slice),
@@ -283,5 +339,47 @@ module ksc_tx_coder
   `KSC_ASSERT(GateEndsStored, gate_ends_q <= gate_count_q)
   `KSC_ASSERT(GateFullHasEnd, gate_full_q |-> gate_ends_q != '0)
   `KSC_ASSERT(SegmentContiguous, out_open_q |-> seg_valid_o)
+
+  // Ring slots: pass two reads a word or a mask word only after pass one
+  // wrote it for the round it belongs to, and before the round frees it
+`ifndef SYNTHESIS
+  logic [KSC_STORE_WORDS-1:0] word_written_q;
+  logic [KSC_STORE_WORDS-1:0] mask_written_q;
+  logic [KSC_STORE_WORDS-1:0] freed;
+  logic [KSC_STORE_WORDS-1:0] mask_set;
+
+  always_comb begin
+    freed = '0;
+    if (round_valid && round_ready) begin
+      for (int offset = 0; offset < KSC_MAX_BEATS; offset++) begin
+        if (KSC_BEAT_W'(offset) < round.words) begin
+          freed[round.start+KSC_STORE_ADDR_W'(offset)] = 1'b1;
+        end
+      end
+    end
+    mask_set = '0;
+    for (int bank = 0; bank < KSC_MASK_BANKS; bank++) begin
+      if (mask_we[bank]) begin
+        mask_set[{mask_waddr[bank], 1'(bank)}] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_written_q <= '0;
+      mask_written_q <= '0;
+    end else begin
+      word_written_q <= (word_written_q & ~freed) |
+          (store_we ? (KSC_STORE_WORDS'(1) << store_waddr) : '0);
+      mask_written_q <= (mask_written_q & ~freed) | mask_set;
+    end
+  end
+
+  `KSC_ASSERT(WordReadAfterWrite, store_re |-> word_written_q[store_raddr])
+  `KSC_ASSERT(MaskReadAfterWrite, mask_re |-> mask_written_q[mask_raddr])
+  `KSC_ASSERT(WordWriteFree, store_we |-> !word_written_q[store_waddr])
+`endif
+  `KSC_COVER(PairRound, round_valid && round_ready && round.pair)
 
 endmodule

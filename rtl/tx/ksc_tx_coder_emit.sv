@@ -1,9 +1,11 @@
 // Coder pass two. For each sized round the words it needs are read back from
 // the word store (every word for RAW, only words with defects for SPARSE and
 // RICE), defects are extracted again eight per cycle, and each slice is turned
-// into a run of ones plus up to 128 stream bits for the packer. Rounds without
-// payload pass as a single empty final slice. The whole pass stalls together
-// when the slice queue is full.
+// into a run of ones plus up to 128 stream bits for the packer. A PAIR round
+// first sends its inner code and its mask words from the mask ring as literal
+// slices, then its new events (store word and previous word) in the inner
+// coding. Rounds without payload pass as a single empty final slice. The whole
+// pass stalls together when the slice queue is full.
 `include "ksc_assert.svh"
 
 module ksc_tx_coder_emit
@@ -18,6 +20,10 @@ module ksc_tx_coder_emit
     output logic                                    store_re_o,
     output logic             [KSC_STORE_ADDR_W-1:0] store_raddr_o,
     input  logic             [     KSC_STORE_W-1:0] store_rdata_i,
+    input  logic             [      KSC_WORD_W-1:0] prev_rdata_i,
+    output logic                                    mask_re_o,
+    output logic             [KSC_STORE_ADDR_W-1:0] mask_raddr_o,
+    input  logic             [      KSC_WORD_W-1:0] mask_rdata_i,
     output logic                                    slice_valid_o,
     input  logic                                    slice_ready_i,
     output ksc_coder_slice_t                        slice_o,
@@ -25,9 +31,16 @@ module ksc_tx_coder_emit
     output logic             [      KSC_BEAT_W-1:0] free_words_o
 );
 
+  // Items of a round in sending order: inner code, mask words, event words
+  localparam int unsigned Items = 1 + 2 * KSC_MAX_BEATS;
+  localparam int unsigned LiteralLenW = KSC_POS_W + 1;
+
   typedef struct packed {
-    logic             final_slice;
-    ksc_tx_seg_desc_t desc;
+    logic                   final_slice;
+    logic                   literal;
+    logic [LiteralLenW-1:0] literal_length;
+    logic [2:0]             code;
+    ksc_tx_seg_desc_t       desc;
   } side_t;
 
   localparam int unsigned SideWidth = $bits(side_t);
@@ -39,42 +52,60 @@ module ksc_tx_coder_emit
   // ---------------------------------------------------------------------------
 
   logic                     loaded_q;
-  logic [KSC_MAX_BEATS-1:0] pending_q;
-  logic [KSC_MAX_BEATS-1:0] pending;
-  logic [KSC_MAX_BEATS-1:0] pending_rest;
+  logic                     events_begun_q;
+  logic [        Items-1:0] pending_q;
+  logic [        Items-1:0] pending;
+  logic [        Items-1:0] item;
+  logic [        Items-1:0] pending_rest;
+  logic [KSC_MAX_BEATS-1:0] item_word;
   logic [   KSC_BEAT_W-1:0] next_word;
   logic                     has_word;
+  logic                     item_header;
+  logic                     item_mask;
+  logic                     item_events;
   logic                     issue;
   logic                     item_last;
   logic                     read_free;
+  logic                     taken;
 
   always_comb begin
-    pending   = loaded_q ? pending_q : round_i.read_mask;
-    has_word  = |pending;
-    next_word = '0;
-    for (int word = KSC_MAX_BEATS - 1; word >= 0; word--) begin
-      if (pending[word]) begin
-        next_word = KSC_BEAT_W'(word);
-      end
+    pending = loaded_q ? pending_q : {round_i.read_mask, round_i.mask_words, round_i.pair};
+    has_word = |pending;
+    taken = 1'b0;
+    for (int index = 0; index < Items; index++) begin
+      item[index] = pending[index] && !taken;
+      taken = taken || pending[index];
     end
-    pending_rest = pending & ~(KSC_MAX_BEATS'(1) << next_word);
+    item_header = item[0];
+    item_mask   = |item[KSC_MAX_BEATS:1];
+    item_events = |item[Items-1:KSC_MAX_BEATS+1];
+    item_word   = item[KSC_MAX_BEATS:1] | item[Items-1:KSC_MAX_BEATS+1];
+    next_word   = '0;
+    for (int word = 0; word < KSC_MAX_BEATS; word++) begin
+      next_word |= item_word[word] ? KSC_BEAT_W'(word) : '0;
+    end
+    pending_rest = pending & ~item;
   end
 
   assign item_last = !has_word || (pending_rest == '0);
   assign issue = advance && round_valid_i && read_free;
   assign round_ready_o = issue && item_last;
-  assign store_re_o = issue && has_word;
+  assign store_re_o = issue && item_events;
   assign store_raddr_o = round_i.start + KSC_STORE_ADDR_W'(next_word);
+  assign mask_re_o = issue && item_mask;
+  assign mask_raddr_o = store_raddr_o;
   assign free_valid_o = round_ready_o;
   assign free_words_o = round_i.words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loaded_q  <= 1'b0;
-      pending_q <= '0;
+      loaded_q       <= 1'b0;
+      events_begun_q <= 1'b0;
+      pending_q      <= '0;
     end else if (issue) begin
-      loaded_q  <= !item_last;
-      pending_q <= pending_rest;
+      loaded_q       <= !item_last;
+      events_begun_q <= !item_last && (events_begun_q || item_events);
+      pending_q      <= pending_rest;
     end
   end
 
@@ -82,45 +113,81 @@ module ksc_tx_coder_emit
   // Read stage: the store output is held while its word is sliced
   // ---------------------------------------------------------------------------
 
-  logic                               read_valid_q;
-  logic                               read_has_word_q;
-  logic             [ KSC_BEAT_W-1:0] read_beat_q;
-  logic                               read_end_q;
-  logic                               read_restart_q;
-  logic             [KSC_SLICE_W-1:0] read_slice_q;
-  logic             [  KSC_POP_W-1:0] read_left_q;
-  ksc_tx_seg_desc_t                   read_desc_q;
-  logic             [  KSC_POP_W-1:0] read_left;
-  logic                               read_raw;
-  logic                               read_last_slice;
-  logic             [ KSC_WORD_W-1:0] read_events;
+  logic                                   read_valid_q;
+  logic                                   read_has_word_q;
+  logic                                   read_header_q;
+  logic                                   read_mask_q;
+  logic                                   read_pair_q;
+  ksc_inner_coding_e                      read_inner_q;
+  logic              [KSC_MASK_LEN_W-1:0] read_mask_left_q;
+  logic              [    KSC_BEAT_W-1:0] read_beat_q;
+  logic                                   read_end_q;
+  logic                                   read_restart_q;
+  logic              [   KSC_SLICE_W-1:0] read_slice_q;
+  logic              [     KSC_POP_W-1:0] read_left_q;
+  ksc_tx_seg_desc_t                       read_desc_q;
+  logic              [     KSC_POP_W-1:0] read_left;
+  logic                                   read_raw;
+  logic                                   read_literal;
+  logic              [   LiteralLenW-1:0] read_literal_length;
+  logic                                   read_last_slice;
+  logic              [    KSC_WORD_W-1:0] read_events;
+  logic              [    KSC_WORD_W-1:0] read_stored;
 
   assign read_left = (read_slice_q == '0) ? store_rdata_i[KSC_WORD_W+:KSC_POP_W] : read_left_q;
   assign read_raw = (read_desc_q.coding == CODING_RAW);
-  assign read_last_slice = !read_has_word_q || read_raw ||
+  assign read_literal = read_header_q || read_mask_q || (read_has_word_q && read_raw);
+  assign read_last_slice = !read_has_word_q || read_literal ||
                            (read_left <= KSC_POP_W'(KSC_SLICE_DEFECTS));
   assign read_free = !read_valid_q || read_last_slice;
-  assign read_events = read_has_word_q ? store_rdata_i[KSC_WORD_W-1:0] : '0;
+  assign read_stored = store_rdata_i[KSC_WORD_W-1:0] & (read_pair_q ? ~prev_rdata_i : '1);
+
+  // PAIR slices its new events as often as the word's events, which is enough
+  always_comb begin
+    read_events = '0;
+    read_literal_length = '0;
+    if (read_header_q) begin
+      read_events = KSC_WORD_W'(read_inner_q);
+      read_literal_length = LiteralLenW'(KSC_INNER_CODING_W);
+    end else if (read_mask_q) begin
+      read_events = mask_rdata_i;
+      read_literal_length = (read_mask_left_q >= KSC_MASK_LEN_W'(KSC_WORD_W)) ?
+          LiteralLenW'(KSC_WORD_W) : LiteralLenW'(read_mask_left_q);
+    end else if (read_has_word_q) begin
+      read_events = read_stored;
+      read_literal_length = LiteralLenW'(KSC_WORD_W);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q    <= 1'b0;
-      read_has_word_q <= 1'b0;
-      read_beat_q     <= '0;
-      read_end_q      <= 1'b0;
-      read_restart_q  <= 1'b0;
-      read_slice_q    <= '0;
-      read_left_q     <= '0;
-      read_desc_q     <= '0;
+      read_valid_q     <= 1'b0;
+      read_has_word_q  <= 1'b0;
+      read_header_q    <= 1'b0;
+      read_mask_q      <= 1'b0;
+      read_pair_q      <= 1'b0;
+      read_inner_q     <= INNER_NONE;
+      read_mask_left_q <= '0;
+      read_beat_q      <= '0;
+      read_end_q       <= 1'b0;
+      read_restart_q   <= 1'b0;
+      read_slice_q     <= '0;
+      read_left_q      <= '0;
+      read_desc_q      <= '0;
     end else if (advance) begin
       if (issue) begin
-        read_valid_q    <= 1'b1;
-        read_has_word_q <= has_word;
-        read_beat_q     <= next_word;
-        read_end_q      <= item_last;
-        read_restart_q  <= !loaded_q;
-        read_slice_q    <= '0;
-        read_desc_q     <= round_i.desc;
+        read_valid_q     <= 1'b1;
+        read_has_word_q  <= item_events;
+        read_header_q    <= item_header;
+        read_mask_q      <= item_mask;
+        read_pair_q      <= round_i.pair;
+        read_inner_q     <= round_i.inner;
+        read_mask_left_q <= round_i.mask_bits - KSC_MASK_LEN_W'({next_word, KSC_POS_W'(0)});
+        read_beat_q      <= next_word;
+        read_end_q       <= item_last;
+        read_restart_q   <= !events_begun_q;
+        read_slice_q     <= '0;
+        read_desc_q      <= round_i.desc;
       end else if (read_valid_q && !read_last_slice) begin
         read_slice_q   <= read_slice_q + 1'b1;
         read_left_q    <= read_left - KSC_POP_W'(KSC_SLICE_DEFECTS);
@@ -145,6 +212,9 @@ module ksc_tx_coder_emit
   side_t                                         ext_side;
 
   assign read_side.final_slice = read_end_q && read_last_slice;
+  assign read_side.literal = read_literal;
+  assign read_side.literal_length = read_literal_length;
+  assign read_side.code = read_pair_q ? 3'(read_inner_q) : read_desc_q.coding;
   assign read_side.desc = read_desc_q;
 
   ksc_tx_coder_extract #(
@@ -172,7 +242,7 @@ module ksc_tx_coder_emit
   // Codewords and their offsets
   // ---------------------------------------------------------------------------
 
-  logic                                             ext_raw;
+  logic                                             ext_literal;
   logic                                             ext_sparse;
   logic [                  2:0]                     rice_k;
   logic [                  3:0]                     index_width;
@@ -186,9 +256,9 @@ module ksc_tx_coder_emit
   logic [        KSC_POS_W-1:0]                     run_bits;
   logic [     KSC_OFFSET_W-1:0]                     running;
 
-  assign ext_raw = (ext_side.desc.kind == SEG_DATA) && (ext_side.desc.coding == CODING_RAW);
-  assign ext_sparse = (ext_side.desc.coding == CODING_SPARSE);
-  assign rice_k = ext_side.desc.coding;
+  assign ext_literal = ext_side.literal;
+  assign ext_sparse = (ext_side.code == CODING_SPARSE);
+  assign rice_k = ext_side.code;
   assign index_width = ksc_index_width(ext_side.desc.distance);
 
   always_comb begin
@@ -226,8 +296,8 @@ module ksc_tx_coder_emit
       running = running + codeword_length[defect];
     end
     slice_length = KSC_CHUNK_LEN_W'(running);
-    if (ext_raw) begin
-      slice_length = KSC_CHUNK_LEN_W'(KSC_WORD_W);
+    if (ext_literal) begin
+      slice_length = KSC_CHUNK_LEN_W'(ext_side.literal_length);
       run_words    = '0;
       run_bits     = '0;
     end
@@ -235,7 +305,7 @@ module ksc_tx_coder_emit
 
   logic                                              code_valid_q;
   side_t                                             code_side_q;
-  logic                                              code_raw_q;
+  logic                                              code_literal_q;
   logic  [       KSC_WORD_W-1:0]                     code_events_q;
   logic  [KSC_SLICE_DEFECTS-1:0][KSC_CODEWORD_W-1:0] code_word_q;
   logic  [KSC_SLICE_DEFECTS-1:0][  KSC_OFFSET_W-1:0] code_offset_q;
@@ -247,7 +317,7 @@ module ksc_tx_coder_emit
     if (!rst_ni) begin
       code_valid_q     <= 1'b0;
       code_side_q      <= '0;
-      code_raw_q       <= 1'b0;
+      code_literal_q   <= 1'b0;
       code_length_q    <= '0;
       code_run_words_q <= '0;
       code_run_bits_q  <= '0;
@@ -255,7 +325,7 @@ module ksc_tx_coder_emit
       code_valid_q <= ext_valid;
       if (ext_valid) begin
         code_side_q      <= ext_side;
-        code_raw_q       <= ext_raw;
+        code_literal_q   <= ext_literal;
         code_length_q    <= slice_length;
         code_run_words_q <= run_words;
         code_run_bits_q  <= run_bits;
@@ -282,7 +352,7 @@ module ksc_tx_coder_emit
     for (int defect = 0; defect < KSC_SLICE_DEFECTS; defect++) begin
       chunk |= KSC_CHUNK_W'(code_word_q[defect]) << code_offset_q[defect];
     end
-    if (code_raw_q) begin
+    if (code_literal_q) begin
       chunk = KSC_CHUNK_W'(code_events_q);
     end
   end
@@ -291,6 +361,9 @@ module ksc_tx_coder_emit
   ksc_coder_slice_t slice_q;
 
   assign advance = !slice_valid_q || slice_ready_i;
+
+  logic unused_code_literal;
+  assign unused_code_literal = ^{code_side_q.literal, code_side_q.literal_length};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,7 +375,7 @@ module ksc_tx_coder_emit
         slice_q.desc <= code_side_q.desc;
         slice_q.final_slice <= code_side_q.final_slice;
         slice_q.pad_ones    <= (code_side_q.desc.kind == SEG_DATA) &&
-                               (code_side_q.desc.coding >= CODING_RICE2);
+                               (code_side_q.code >= CODING_RICE2);
         slice_q.run_words <= code_run_words_q;
         slice_q.length <= code_length_q;
         slice_q.bits <= chunk;
@@ -330,7 +403,14 @@ module ksc_tx_coder_emit
     end
   end
 
-  `KSC_ASSERT(InnerGapsShort, ext_valid && !ext_raw && !ext_sparse |-> &inner_gap_short)
+  `KSC_ASSERT(InnerGapsShort, ext_valid && !ext_literal && !ext_sparse |-> &inner_gap_short)
   `KSC_ASSERT(ReadMaskInRound, round_valid_i |-> (round_i.read_mask >> round_i.words) == '0)
+  `KSC_ASSERT(MaskWordsInRound, round_valid_i |-> (round_i.mask_words >> round_i.words) == '0)
+  `KSC_ASSERT(PairItemsOnlyForPair, round_valid_i && !round_i.pair |-> round_i.mask_words == '0)
+  `KSC_ASSERT(PairHasInnerCode,
+              round_valid_i && round_i.pair |-> round_i.desc.coding == CODING_PAIR)
+  `KSC_ASSERT(LiteralFits,
+              read_valid_q && read_literal |-> read_literal_length <= LiteralLenW'(KSC_WORD_W))
+  `KSC_ASSERT(MaskLeftPositive, read_valid_q && read_mask_q |-> read_mask_left_q != '0)
 
 endmodule

@@ -11,6 +11,13 @@ package ksc_tx_coder_pkg;
   localparam int unsigned KSC_POP_W = 7;
   localparam int unsigned KSC_STORE_W = KSC_POP_W + KSC_WORD_W;
 
+  // Repeat mask ring, even and odd words in two banks so that one event word
+  // can finish one mask word and open the next in the same cycle
+  localparam int unsigned KSC_MASK_BANKS = 2;
+  localparam int unsigned KSC_MASK_BANK_WORDS = KSC_STORE_WORDS / KSC_MASK_BANKS;
+  localparam int unsigned KSC_MASK_BANK_ADDR_W = KSC_STORE_ADDR_W - 1;
+  localparam int unsigned KSC_MASK_LEN_W = KSC_STAB_W;
+
   // Sized rounds waiting for pass two
   localparam int unsigned KSC_ROUND_QUEUE = 8;
   localparam int unsigned KSC_ROUND_COUNT_W = $clog2(KSC_ROUND_QUEUE + 1);
@@ -38,6 +45,10 @@ package ksc_tx_coder_pkg;
     logic [KSC_STORE_ADDR_W-1:0] start;
     logic [KSC_BEAT_W-1:0]       words;
     logic [KSC_MAX_BEATS-1:0]    read_mask;
+    logic                        pair;
+    ksc_inner_coding_e           inner;
+    logic [KSC_MASK_LEN_W-1:0]   mask_bits;
+    logic [KSC_MAX_BEATS-1:0]    mask_words;
   } ksc_coder_round_t;
 
   typedef struct packed {

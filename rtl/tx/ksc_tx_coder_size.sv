@@ -1,7 +1,9 @@
 // Coder pass one. Event words are written to the word store as they arrive
 // and split into slices of up to eight defects, and the bit counts of RAW,
-// SPARSE and RICE k = 2 to 6 are accumulated per slice. After the last slice
-// of a round the shortest coding is chosen and the round is handed to pass two.
+// SPARSE and RICE k = 2 to 6 are accumulated per slice. The same slices of the
+// new events (those not in the previous round) size the inner coding of PAIR,
+// while the repeat mask is gathered beside them. After the last slice of a
+// round the coding is chosen and the round is handed to pass two.
 // Admission is by credit: a word needs a free store entry and a new round a
 // free place in the round queue, so nothing after the input stage ever stalls.
 `include "ksc_assert.svh"
@@ -10,18 +12,25 @@ module ksc_tx_coder_size
   import ksc_pkg::*;
   import ksc_tx_coder_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    evt_valid_i,
-    output logic                                    evt_ready_o,
-    input  ksc_event_beat_t                         evt_i,
-    output logic                                    store_we_o,
-    output logic             [KSC_STORE_ADDR_W-1:0] store_waddr_o,
-    output logic             [     KSC_STORE_W-1:0] store_wdata_o,
-    output logic                                    round_valid_o,
-    output ksc_coder_round_t                        round_o,
-    input  logic                                    free_valid_i,
-    input  logic             [      KSC_BEAT_W-1:0] free_words_i
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
+    input  logic                                                                evt_valid_i,
+    output logic                                                                evt_ready_o,
+    input  ksc_event_beat_t                                                     evt_i,
+    output logic                                                                store_we_o,
+    output logic               [KSC_STORE_ADDR_W-1:0]                           store_waddr_o,
+    output logic               [     KSC_STORE_W-1:0]                           store_wdata_o,
+    output logic                                                                round_valid_o,
+    output ksc_coder_round_t                                                    round_o,
+    input  logic                                                                free_valid_i,
+    input  logic               [      KSC_BEAT_W-1:0]                           free_words_i,
+    output logic               [      KSC_WORD_W-1:0]                           prev_wdata_o,
+    output logic               [  KSC_MASK_BANKS-1:0]                           mask_we_o,
+    output logic               [  KSC_MASK_BANKS-1:0][KSC_MASK_BANK_ADDR_W-1:0] mask_waddr_o,
+    output logic               [  KSC_MASK_BANKS-1:0][          KSC_WORD_W-1:0] mask_wdata_o,
+    input  logic               [ KSC_MAX_PATCHES-1:0]                           pair_allowed_i,
+    output logic                                                                decision_valid_o,
+    output ksc_pair_decision_t                                                  decision_o
 );
 
   // Round context carried with every slice
@@ -33,15 +42,19 @@ module ksc_tx_coder_size
     logic [KSC_TX_TIME_W-1:0]    strobe_time;
     ksc_round_status_e           status;
     logic                        reset;
+    logic                        prev_data;
+    ksc_pair_mode_e              pair_mode;
     logic [KSC_STORE_ADDR_W-1:0] start;
     logic [KSC_BEAT_W-1:0]       words;
     logic [KSC_MAX_BEATS-1:0]    nonempty;
+    logic [KSC_MAX_BEATS-1:0]    new_nonempty;
   } context_t;
 
   typedef struct packed {
-    logic     first_slice;
-    logic     final_slice;
-    context_t round;
+    logic                 first_slice;
+    logic                 final_slice;
+    logic [KSC_POP_W-1:0] mask_count;
+    context_t             round;
   } side_t;
 
   localparam int unsigned SideWidth = $bits(side_t);
@@ -99,30 +112,38 @@ module ksc_tx_coder_size
   context_t                        ctx_d;
   logic     [KSC_STORE_ADDR_W-1:0] wptr_q;
   logic     [       KSC_POP_W-1:0] evt_pop;
+  logic     [       KSC_POP_W-1:0] prev_pop;
   logic     [       KSC_POP_W-1:0] left_next;
+  logic     [      KSC_WORD_W-1:0] in_prev_q;
+  logic     [       KSC_POP_W-1:0] in_mask_count_q;
 
   assign input_free = !in_valid_q || in_last_slice_q;
   assign evt_ready_o = credit_ok && input_free;
   assign evt_pop = popcount64(evt_i.events);
+  assign prev_pop = popcount64(evt_i.prev_events);
   assign left_next = in_left_q - KSC_POP_W'(KSC_SLICE_DEFECTS);
 
   always_comb begin
     ctx_d = ctx_q;
     if (evt_i.first) begin
-      ctx_d.patch       = evt_i.patch;
-      ctx_d.round       = evt_i.round;
-      ctx_d.distance    = evt_i.distance;
-      ctx_d.comp_mode   = evt_i.comp_mode;
-      ctx_d.strobe_time = evt_i.strobe_time;
-      ctx_d.start       = wptr_q;
-      ctx_d.words       = '0;
-      ctx_d.nonempty    = '0;
+      ctx_d.patch        = evt_i.patch;
+      ctx_d.round        = evt_i.round;
+      ctx_d.distance     = evt_i.distance;
+      ctx_d.comp_mode    = evt_i.comp_mode;
+      ctx_d.strobe_time  = evt_i.strobe_time;
+      ctx_d.start        = wptr_q;
+      ctx_d.words        = '0;
+      ctx_d.nonempty     = '0;
+      ctx_d.new_nonempty = '0;
     end
     ctx_d.status = evt_i.status;
-    ctx_d.reset  = evt_i.reset;
+    ctx_d.reset = evt_i.reset;
+    ctx_d.prev_data = evt_i.prev_data;
+    ctx_d.pair_mode = evt_i.pair_mode;
     if (evt_i.has_events) begin
       ctx_d.words = ctx_d.words + 1'b1;
       ctx_d.nonempty[evt_i.beat] = (evt_pop != '0);
+      ctx_d.new_nonempty[evt_i.beat] = |(evt_i.events & ~evt_i.prev_events);
     end
   end
 
@@ -135,6 +156,7 @@ module ksc_tx_coder_size
       in_beat_q       <= '0;
       in_first_q      <= 1'b0;
       in_last_q       <= 1'b0;
+      in_mask_count_q <= '0;
       ctx_q           <= '0;
       wptr_q          <= '0;
     end else begin
@@ -146,12 +168,14 @@ module ksc_tx_coder_size
         in_beat_q       <= evt_i.beat;
         in_first_q      <= evt_i.first;
         in_last_q       <= evt_i.last;
+        in_mask_count_q <= evt_i.has_events ? prev_pop : '0;
         ctx_q           <= ctx_d;
       end else if (in_valid_q && !in_last_slice_q) begin
         in_slice_q      <= in_slice_q + 1'b1;
         in_left_q       <= left_next;
         in_last_slice_q <= left_next <= KSC_POP_W'(KSC_SLICE_DEFECTS);
         in_first_q      <= 1'b0;
+        in_mask_count_q <= '0;
       end else begin
         in_valid_q <= 1'b0;
       end
@@ -164,12 +188,27 @@ module ksc_tx_coder_size
   always_ff @(posedge clk_i) begin
     if (accept) begin
       in_events_q <= evt_i.events;
+      in_prev_q   <= evt_i.prev_events;
     end
   end
 
   assign store_we_o    = store_write;
   assign store_waddr_o = wptr_q;
   assign store_wdata_o = {evt_pop, evt_i.events};
+  assign prev_wdata_o  = evt_i.prev_events;
+
+  ksc_tx_coder_mask u_mask (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (store_write),
+      .in_first_i  (evt_i.first),
+      .in_addr_i   (wptr_q),
+      .in_events_i (evt_i.events),
+      .in_prev_i   (evt_i.prev_events),
+      .mask_we_o   (mask_we_o),
+      .mask_waddr_o(mask_waddr_o),
+      .mask_wdata_o(mask_wdata_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Extraction
@@ -186,6 +225,7 @@ module ksc_tx_coder_size
 
   assign in_side.first_slice = in_first_q;
   assign in_side.final_slice = in_last_q && in_last_slice_q;
+  assign in_side.mask_count  = in_mask_count_q;
   assign in_side.round       = ctx_q;
 
   ksc_tx_coder_extract #(
@@ -209,66 +249,138 @@ module ksc_tx_coder_size
       .out_side_o  (ext_side)
   );
 
+  // New events, sliced in step with the events themselves
+  logic                                         new_valid;
+  logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] new_gap;
+  logic [KSC_SLICE_DEFECTS-1:0]                 new_found;
+  logic [KSC_SLICE_COUNT_W-1:0]                 new_count;
+  logic [       KSC_WORD_W-1:0]                 unused_new_events;
+  logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] unused_new_index;
+  logic                                         unused_new_side;
+
+  ksc_tx_coder_extract #(
+      .SIDE_W(1)
+  ) u_extract_new (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (1'b1),
+      .in_valid_i  (in_valid_q),
+      .in_events_i (in_events_q & ~in_prev_q),
+      .in_slice_i  (in_slice_q),
+      .in_beat_i   (in_beat_q),
+      .in_restart_i(in_first_q),
+      .in_side_i   (1'b0),
+      .out_valid_o (new_valid),
+      .out_events_o(unused_new_events),
+      .out_index_o (unused_new_index),
+      .out_gap_o   (new_gap),
+      .out_found_o (new_found),
+      .out_count_o (new_count),
+      .out_side_o  (unused_new_side)
+  );
+
   // ---------------------------------------------------------------------------
   // Bit counts
   // ---------------------------------------------------------------------------
 
-  logic [KSC_SIZE_BITS_W-1:0] sparse_add;
-  logic [KSC_RICE_CODINGS-1:0][KSC_SIZE_BITS_W-1:0] rice_add;
-  logic [KSC_SIZE_BITS_W-1:0] sparse_bits_q;
-  logic [KSC_SIZE_BITS_W-1:0] sparse_bits_d;
-  logic [KSC_RICE_CODINGS-1:0][KSC_SIZE_BITS_W-1:0] rice_bits_q;
-  logic [KSC_RICE_CODINGS-1:0][KSC_SIZE_BITS_W-1:0] rice_bits_d;
-  logic [3:0] index_width;
+  typedef logic [KSC_RICE_CODINGS-1:0][KSC_SIZE_BITS_W-1:0] rice_bits_t;
 
-  assign index_width = ksc_index_width(ext_side.round.distance);
+  function automatic logic [KSC_SIZE_BITS_W-1:0] sparse_slice_bits(
+      input logic [KSC_SLICE_COUNT_W-1:0] count, input logic [3:0] width);
+    return KSC_SIZE_BITS_W'(count) * KSC_SIZE_BITS_W'(width);
+  endfunction
 
-  always_comb begin
-    sparse_add = KSC_SIZE_BITS_W'(ext_count) * KSC_SIZE_BITS_W'(index_width);
+  function automatic rice_bits_t rice_slice_bits(
+      input logic [KSC_SLICE_COUNT_W-1:0] count,
+      input logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] gaps,
+      input logic [KSC_SLICE_DEFECTS-1:0] found);
+    rice_bits_t bits;
     for (int rice = 0; rice < KSC_RICE_CODINGS; rice++) begin
-      rice_add[rice] = KSC_SIZE_BITS_W'(ext_count) * KSC_SIZE_BITS_W'(KSC_RICE_K_MIN + rice + 1);
+      bits[rice] = KSC_SIZE_BITS_W'(count) * KSC_SIZE_BITS_W'(KSC_RICE_K_MIN + rice + 1);
       for (int defect = 0; defect < KSC_SLICE_DEFECTS; defect++) begin
-        if (ext_found[defect]) begin
-          rice_add[rice] += KSC_SIZE_BITS_W'(ext_gap[defect] >> (KSC_RICE_K_MIN + rice));
+        if (found[defect]) begin
+          bits[rice] += KSC_SIZE_BITS_W'(gaps[defect] >> (KSC_RICE_K_MIN + rice));
         end
       end
     end
+    return bits;
+  endfunction
 
-    sparse_bits_d = (ext_side.first_slice ? '0 : sparse_bits_q) + sparse_add;
+  logic       [KSC_SIZE_BITS_W-1:0] sparse_bits_q;
+  logic       [KSC_SIZE_BITS_W-1:0] sparse_bits_d;
+  rice_bits_t                       rice_bits_q;
+  rice_bits_t                       rice_bits_d;
+  logic       [KSC_SIZE_BITS_W-1:0] new_sparse_bits_q;
+  logic       [KSC_SIZE_BITS_W-1:0] new_sparse_bits_d;
+  rice_bits_t                       new_rice_bits_q;
+  rice_bits_t                       new_rice_bits_d;
+  logic       [ KSC_MASK_LEN_W-1:0] mask_bits_q;
+  logic       [ KSC_MASK_LEN_W-1:0] mask_bits_d;
+  rice_bits_t                       rice_add;
+  rice_bits_t                       new_rice_add;
+  logic       [                3:0] index_width;
+
+  assign index_width = ksc_index_width(ext_side.round.distance);
+  assign rice_add = rice_slice_bits(ext_count, ext_gap, ext_found);
+  assign new_rice_add = rice_slice_bits(new_count, new_gap, new_found);
+
+  always_comb begin
+    sparse_bits_d = (ext_side.first_slice ? '0 : sparse_bits_q) +
+        sparse_slice_bits(ext_count, index_width);
+    new_sparse_bits_d = (ext_side.first_slice ? '0 : new_sparse_bits_q) +
+        sparse_slice_bits(new_count, index_width);
+    mask_bits_d = (ext_side.first_slice ? '0 : mask_bits_q) + KSC_MASK_LEN_W'(ext_side.mask_count);
     for (int rice = 0; rice < KSC_RICE_CODINGS; rice++) begin
       rice_bits_d[rice] = (ext_side.first_slice ? '0 : rice_bits_q[rice]) + rice_add[rice];
+      new_rice_bits_d[rice] = (ext_side.first_slice ? '0 : new_rice_bits_q[rice]) +
+          new_rice_add[rice];
     end
   end
 
-  logic                                                 total_valid_q;
-  context_t                                             total_round_q;
-  logic     [ KSC_SIZE_BITS_W-1:0]                      total_sparse_q;
-  logic     [KSC_RICE_CODINGS-1:0][KSC_SIZE_BITS_W-1:0] total_rice_q;
+  logic                             total_valid_q;
+  context_t                         total_round_q;
+  logic       [KSC_SIZE_BITS_W-1:0] total_sparse_q;
+  rice_bits_t                       total_rice_q;
+  logic       [KSC_SIZE_BITS_W-1:0] total_new_sparse_q;
+  rice_bits_t                       total_new_rice_q;
+  logic       [ KSC_MASK_LEN_W-1:0] total_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sparse_bits_q  <= '0;
-      rice_bits_q    <= '0;
-      total_valid_q  <= 1'b0;
-      total_round_q  <= '0;
-      total_sparse_q <= '0;
-      total_rice_q   <= '0;
+      sparse_bits_q      <= '0;
+      rice_bits_q        <= '0;
+      new_sparse_bits_q  <= '0;
+      new_rice_bits_q    <= '0;
+      mask_bits_q        <= '0;
+      total_valid_q      <= 1'b0;
+      total_round_q      <= '0;
+      total_sparse_q     <= '0;
+      total_rice_q       <= '0;
+      total_new_sparse_q <= '0;
+      total_new_rice_q   <= '0;
+      total_mask_q       <= '0;
     end else begin
       total_valid_q <= ext_valid && ext_side.final_slice;
       if (ext_valid) begin
-        sparse_bits_q <= sparse_bits_d;
-        rice_bits_q   <= rice_bits_d;
+        sparse_bits_q     <= sparse_bits_d;
+        rice_bits_q       <= rice_bits_d;
+        new_sparse_bits_q <= new_sparse_bits_d;
+        new_rice_bits_q   <= new_rice_bits_d;
+        mask_bits_q       <= mask_bits_d;
       end
       if (ext_valid && ext_side.final_slice) begin
-        total_round_q  <= ext_side.round;
-        total_sparse_q <= sparse_bits_d;
-        total_rice_q   <= rice_bits_d;
+        total_round_q      <= ext_side.round;
+        total_sparse_q     <= sparse_bits_d;
+        total_rice_q       <= rice_bits_d;
+        total_new_sparse_q <= new_sparse_bits_d;
+        total_new_rice_q   <= new_rice_bits_d;
+        total_mask_q       <= mask_bits_d;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Bytes and the best Rice parameter
+  // Bytes, the best Rice parameter and the PAIR length
   // ---------------------------------------------------------------------------
 
   function automatic logic [KSC_SIZE_BYTES_W-1:0] bytes_of(input logic [KSC_SIZE_BITS_W-1:0] bits);
@@ -290,11 +402,41 @@ module ksc_tx_coder_size
     end
   end
 
-  logic                            pick_valid_q;
-  context_t                        pick_round_q;
-  logic     [KSC_SIZE_BYTES_W-1:0] pick_sparse_q;
-  logic     [KSC_SIZE_BYTES_W-1:0] pick_rice_q;
-  logic     [                 2:0] pick_rice_coding_q;
+  // Inner coding by bits, ties to the lower code. SPARSE has no bits exactly
+  // when there are no new events, since every index is at least 3 bits wide.
+  logic              [ KSC_SIZE_BITS_W-1:0] inner_bits;
+  ksc_inner_coding_e                        inner_coding;
+  logic              [ KSC_SIZE_BITS_W-1:0] pair_bits;
+  logic              [KSC_SIZE_BYTES_W-1:0] pair_bytes;
+  logic              [      KSC_BEAT_W-1:0] mask_word_count;
+
+  always_comb begin
+    inner_bits   = total_new_sparse_q;
+    inner_coding = INNER_SPARSE;
+    for (int rice = 0; rice < KSC_RICE_CODINGS; rice++) begin
+      if (total_new_rice_q[rice] < inner_bits) begin
+        inner_bits   = total_new_rice_q[rice];
+        inner_coding = ksc_inner_coding_e'(KSC_RICE_K_MIN + rice);
+      end
+    end
+    if (total_new_sparse_q == '0) begin
+      inner_bits   = '0;
+      inner_coding = INNER_NONE;
+    end
+    pair_bits = KSC_SIZE_BITS_W'(KSC_INNER_CODING_W) + KSC_SIZE_BITS_W'(total_mask_q) + inner_bits;
+    pair_bytes = bytes_of(pair_bits);
+    mask_word_count = KSC_BEAT_W'((total_mask_q + KSC_MASK_LEN_W'(KSC_WORD_W - 1)) >> KSC_POS_W);
+  end
+
+  logic                                     pick_valid_q;
+  context_t                                 pick_round_q;
+  logic              [KSC_SIZE_BYTES_W-1:0] pick_sparse_q;
+  logic              [KSC_SIZE_BYTES_W-1:0] pick_rice_q;
+  logic              [                 2:0] pick_rice_coding_q;
+  logic              [KSC_SIZE_BYTES_W-1:0] pick_pair_q;
+  ksc_inner_coding_e                        pick_inner_q;
+  logic              [  KSC_MASK_LEN_W-1:0] pick_mask_bits_q;
+  logic              [   KSC_MAX_BEATS-1:0] pick_mask_words_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,6 +445,10 @@ module ksc_tx_coder_size
       pick_sparse_q      <= '0;
       pick_rice_q        <= '0;
       pick_rice_coding_q <= '0;
+      pick_pair_q        <= '0;
+      pick_inner_q       <= INNER_NONE;
+      pick_mask_bits_q   <= '0;
+      pick_mask_words_q  <= '0;
     end else begin
       pick_valid_q <= total_valid_q;
       if (total_valid_q) begin
@@ -310,6 +456,10 @@ module ksc_tx_coder_size
         pick_sparse_q      <= bytes_of(total_sparse_q);
         pick_rice_q        <= rice_best_bytes;
         pick_rice_coding_q <= rice_best_coding;
+        pick_pair_q        <= pair_bytes;
+        pick_inner_q       <= inner_coding;
+        pick_mask_bits_q   <= total_mask_q;
+        pick_mask_words_q  <= KSC_MAX_BEATS'((1 << mask_word_count) - 1);
       end
     end
   end
@@ -322,6 +472,13 @@ module ksc_tx_coder_size
   logic                        raw_not_longer_sparse;
   logic                        raw_not_longer_rice;
   logic                        sparse_not_longer_rice;
+  logic                        pair_below_raw;
+  logic                        pair_below_sparse;
+  logic                        pair_below_rice;
+  logic                        pair_within_raw;
+  logic                        pair_shorter;
+  logic                        may_pair;
+  logic                        paired;
   logic [                 2:0] coding;
   logic [KSC_SIZE_BYTES_W-1:0] length;
   logic [   KSC_MAX_BEATS-1:0] all_words;
@@ -330,7 +487,15 @@ module ksc_tx_coder_size
   assign raw_not_longer_sparse = raw_bytes <= pick_sparse_q;
   assign raw_not_longer_rice = raw_bytes <= pick_rice_q;
   assign sparse_not_longer_rice = pick_sparse_q <= pick_rice_q;
+  assign pair_below_raw = pick_pair_q < raw_bytes;
+  assign pair_below_sparse = pick_pair_q < pick_sparse_q;
+  assign pair_below_rice = pick_pair_q < pick_rice_q;
+  assign pair_within_raw = pick_pair_q <= raw_bytes;
   assign all_words = KSC_MAX_BEATS'((1 << pick_round_q.words) - 1);
+
+  // Pair-allowed is sampled here, at the coding decision
+  assign may_pair = (pick_round_q.status == ROUND_OK) && pick_round_q.prev_data &&
+      !pick_round_q.reset && pair_allowed_i[pick_round_q.patch];
 
   always_comb begin
     coding = CODING_RAW;
@@ -351,9 +516,24 @@ module ksc_tx_coder_size
     endcase
 
     unique case (coding)
-      CODING_RAW: length = raw_bytes;
-      CODING_SPARSE: length = pick_sparse_q;
-      default: length = pick_rice_q;
+      CODING_RAW: begin
+        length = raw_bytes;
+        pair_shorter = pair_below_raw;
+      end
+      CODING_SPARSE: begin
+        length = pick_sparse_q;
+        pair_shorter = pair_below_sparse;
+      end
+      default: begin
+        length = pick_rice_q;
+        pair_shorter = pair_below_rice;
+      end
+    endcase
+
+    unique case (pick_round_q.pair_mode)
+      PAIR_AUTO: paired = may_pair && pair_shorter;
+      PAIR_ALWAYS: paired = may_pair && pair_within_raw;
+      default: paired = 1'b0;
     endcase
 
     round_o = '0;
@@ -363,16 +543,26 @@ module ksc_tx_coder_size
     round_o.desc.strobe_time = pick_round_q.strobe_time;
     round_o.start = pick_round_q.start;
     round_o.words = pick_round_q.words;
+    round_o.inner = pick_inner_q;
+    round_o.mask_bits = pick_mask_bits_q;
     unique case (pick_round_q.status)
       ROUND_OK: begin
-        round_o.desc.kind   = SEG_DATA;
-        round_o.desc.coding = coding;
-        round_o.desc.reset  = pick_round_q.reset;
-        round_o.desc.length = KSC_LEN_W'(length);
-        if (coding == CODING_RAW) begin
-          round_o.read_mask = all_words;
+        round_o.desc.kind  = SEG_DATA;
+        round_o.desc.reset = pick_round_q.reset;
+        if (paired) begin
+          round_o.desc.coding = CODING_PAIR;
+          round_o.desc.length = KSC_LEN_W'(pick_pair_q);
+          round_o.read_mask   = pick_round_q.new_nonempty & all_words;
+          round_o.pair        = 1'b1;
+          round_o.mask_words  = pick_mask_words_q;
         end else begin
-          round_o.read_mask = pick_round_q.nonempty & all_words;
+          round_o.desc.coding = coding;
+          round_o.desc.length = KSC_LEN_W'(length);
+          if (coding == CODING_RAW) begin
+            round_o.read_mask = all_words;
+          end else begin
+            round_o.read_mask = pick_round_q.nonempty & all_words;
+          end
         end
       end
       ROUND_READOUT: begin
@@ -391,6 +581,9 @@ module ksc_tx_coder_size
   end
 
   assign round_valid_o = pick_valid_q;
+  assign decision_valid_o = pick_valid_q && (pick_round_q.status == ROUND_OK);
+  assign decision_o.patch = pick_round_q.patch;
+  assign decision_o.paired = paired;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -407,5 +600,16 @@ module ksc_tx_coder_size
               pick_round_q.distance))
   `KSC_ASSERT(LengthInLimit, round_valid_o |-> length <= KSC_SIZE_BYTES_W'(KSC_MAX_PAYLOAD))
   `KSC_ASSERT(WordInRound, accept && evt_i.has_events |-> evt_i.beat < KSC_BEAT_W'(KSC_MAX_BEATS))
+  `KSC_ASSERT(NewSlicesInStep, new_valid == ext_valid)
+  `KSC_ASSERT(NewWithinEvents, new_valid |-> new_count <= ext_count)
+  `KSC_ASSERT(PairNeverReset, decision_valid_o && decision_o.paired |-> !pick_round_q.reset)
+  `KSC_ASSERT(
+      PairWithinRaw,
+      decision_valid_o && decision_o.paired |-> pick_pair_q <= raw_bytes && pick_pair_q != '0)
+  `KSC_ASSERT(PairOnlyWhenOn,
+              decision_valid_o && decision_o.paired |-> pick_round_q.pair_mode != PAIR_OFF)
+  `KSC_ASSERT_KNOWN(PairAllowedKnown, decision_valid_o ? pair_allowed_i : '0)
+  `KSC_COVER(PairChosen, decision_valid_o && decision_o.paired)
+  `KSC_COVER(PairNone, decision_valid_o && decision_o.paired && pick_inner_q == INNER_NONE)
 
 endmodule

@@ -4,6 +4,7 @@ rtl/common/ksc_fifo.sv
 rtl/common/ksc_ram_1r1w.sv
 rtl/tx/ksc_tx_coder_pkg.sv
 rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_emit.sv
 rtl/tx/ksc_tx_coder_pack.sv
