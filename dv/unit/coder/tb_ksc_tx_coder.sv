@@ -8,6 +8,8 @@ module tb_ksc_tx_coder;
   import ksc_tx_coder_pkg::KSC_ROUND_QUEUE;
 
   localparam int unsigned NumCodings = 7;
+  localparam int unsigned NumSent = 8;
+  localparam int unsigned InnerBits = 3;
   localparam int unsigned TimeoutCycles = 400000;
 
   // ---------------------------------------------------------------------------
@@ -74,20 +76,15 @@ module tb_ksc_tx_coder;
     endcase
   endfunction
 
-  // Payload bytes of one coding: fields least significant bit first
-  function automatic void encode(input int code, input int defects[$], input int coding,
-                                 output byte unsigned payload[$]);
-    bit stream[$];
+  // Stream bits of one coding: fields least significant bit first
+  function automatic void encode_stream(input int code, input int defects[$], input int coding,
+                                        inout bit stream[$]);
     int stabilizers;
     int width;
     int previous;
     int gap;
     int next;
-    bit pad;
-    byte unsigned value;
     stabilizers = stabilizer_count(code);
-    payload.delete();
-    pad = 1'b0;
     if (coding == 0) begin
       next = 0;
       for (int index = 0; index < stabilizers; index++) begin
@@ -104,7 +101,6 @@ module tb_ksc_tx_coder;
         for (int b = 0; b < width; b++) stream.push_back(defects[i][b]);
       end
     end else begin
-      pad = 1'b1;
       previous = -1;
       foreach (defects[i]) begin
         gap = defects[i] - previous - 1;
@@ -114,12 +110,77 @@ module tb_ksc_tx_coder;
         previous = defects[i];
       end
     end
+  endfunction
+
+  function automatic void stream_bytes(input bit stream[$], input bit pad,
+                                       output byte unsigned payload[$]);
+    byte unsigned value;
+    payload.delete();
     while (stream.size() % 8 != 0) stream.push_back(pad);
     for (int first = 0; first < stream.size(); first += 8) begin
       value = '0;
       for (int b = 0; b < 8; b++) value[b] = stream[first+b];
       payload.push_back(value);
     end
+  endfunction
+
+  // Payload bytes of one independent coding
+  function automatic void encode(input int code, input int defects[$], input int coding,
+                                 output byte unsigned payload[$]);
+    bit stream[$];
+    encode_stream(code, defects, coding, stream);
+    stream_bytes(stream, coding >= 2, payload);
+  endfunction
+
+  // PAIR against the previous round: its new events, mask length and inner coding
+  function automatic void new_events(input int previous[$], input int defects[$],
+                                     output int fresh[$]);
+    fresh.delete();
+    foreach (defects[i]) begin
+      int hits[$];
+      hits = previous.find_first_index(x) with (x == defects[i]);
+      if (hits.size() == 0) fresh.push_back(defects[i]);
+    end
+  endfunction
+
+  function automatic void size_pair(input int code, input int previous[$], input int defects[$],
+                                    output int inner, output int inner_bits, output int bits);
+    int fresh[$];
+    int fresh_bits[NumCodings];
+    new_events(previous, defects, fresh);
+    inner = 0;
+    inner_bits = 0;
+    if (fresh.size() > 0) begin
+      size_codings(code, fresh, fresh_bits);
+      inner = 1;
+      inner_bits = fresh_bits[1];
+      for (int k = 2; k <= 6; k++) begin
+        if (fresh_bits[k] < inner_bits) begin
+          inner = k;
+          inner_bits = fresh_bits[k];
+        end
+      end
+    end
+    bits = InnerBits + previous.size() + inner_bits;
+  endfunction
+
+  function automatic void encode_pair(input int code, input int previous[$], input int defects[$],
+                                      output byte unsigned payload[$]);
+    bit stream[$];
+    int fresh[$];
+    int inner;
+    int inner_bits;
+    int bits;
+    size_pair(code, previous, defects, inner, inner_bits, bits);
+    new_events(previous, defects, fresh);
+    for (int b = 0; b < InnerBits; b++) stream.push_back(inner[b]);
+    foreach (previous[j]) begin
+      int hits[$];
+      hits = defects.find_first_index(x) with (x == previous[j]);
+      stream.push_back(hits.size() > 0);
+    end
+    if (inner != 0) encode_stream(code, fresh, inner, stream);
+    stream_bytes(stream, inner >= 2, payload);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -137,7 +198,17 @@ module tb_ksc_tx_coder;
 
   class expected_sizes;
     int bits[NumCodings];
+    int new_bits[NumCodings];
+    int mask_bits;
   endclass
+
+  typedef struct {
+    int patch;
+    bit allowed;
+    bit paired;
+  } expected_decision_t;
+
+  expected_decision_t decision_q[$];
 
   ksc_event_beat_t drive_q[$];
   expected_segment segment_q[$];
@@ -156,6 +227,9 @@ module tb_ksc_tx_coder;
   logic seg_valid;
   logic seg_ready;
   ksc_tx_payload_t seg;
+  logic [KSC_MAX_PATCHES-1:0] pair_allowed;
+  logic decision_valid;
+  ksc_pair_decision_t decision;
 
   initial clk = 1'b0;
   always #1.389 clk = ~clk;
@@ -166,9 +240,9 @@ module tb_ksc_tx_coder;
       .evt_valid_i     (evt_valid),
       .evt_ready_o     (evt_ready),
       .evt_i           (evt),
-      .pair_allowed_i  ('0),
-      .decision_valid_o(),
-      .decision_o      (),
+      .pair_allowed_i  (pair_allowed),
+      .decision_valid_o(decision_valid),
+      .decision_o      (decision),
       .seg_valid_o     (seg_valid),
       .seg_ready_i     (seg_ready),
       .seg_o           (seg)
@@ -197,7 +271,9 @@ module tb_ksc_tx_coder;
   longint worst_rate_cycles;
   int latency_min;
   int latency_max;
-  int coding_seen[2][NumCodings];
+  int coding_seen[2][NumSent];
+  int inner_seen[NumCodings];
+  int pair_ties;
 
   expected_segment rate_round;
   int store_used_max;
@@ -290,6 +366,40 @@ module tb_ksc_tx_coder;
     end
   end
 
+  // Pair-allowed for the next decision: only the decided patch's bit carries
+  // the expected value, so a decision that reads another bit goes wrong
+  function automatic logic [KSC_MAX_PATCHES-1:0] allowed_for_head();
+    if (decision_q.size() == 0) return '0;
+    return decision_q[0].allowed ? (KSC_MAX_PATCHES'(1) << decision_q[0].patch) :
+        ~(KSC_MAX_PATCHES'(1) << decision_q[0].patch);
+  endfunction
+
+  // Called from the stimulus, which never adds a round while it is decided
+  function automatic void offer_allowed();
+    pair_allowed = allowed_for_head();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && decision_valid) begin
+      if (decision_q.size() == 0) begin
+        fail("coding decision with nothing expected");
+      end else begin
+        if (int'(decision.patch) != decision_q[0].patch || decision.paired != decision_q[0].paired)
+        begin
+          fail($sformatf(
+               "decision: patch %0d paired %0d, expected patch %0d paired %0d",
+               decision.patch,
+               decision.paired,
+               decision_q[0].patch,
+               decision_q[0].paired
+               ));
+        end
+        void'(decision_q.pop_front());
+        pair_allowed <= allowed_for_head();
+      end
+    end
+  end
+
   function automatic string hex_bytes(input byte unsigned bytes[$]);
     string text;
     text = "";
@@ -322,6 +432,9 @@ module tb_ksc_tx_coder;
            ));
     end
     if (got_desc.kind == SEG_DATA) coding_seen[want.phase][got_desc.coding]++;
+    if (got_desc.kind == SEG_DATA && got_desc.coding == CODING_PAIR && got_payload.size() > 0) begin
+      if (got_payload[0][2:0] < NumCodings) inner_seen[got_payload[0][2:0]]++;
+    end
   endtask
 
   // Packer word timing. A payload word that is not its segment's last must
@@ -404,6 +517,22 @@ module tb_ksc_tx_coder;
                  ));
           end
         end
+        got_bits[1] = int'(u_dut.u_size.total_new_sparse_q);
+        for (int k = 2; k <= 6; k++) got_bits[k] = int'(u_dut.u_size.total_new_rice_q[k-2]);
+        for (int coding = 1; coding < NumCodings; coding++) begin
+          if (got_bits[coding] != want.new_bits[coding]) begin
+            fail($sformatf(
+                 "new events in coding %0d: %0d bits, expected %0d",
+                 coding,
+                 got_bits[coding],
+                 want.new_bits[coding]
+                 ));
+          end
+        end
+        if (int'(u_dut.u_size.total_mask_q) != want.mask_bits) begin
+          fail($sformatf("mask length %0d, expected %0d", u_dut.u_size.total_mask_q, want.mask_bits
+               ));
+        end
       end
     end
   end
@@ -416,7 +545,28 @@ module tb_ksc_tx_coder;
   task automatic add_round(input int code, input int defects[$], input ksc_comp_mode_e mode,
                            input ksc_round_status_e status, input bit reset,
                            input int incomplete_kind, input byte unsigned spec_payload[$]);
+    int none[$];
+    add_pair_round(code, defects, mode, status, reset, incomplete_kind, spec_payload, none, 1'b0,
+                   PAIR_OFF, 1'b0, -1, -1);
+  endtask
+
+  // The same with the previous round's events, whether they count (prev_data),
+  // the pair mode and pair-allowed. A patch of -1 is drawn at random, and
+  // want_pair of 0 or 1 is checked against the reference choice.
+  task automatic add_pair_round(input int code, input int defects[$], input ksc_comp_mode_e mode,
+                                input ksc_round_status_e status, input bit reset,
+                                input int incomplete_kind, input byte unsigned spec_payload[$],
+                                input int previous[$], input bit prev_data,
+                                input ksc_pair_mode_e pair_mode, input bit allowed,
+                                input int want_pair, input int patch_choice);
     ksc_event_beat_t word;
+    expected_decision_t decision_want;
+    int fresh[$];
+    int inner;
+    int inner_bits;
+    int pair_bits;
+    int independent_bytes;
+    bit paired;
     expected_segment segment;
     expected_sizes sizes;
     int beats;
@@ -429,7 +579,7 @@ module tb_ksc_tx_coder;
     int next;
 
     beats = beat_count(code);
-    patch = $urandom_range(KSC_MAX_PATCHES - 1);
+    patch = (patch_choice < 0) ? $urandom_range(KSC_MAX_PATCHES - 1) : patch_choice;
     tag = $urandom_range(16'hFFFF);
     strobe = $urandom_range(16'hFFFF);
     sent_beats = beats;
@@ -445,10 +595,15 @@ module tb_ksc_tx_coder;
 
     // Defects of the beats that were sent
     while (defects.size() > 0 && defects[$] >= 64 * sent_beats) void'(defects.pop_back());
+    while (previous.size() > 0 && previous[$] >= 64 * sent_beats) void'(previous.pop_back());
 
     segment = new();
     sizes   = new();
     size_codings(code, defects, sizes.bits);
+    new_events(previous, defects, fresh);
+    size_codings(code, fresh, sizes.new_bits);
+    sizes.mask_bits = previous.size();
+    size_pair(code, previous, defects, inner, inner_bits, pair_bits);
     segment.desc = '0;
     segment.desc.patch = KSC_PATCH_W'(patch);
     segment.desc.distance = KSC_DIST_W'(code);
@@ -460,12 +615,38 @@ module tb_ksc_tx_coder;
     segment.phase = (phase > 0);
     if (status == ROUND_OK) begin
       coding = choose_coding(sizes.bits, mode);
-      segment.desc.kind = SEG_DATA;
-      segment.desc.coding = 3'(coding);
+      independent_bytes = bytes_of(sizes.bits[coding]);
+      paired = 1'b0;
+      if (prev_data && !reset && allowed) begin
+        if (pair_mode == PAIR_AUTO) paired = bytes_of(pair_bits) < independent_bytes;
+        if (pair_mode == PAIR_ALWAYS) paired = bytes_of(pair_bits) <= bytes_of(sizes.bits[0]);
+      end
+      if (pair_mode == PAIR_AUTO && prev_data && !reset && allowed && bytes_of(
+              pair_bits
+          ) == independent_bytes) begin
+        pair_ties++;
+      end
+      if (want_pair >= 0 && paired != want_pair[0]) begin
+        fail($sformatf("reference choice: paired %0d, the case expects %0d", paired, want_pair));
+      end
+      decision_want.patch   = patch;
+      decision_want.allowed = allowed;
+      decision_want.paired  = paired;
+      decision_q.push_back(decision_want);
+      offer_allowed();
+      segment.desc.kind  = SEG_DATA;
       segment.desc.reset = reset;
-      segment.desc.length = KSC_LEN_W'(bytes_of(sizes.bits[coding]));
-      encode(code, defects, coding, segment.payload);
-      if (segment.payload.size() != bytes_of(sizes.bits[coding])) fail("reference length");
+      if (paired) begin
+        segment.desc.coding = CODING_PAIR;
+        segment.desc.length = KSC_LEN_W'(bytes_of(pair_bits));
+        encode_pair(code, previous, defects, segment.payload);
+        if (segment.payload.size() != bytes_of(pair_bits)) fail("reference PAIR length");
+      end else begin
+        segment.desc.coding = 3'(coding);
+        segment.desc.length = KSC_LEN_W'(independent_bytes);
+        encode(code, defects, coding, segment.payload);
+        if (segment.payload.size() != independent_bytes) fail("reference length");
+      end
       if (spec_payload.size() > 0 && segment.payload != spec_payload) begin
         fail($sformatf(
              "reference encoder disagrees with the specification: %s", hex_bytes(segment.payload)));
@@ -488,6 +669,11 @@ module tb_ksc_tx_coder;
           next++;
         end
       end
+      foreach (previous[i]) begin
+        if (previous[i] / 64 == beat) word.prev_events[previous[i]%64] = 1'b1;
+      end
+      word.prev_data = prev_data;
+      word.pair_mode = pair_mode;
       word.patch = KSC_PATCH_W'(patch);
       word.round = KSC_ROUND_W'(tag);
       word.distance = KSC_DIST_W'(code);
@@ -516,6 +702,8 @@ module tb_ksc_tx_coder;
       word.last = 1'b1;
       word.status = status;
       word.strobe_time = KSC_TX_TIME_W'(strobe);
+      word.prev_data = prev_data;
+      word.pair_mode = pair_mode;
       drive_q.push_back(word);
     end
 
@@ -562,6 +750,8 @@ module tb_ksc_tx_coder;
         segment_q.delete();
         accept_q.delete();
         sizes_q.delete();
+        decision_q.delete();
+        offer_allowed();
         break;
       end
     end
@@ -670,6 +860,348 @@ module tb_ksc_tx_coder;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Pair coding
+  // ---------------------------------------------------------------------------
+
+  // Events of the next round of one patch: fresh events at half the density,
+  // and measurement errors at the other half, each an event in this round and
+  // again in the next (a time-like pair)
+  function automatic void next_round_events(input int code, input int density_ppm,
+                                            input int carried[$], output int defects[$],
+                                            output int carry[$]);
+    bit marks[];
+    marks = new[stabilizer_count(code)];
+    foreach (carried[i]) marks[carried[i]] ^= 1'b1;
+    carry.delete();
+    for (int index = 0; index < stabilizer_count(code); index++) begin
+      if ($urandom_range(1999999) < density_ppm) marks[index] ^= 1'b1;
+      if ($urandom_range(1999999) < density_ppm) begin
+        marks[index] ^= 1'b1;
+        carry.push_back(index);
+      end
+    end
+    defects.delete();
+    foreach (marks[index]) if (marks[index]) defects.push_back(index);
+  endfunction
+
+  function automatic void pick_subset(input int from[$], input int keep_percent,
+                                      output int subset[$]);
+    subset.delete();
+    foreach (from[i]) if ($urandom_range(99) < keep_percent) subset.push_back(from[i]);
+  endfunction
+
+  task automatic pair_worked_examples();
+    int previous[$];
+    int same[$];
+    int moved[$];
+    int bits[NumCodings];
+    int inner;
+    int inner_bits;
+    int pair_bits;
+    byte unsigned payload[$];
+
+    previous = '{2, 7, 11, 20};
+    same = '{2, 7, 11, 20};
+    moved = '{7, 11, 15, 16};
+
+    // Reference encoder against the published bytes, d = 5
+    encode_pair(2, previous, same, payload);
+    check_bytes("PAIR, round r repeats D(r - 1)", payload, '{8'h78});
+    size_codings(2, same, bits);
+    if (choose_coding(bits, COMP_AUTO) != 2) fail("repeat example: best independent coding");
+    encode(2, same, 2, payload);
+    check_bytes("RICE2 of D(r - 1)", payload, '{8'h0C, 8'h8F});
+    size_pair(2, previous, moved, inner, inner_bits, pair_bits);
+    if (inner != 2 || inner_bits != 9) fail("moved example: inner coding RICE2 in 9 bits");
+    encode_pair(2, previous, moved, payload);
+    check_bytes("PAIR, two new events", payload, '{8'hB2, 8'h1B});
+    encode(2, moved, 2, payload);
+    check_bytes("RICE2 of round r", payload, '{8'h6D, 8'hE3});
+
+    // Through the coder: AUTO, then ALWAYS where PAIR only ties
+    add_pair_round(2, same, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h78}, previous, 1'b1, PAIR_AUTO, 1'b1,
+                   1, -1);
+    add_pair_round(2, moved, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h6D, 8'hE3}, previous, 1'b1,
+                   PAIR_AUTO, 1'b1, 0, -1);
+    add_pair_round(2, moved, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'hB2, 8'h1B}, previous, 1'b1,
+                   PAIR_ALWAYS, 1'b1, 1, -1);
+  endtask
+
+  // A round that repeats part of D(r - 1) and adds nothing is NONE: 3 bits
+  // and the mask, zero padding, at every distance from 3 to 11
+  task automatic pair_none_rounds();
+    int previous[$];
+    int repeats[$];
+    byte unsigned none[$];
+    byte unsigned payload[$];
+
+    // Six previous events at d = 9, three repeated, in 2 bytes
+    previous = '{0, 10, 30, 50, 60, 70};
+    repeats  = '{10, 30, 50};
+    encode_pair(4, previous, repeats, payload);
+    check_bytes("NONE at d = 9", payload, '{8'h70, 8'h00});
+    add_pair_round(4, repeats, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h70, 8'h00}, previous, 1'b1,
+                   PAIR_AUTO, 1'b1, 1, -1);
+
+    for (int code = 1; code <= 5; code++) begin
+      for (int trial = 0; trial < 12; trial++) begin
+        random_defects(code, 100000 + 50000 * trial, previous);
+        pick_subset(previous, 50, repeats);
+        add_pair_round(code, repeats, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1,
+                       (trial % 2) ? PAIR_ALWAYS : PAIR_AUTO, 1'b1, -1, -1);
+      end
+      // Nothing before and nothing now: PAIR is the inner code alone
+      previous.delete();
+      repeats.delete();
+      add_pair_round(code, repeats, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h00}, previous, 1'b1,
+                     PAIR_ALWAYS, 1'b1, 1, -1);
+    end
+  endtask
+
+  // Patches one after another at d = 25, every round paired, each against its
+  // own previous round, with the input at full rate
+  task automatic pair_back_to_back(input int rounds, input int density_ppm);
+    int history[KSC_MAX_PATCHES][$];
+    int carry[KSC_MAX_PATCHES][$];
+    int defects[$];
+    int carried[$];
+    byte unsigned none[$];
+    for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
+      carried.delete();
+      next_round_events(12, density_ppm, carried, history[patch], carry[patch]);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
+        next_round_events(12, density_ppm, carry[patch], defects, carried);
+        add_pair_round(12, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, history[patch], 1'b1,
+                       PAIR_ALWAYS, 1'b1, 1, patch);
+        history[patch] = defects;
+        carry[patch]   = carried;
+      end
+    end
+  endtask
+
+  // PAIR only as short as the best independent coding, ALWAYS against AUTO,
+  // and PAIR beyond RAW under ALWAYS
+  task automatic pair_ties_and_modes();
+    int fresh[$];
+    int previous[$];
+    int defects[$];
+    byte unsigned none[$];
+
+    // d = 3: six previous events, none repeated: 9 bits, RAW is 1 byte
+    previous = '{0, 1, 2, 3, 4, 5};
+    defects  = '{7};
+    add_pair_round(1, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_ALWAYS,
+                   1'b1, 0, -1);
+    add_pair_round(1, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_AUTO, 1'b1,
+                   0, -1);
+
+    // d = 7: PAIR longer than the best independent coding but within RAW
+    previous = '{1, 5, 9, 13, 17, 21, 25, 29, 33, 37};
+    defects  = '{40};
+    add_pair_round(3, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_AUTO, 1'b1,
+                   0, -1);
+    add_pair_round(3, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_ALWAYS,
+                   1'b1, 1, -1);
+
+    // d = 25: one repeat saves a byte against SPARSE
+    previous = '{100, 400};
+    defects  = '{100, 400};
+    add_pair_round(12, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, '{8'h18}, previous, 1'b1, PAIR_AUTO,
+                   1'b1, 1, -1);
+
+    // Forced compression modes with AUTO pair: PAIR against the forced coding
+    for (int mode = 0; mode < 4; mode++) begin
+      add_pair_round(12, defects, ksc_comp_mode_e'(mode), ROUND_OK, 1'b0, 0, '{8'h18}, previous,
+                     1'b1, PAIR_AUTO, 1'b1, 1, -1);
+      add_pair_round(2, '{7, 11, 15, 16}, ksc_comp_mode_e'(mode), ROUND_OK, 1'b0, 0, none,
+                     '{2, 7, 11, 20}, 1'b1, PAIR_AUTO, 1'b1, -1, -1);
+      for (int trial = 0; trial < 20; trial++) begin
+        int code;
+        int random_previous[$];
+        int random_round[$];
+        code = $urandom_range(12, 1);
+        random_defects(code, 1000 * $urandom_range(80, 5), random_previous);
+        pick_subset(random_previous, 70, random_round);
+        random_defects(code, 10000, fresh);
+        random_round = {random_round, fresh};
+        random_round.sort();
+        random_round = random_round.unique();
+        add_pair_round(code, random_round, ksc_comp_mode_e'(mode), ROUND_OK, 1'b0, 0, none,
+                       random_previous, 1'b1, PAIR_AUTO, 1'b1, -1, -1);
+      end
+    end
+  endtask
+
+  // A round may pair only with prev_data, without the reset bit and with
+  // pair-allowed set, whatever the mode
+  task automatic pair_eligibility();
+    int previous[$];
+    byte unsigned none[$];
+    previous = '{3, 200, 401, 600};
+    for (int mode = 1; mode <= 2; mode++) begin
+      add_pair_round(12, previous, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b0,
+                     ksc_pair_mode_e'(mode), 1'b1, 0, -1);
+      add_pair_round(12, previous, COMP_AUTO, ROUND_OK, 1'b1, 0, none, previous, 1'b1,
+                     ksc_pair_mode_e'(mode), 1'b1, 0, -1);
+      add_pair_round(12, previous, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1,
+                     ksc_pair_mode_e'(mode), 1'b0, 0, -1);
+      add_pair_round(12, previous, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1,
+                     ksc_pair_mode_e'(mode), 1'b1, 1, -1);
+    end
+    add_pair_round(12, previous, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_OFF, 1'b1,
+                   0, -1);
+    // Erasures make no decision
+    for (int status = 1; status <= 3; status++) begin
+      add_pair_round(12, previous, COMP_AUTO, ksc_round_status_e'(status), 1'b0, status - 1, none,
+                     previous, 1'b1, PAIR_ALWAYS, 1'b1, -1, -1);
+    end
+  endtask
+
+  // The longest masks at d = 25: 621 previous events is the most that fits
+  // in the RAW bytes, and all 624 do not fit
+  task automatic pair_largest_mask();
+    int previous[$];
+    int defects[$];
+    byte unsigned none[$];
+    previous.delete();
+    for (int index = 0; index < 624; index++) previous.push_back(index);
+    add_pair_round(12, previous, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_ALWAYS,
+                   1'b1, 0, -1);
+    defects.delete();
+    add_pair_round(12, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_ALWAYS,
+                   1'b1, 0, -1);
+    for (int trial = 0; trial < 8; trial++) begin
+      previous.delete();
+      for (int index = 0; index < 624; index++) previous.push_back(index);
+      for (int drop = 0; drop < 3; drop++) previous.delete($urandom_range(previous.size() - 1));
+      pick_subset(previous, 20 + 10 * trial, defects);
+      add_pair_round(12, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_ALWAYS,
+                     1'b1, 1, -1);
+    end
+    // Half the stabilizers, so that masks cross words at odd offsets
+    for (int trial = 0; trial < 8; trial++) begin
+      random_defects(12, 500000, previous);
+      pick_subset(previous, 50, defects);
+      add_pair_round(12, defects, COMP_AUTO, ROUND_OK, 1'b0, 0, none, previous, 1'b1, PAIR_ALWAYS,
+                     1'b1, -1, -1);
+    end
+  endtask
+
+  // Patches of random distances round-robin with time-like pairs, every mode
+  task automatic pair_random(input int rounds, input int density_ppm, input int erasure_percent);
+    int codes[KSC_MAX_PATCHES];
+    int history[KSC_MAX_PATCHES][$];
+    int carry[KSC_MAX_PATCHES][$];
+    int defects[$];
+    int carried[$];
+    byte unsigned none[$];
+    ksc_comp_mode_e mode;
+    ksc_pair_mode_e pair_mode;
+    ksc_round_status_e status;
+    for (int patch = 0; patch < KSC_MAX_PATCHES; patch++) begin
+      codes[patch] = $urandom_range(12, 1);
+      carried.delete();
+      next_round_events(codes[patch], density_ppm, carried, history[patch], carry[patch]);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int patch;
+      patch = r % KSC_MAX_PATCHES;
+      next_round_events(codes[patch], density_ppm, carry[patch], defects, carried);
+      mode = ($urandom_range(99) < 70) ? COMP_AUTO : ksc_comp_mode_e'($urandom_range(3));
+      pair_mode = ($urandom_range(99) < 70) ? PAIR_AUTO : ksc_pair_mode_e'($urandom_range(2));
+      status = ROUND_OK;
+      if ($urandom_range(99) < erasure_percent) status = ksc_round_status_e'($urandom_range(3, 1));
+      add_pair_round(codes[patch], defects, mode, status, $urandom_range(19) == 0, $urandom_range(2
+                     ), none, history[patch], $urandom_range(19) != 0, pair_mode, $urandom_range(9
+                     ) != 0, -1, patch);
+      history[patch] = defects;
+      carry[patch]   = carried;
+    end
+  endtask
+
+  task automatic pair_suite(input int rounds);
+    int densities[3];
+    longint cycles;
+    densities = '{10000, 20000, 40000};
+
+    start_phase();
+    pair_worked_examples();
+    wait_drained("pair worked examples");
+    report_phase("pair worked examples");
+
+    start_phase();
+    pair_none_rounds();
+    wait_drained("pair NONE rounds");
+    report_phase("pair NONE rounds");
+
+    start_phase();
+    pair_ties_and_modes();
+    pair_eligibility();
+    pair_largest_mask();
+    wait_drained("pair modes");
+    report_phase("pair modes, eligibility and the largest masks");
+
+    // Full rate at 16 patches of d = 25: 360 cycles hold a round of all 16
+    phase = 1;
+    foreach (densities[p]) begin
+      start_phase();
+      pair_back_to_back(rounds / 16 + 2, densities[p]);
+      wait_drained("pair back to back");
+      report_phase($sformatf("d = 25 paired back to back, %0d%%", densities[p] / 10000));
+      cycles = phase_last_accept - phase_first_accept + 1;
+      if (real'(cycles) / real'(phase_rounds) > 360.0 / 16.0) begin
+        fail($sformatf(
+             "back to back at %0d%%: %0.2f cycles per round",
+             densities[p] / 10000,
+             real'(cycles) / real'(phase_rounds)
+             ));
+      end
+    end
+
+    foreach (densities[p]) begin
+      start_phase();
+      pair_random(rounds, densities[p], 5);
+      wait_drained("pair random");
+      report_phase($sformatf("random distances with time-like pairs, %0d%%", densities[p] / 10000));
+    end
+
+    // The same with stalls on both sides
+    start_phase();
+    input_gap_percent = 20;
+    output_ready_percent = 60;
+    pair_random(rounds, 40000, 10);
+    wait_drained("pair stalls");
+    report_phase("time-like pairs, stalls");
+    input_gap_percent = 0;
+    output_ready_percent = 100;
+
+    $display("PAIR inner codings sent (NONE SPARSE RICE2..6): %0d %0d %0d %0d %0d %0d %0d",
+             inner_seen[0], inner_seen[1], inner_seen[2], inner_seen[3], inner_seen[4],
+             inner_seen[5], inner_seen[6]);
+    $display("PAIR as long as the independent coding under AUTO: %0d rounds", pair_ties);
+    if (coding_seen[1][CODING_PAIR] == 0) fail("PAIR never sent at random");
+    if (inner_seen[0] == 0 || inner_seen[1] == 0) fail("PAIR never sent with NONE or SPARSE");
+    if (inner_seen[2] + inner_seen[3] + inner_seen[4] + inner_seen[5] + inner_seen[6] == 0) begin
+      fail("PAIR never sent with a RICE inner coding");
+    end
+    if (pair_ties == 0) fail("no PAIR tie under AUTO");
+    if (sizes_q.size() != 0) fail($sformatf("%0d sized rounds missing", sizes_q.size()));
+    if (decision_q.size() != 0) fail($sformatf("%0d decisions missing", decision_q.size()));
+  endtask
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -690,6 +1222,8 @@ module tb_ksc_tx_coder;
 
     errors = 0;
     cycle = 0;
+    pair_ties = 0;
+    offer_allowed();
     phase = 0;
     got_open = 1'b0;
     input_gap_percent = 0;
@@ -698,6 +1232,11 @@ module tb_ksc_tx_coder;
     repeat (5) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     @(posedge clk);
+
+    if ($test$plusargs("pair")) begin
+      pair_suite(rounds);
+      finish_test();
+    end
 
     start_phase();
     worked_examples();
@@ -759,6 +1298,8 @@ module tb_ksc_tx_coder;
     segment_q.delete();
     accept_q.delete();
     sizes_q.delete();
+    decision_q.delete();
+    offer_allowed();
     got_open = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
@@ -774,20 +1315,14 @@ module tb_ksc_tx_coder;
              KSC_STORE_WORDS, rounds_queued_max, KSC_ROUND_QUEUE);
     if (store_used_max != KSC_STORE_WORDS) fail("word store never filled");
     if (rounds_queued_max != KSC_ROUND_QUEUE) fail("round queue never filled");
-    $display("codings sent (RAW SPARSE RICE2..6): directed %p, random %p", coding_seen[0],
+    $display("codings sent (RAW SPARSE RICE2..6 PAIR): directed %p, random %p", coding_seen[0],
              coding_seen[1]);
     for (int coding = 0; coding < NumCodings; coding++) begin
       if (coding_seen[1][coding] == 0) fail($sformatf("coding %0d never sent", coding));
     end
     if (sizes_q.size() != 0) fail($sformatf("%0d sized rounds missing", sizes_q.size()));
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-      $fatal(1);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
