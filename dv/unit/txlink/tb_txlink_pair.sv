@@ -100,6 +100,9 @@ module tb_txlink_pair;
       p = u_dut.decision.patch;
       allowed = u_dut.pair_allowed[p];
       judged = 1'b1;
+      // A run that already has KEY_INTERVAL rounds, also after the register
+      // was lowered, sets the flag
+      if (run[p] >= key_interval) key[p] = 1'b1;
       ready = ready_model[p];
       if (outstanding[p] == 0 && ended_at[p] != 0) begin
         if (ready ? cycle < ready_at[p] + ReadyMargin :
