@@ -1,8 +1,10 @@
 // Transmit build, top ksc_tx_top
 -f rtl/common.f
 rtl/tx/ksc_tx_coder_pkg.sv
+rtl/tx/ksc_tx_ingest_history.sv
 rtl/tx/ksc_tx_ingest.sv
 rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_pack.sv
 rtl/tx/ksc_tx_coder_emit.sv
@@ -16,4 +18,5 @@ rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
 rtl/tx/ksc_tx_return.sv
 rtl/tx/ksc_tx_regs.sv
+rtl/tx/ksc_tx_pair_state.sv
 rtl/tx/ksc_tx_top.sv
