@@ -2,10 +2,9 @@
 // the word store (every word for RAW, only words with defects for SPARSE and
 // RICE), defects are extracted again eight per cycle, and each slice is turned
 // into a run of ones plus up to 128 stream bits for the packer. A PAIR round
-// first sends its inner code and its mask words from the mask ring as literal
-// slices, then its new events (store word and previous word) in the inner
-// coding. Rounds without payload pass as a single empty final slice. The whole
-// pass stalls together when the slice queue is full.
+// sends its inner code and mask words as literal slices ahead of its new
+// events. Rounds without payload pass as a single empty final slice, and the
+// whole pass stalls together when the slice queue is full.
 `include "ksc_assert.svh"
 
 module ksc_tx_coder_emit

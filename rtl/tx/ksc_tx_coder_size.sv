@@ -1,9 +1,8 @@
 // Coder pass one. Event words are written to the word store as they arrive
 // and split into slices of up to eight defects, and the bit counts of RAW,
-// SPARSE and RICE k = 2 to 6 are accumulated per slice. The same slices of the
-// new events (those not in the previous round) size the inner coding of PAIR,
-// while the repeat mask is gathered beside them. After the last slice of a
-// round the coding is chosen and the round is handed to pass two.
+// SPARSE and RICE k = 2 to 6 are accumulated per slice, over the events and,
+// for PAIR, over the new events (those not in the previous round). After the
+// last slice of a round the coding is chosen and the round is handed to pass two.
 // Admission is by credit: a word needs a free store entry and a new round a
 // free place in the round queue, so nothing after the input stage ever stalls.
 `include "ksc_assert.svh"
@@ -543,8 +542,6 @@ module ksc_tx_coder_size
     round_o.desc.strobe_time = pick_round_q.strobe_time;
     round_o.start = pick_round_q.start;
     round_o.words = pick_round_q.words;
-    round_o.inner = pick_inner_q;
-    round_o.mask_bits = pick_mask_bits_q;
     unique case (pick_round_q.status)
       ROUND_OK: begin
         round_o.desc.kind  = SEG_DATA;
@@ -554,6 +551,8 @@ module ksc_tx_coder_size
           round_o.desc.length = KSC_LEN_W'(pick_pair_q);
           round_o.read_mask   = pick_round_q.new_nonempty & all_words;
           round_o.pair        = 1'b1;
+          round_o.inner       = pick_inner_q;
+          round_o.mask_bits   = pick_mask_bits_q;
           round_o.mask_words  = pick_mask_words_q;
         end else begin
           round_o.desc.coding = coding;
