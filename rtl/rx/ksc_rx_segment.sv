@@ -26,6 +26,7 @@ module ksc_rx_segment
     output logic                                                     nak_valid_o,
     input  logic                                                     nak_ready_i,
     output logic            [        KSC_SEQ_W-1:0]                  nak_seq_o,
+    output logic                                                     nak_report_o,
     // CONTROL segments
     output logic                                                     ack_valid_o,
     output logic            [        KSC_TAG_W-1:0]                  ack_tag_o,
@@ -120,6 +121,7 @@ module ksc_rx_segment
       .nak_valid_o    (nak_valid_o),
       .nak_ready_i    (nak_ready_i),
       .nak_seq_o      (nak_seq_o),
+      .nak_report_o   (nak_report_o),
       .ack_valid_o    (ack_valid_o),
       .ack_tag_o      (ack_tag_o),
       .ack_status_o   (ack_status_o),
@@ -169,10 +171,12 @@ module ksc_rx_segment
   assign count_o   = window_count | count_q;
   assign restart_o = restart_q;
 
-  `KSC_ASSERT_KNOWN(OutputsKnown, {seg_valid_o, nak_valid_o, ack_valid_o, txstat_valid_o, count_o})
+  `KSC_ASSERT_KNOWN(OutputsKnown, {seg_valid_o, nak_valid_o, nak_report_o, ack_valid_o,
+                                   txstat_valid_o, count_o})
   `KSC_ASSERT(SegHeld, seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(seg_o))
   `KSC_ASSERT(FirstWordHasDesc, seg_valid_o && seg_o.first |-> seg_o.desc.status != REC_UNUSED)
-  `KSC_ASSERT(ForeignCountersIdle,
-              !count_o[LCNT_LANE_DOWN] && !count_o[LCNT_OVERFLOW] && !count_o[LCNT_DISABLED])
+  `KSC_ASSERT(
+      ForeignCountersIdle,
+      !count_o[LCNT_LANE_DOWN] && !count_o[LCNT_OVERFLOW] && !count_o[LCNT_DISABLED] && !count_o[LCNT_PAIR] && !count_o[LCNT_REFERENCE])
 
 endmodule

@@ -77,7 +77,10 @@ module ksc_rx_segment_parse
         if (coding == 3'(CODING_RAW)) begin
           return distance_ok && (length == raw_bytes);
         end
-        return distance_ok && (coding <= 3'(CODING_RICE6)) && (length <= raw_bytes);
+        if (coding == 3'(CODING_PAIR)) begin
+          return distance_ok && (length != '0) && (length <= raw_bytes);
+        end
+        return distance_ok && (length <= raw_bytes);
       end
       SEG_ERASURE: begin
         return distance_ok && (coding <= 3'(ERASE_CAUSE_HISTORY)) && (length == '0);

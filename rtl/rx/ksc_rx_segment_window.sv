@@ -4,6 +4,7 @@
 // failure ahead of E only leaves its number and round as a hint, which turns
 // that number pending instead of missing when a later gap covers it, and then
 // holds its NAK back unless the retry still fits before the round's cut-off.
+// A held NAK becomes a NAK_REPORT, which leaves after every waiting NAK.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_window
@@ -41,6 +42,7 @@ module ksc_rx_segment_window
     output logic                                                      nak_valid_o,
     input  logic                                                      nak_ready_i,
     output logic             [        KSC_SEQ_W-1:0]                  nak_seq_o,
+    output logic                                                      nak_report_o,
     // CONTROL payloads
     output logic                                                      ack_valid_o,
     output logic             [        KSC_TAG_W-1:0]                  ack_tag_o,
@@ -66,6 +68,8 @@ module ksc_rx_segment_window
   entry_state_e [Window-1:0] entry_d;
   logic [Window-1:0] nak_request_q;
   logic [Window-1:0] nak_request_d;
+  logic [Window-1:0] report_request_q;
+  logic [Window-1:0] report_request_d;
   logic [KSC_SEQ_W-1:0] expected_q;
   logic [KSC_SEQ_W-1:0] expected_d;
   logic restart_pending_q;
@@ -320,8 +324,11 @@ module ksc_rx_segment_window
 
   logic nak_valid_q;
   logic [KSC_SEQ_W-1:0] nak_seq_q;
+  logic nak_report_q;
   logic nak_load;
   logic nak_found;
+  logic nak_waiting;
+  logic [Window-1:0] nak_source;
   logic nak_upper;
   logic [Window-1:0] nak_upper_first;
   logic [Window-1:0] nak_lower_first;
@@ -331,11 +338,15 @@ module ksc_rx_segment_window
   // Oldest number first: slot E mod 64 holds E - 64, so the slots from E mod
   // 64 upwards come before the ones below it. A slot at or above E mod 64
   // holds a number whose top bit differs from E's.
-  assign nak_upper_first = first_one(nak_request_q & from_expected);
-  assign nak_lower_first = first_one(nak_request_q);
-  assign nak_upper = ((nak_request_q & from_expected) != '0);
+  // NAKs go before reports
+  assign nak_waiting = (nak_request_q != '0);
+  assign nak_source = nak_waiting ? nak_request_q : report_request_q;
+
+  assign nak_upper_first = first_one(nak_source & from_expected);
+  assign nak_lower_first = first_one(nak_source);
+  assign nak_upper = ((nak_source & from_expected) != '0);
   assign nak_pick = nak_upper ? nak_upper_first : nak_lower_first;
-  assign nak_found = (nak_request_q != '0);
+  assign nak_found = (nak_source != '0);
 
   always_comb begin
     nak_slot = '0;
@@ -349,32 +360,40 @@ module ksc_rx_segment_window
   always_comb begin
     entry_d = entry_q;
     nak_request_d = nak_request_q;
-    if (nak_load) begin
+    report_request_d = report_request_q;
+    if (nak_load && nak_waiting) begin
       nak_request_d = nak_request_q & ~nak_pick;
+    end
+    if (nak_load && !nak_waiting) begin
+      report_request_d = report_request_q & ~nak_pick;
     end
     if (clear_window) begin
       entry_d = '{default: EntryReceived};
       nak_request_d = '0;
+      report_request_d = '0;
     end
     if (mark_gap) begin
       for (int i = 0; i < Window; i++) begin
         if (gap_mask[i]) begin
           entry_d[i] = EntryMissing;
           nak_request_d[i] = 1'b1;
+          report_request_d[i] = 1'b0;
         end
       end
       if (hint_in_gap) begin
         entry_d[hint_seq_q[SlotW-1:0]] = EntryPending;
         nak_request_d[hint_seq_q[SlotW-1:0]] = hint_budget_ok;
+        report_request_d[hint_seq_q[SlotW-1:0]] = !hint_budget_ok;
       end
     end
 
-    // A NAK still waiting for a number that has now arrived is not sent. A
-    // missing entry turned pending keeps the NAK its gap asked for.
+    // A NAK or report still waiting for a number that has now arrived is not
+    // sent. A missing entry turned pending keeps the NAK its gap asked for.
     if (set_slot) begin
       entry_d[slot] = slot_value;
       if (slot_value == EntryReceived) begin
         nak_request_d[slot] = 1'b0;
+        report_request_d[slot] = 1'b0;
       end
     end
     expected_d = move_expected ? new_expected : expected_q;
@@ -384,18 +403,22 @@ module ksc_rx_segment_window
     if (!rst_ni) begin
       entry_q <= '{default: EntryReceived};
       nak_request_q <= '0;
+      report_request_q <= '0;
       expected_q <= '0;
       restart_pending_q <= 1'b0;
       nak_valid_q <= 1'b0;
       nak_seq_q <= '0;
+      nak_report_q <= 1'b0;
     end else begin
       entry_q <= entry_d;
       nak_request_q <= nak_request_d;
+      report_request_q <= report_request_d;
       expected_q <= expected_d;
       restart_pending_q <= restart_pending_d;
       if (nak_load) begin
-        nak_valid_q <= 1'b1;
-        nak_seq_q   <= {expected_q[KSC_SEQ_W-1] ^ nak_upper, nak_slot};
+        nak_valid_q  <= 1'b1;
+        nak_seq_q    <= {expected_q[KSC_SEQ_W-1] ^ nak_upper, nak_slot};
+        nak_report_q <= !nak_waiting;
       end else if (nak_ready_i) begin
         nak_valid_q <= 1'b0;
       end
@@ -442,6 +465,7 @@ module ksc_rx_segment_window
     desc.length = corrupted ? '0 : header.length;
     desc.raw_count = end_raw_count_i;
     desc.status = corrupted ? REC_CORRUPTED : good_status;
+    desc.seq = header.seq;
   end
 
   logic ack_valid_q;
@@ -467,7 +491,7 @@ module ksc_rx_segment_window
       end
       count_q <= events;
       count_q[LCNT_MISSING] <= missing_event;
-      count_q[LCNT_NAK_SENT] <= nak_valid_q && nak_ready_i;
+      count_q[LCNT_NAK_SENT] <= nak_valid_q && nak_ready_i && !nak_report_q;
       numbering_q <= events[LCNT_NUMBERING];
     end
   end
@@ -480,6 +504,8 @@ module ksc_rx_segment_window
   // Numbers behind E whose retransmission is still wanted
   for (genvar i = 0; i < Window; i++) begin : gen_wanted
     assign wanted_o[i] = (entry_q[i] != EntryReceived);
+
+    `KSC_ASSERT(ReportOnlyPending, report_request_q[i] |-> entry_q[i] == EntryPending)
   end
   assign push_valid_o = end_valid_i && (delivered || (end_words_i != '0));
   assign push_deliver_o = delivered;
@@ -487,6 +513,7 @@ module ksc_rx_segment_window
   assign push_words_o = end_words_i;
   assign nak_valid_o = nak_valid_q;
   assign nak_seq_o = nak_seq_q;
+  assign nak_report_o = nak_report_q;
   assign ack_valid_o = ack_valid_q;
   assign ack_tag_o = control_payload_q[7:0];
   assign ack_status_o = control_payload_q[23:16];
@@ -496,11 +523,14 @@ module ksc_rx_segment_window
   assign numbering_o = numbering_q;
 
   `KSC_ASSERT_KNOWN(EndKnown, end_valid_i)
-  `KSC_ASSERT(NakHeld, nak_valid_o && !nak_ready_i |=> nak_valid_o && $stable(nak_seq_o))
+  `KSC_ASSERT(NakHeld, nak_valid_o && !nak_ready_i |=> nak_valid_o && $stable
+                       ({nak_seq_o, nak_report_o}))
   `KSC_ASSERT(
       NakBehindExpected,
       nak_load |-> (KSC_SEQ_W'(expected_q - {expected_q[KSC_SEQ_W-1] ^ nak_upper, nak_slot} - 1'b1) < KSC_SEQ_W'(Window)))
-  `KSC_ASSERT(NakPickOneHot, nak_found |-> $onehot(nak_pick) && ((nak_pick & nak_request_q) != '0))
+  `KSC_ASSERT(NakPickOneHot, nak_found |-> $onehot(nak_pick) && ((nak_pick & nak_source) != '0))
+  `KSC_ASSERT(ReportOrNak, (nak_request_q & report_request_q) == '0)
+  `KSC_ASSERT(ReportAfterNaks, nak_load && !nak_waiting |-> nak_request_q == '0)
   `KSC_ASSERT(ReceivedNeverPending,
               end_valid_i && !end_crc_ok_i && !ahead && (slot_entry == EntryReceived) |-> !set_slot)
   `KSC_ASSERT(WordsOnlyWhenFits, end_valid_i && (end_words_i != '0) |-> end_fits_i)
@@ -514,5 +544,6 @@ module ksc_rx_segment_window
   `KSC_COVER(HintPendingCover, hint_in_gap)
   `KSC_COVER(HintNakCover, hint_in_gap && hint_budget_ok)
   `KSC_COVER(HintHeldCover, hint_in_gap && !hint_budget_ok)
+  `KSC_COVER(ReportSentCover, nak_valid_o && nak_ready_i && nak_report_o)
 
 endmodule

@@ -171,6 +171,12 @@ module ksc_rx_top
     logic nak_valid;
     logic nak_ready;
     logic [KSC_SEQ_W-1:0] nak_seq;
+    logic nak_report;
+    logic report_valid;
+    logic [KSC_SEQ_W-1:0] report_seq;
+    logic report_drop;
+    logic count_pair;
+    logic count_reference;
     logic [KSC_LINK_COUNTERS-1:0] segment_count;
     logic reserve_valid;
     logic [KSC_PORT_W-1:0] reserve_port;
@@ -220,6 +226,7 @@ module ksc_rx_top
         .nak_valid_o   (nak_valid),
         .nak_ready_i   (nak_ready),
         .nak_seq_o     (nak_seq),
+        .nak_report_o  (nak_report),
         .ack_valid_o   (ack_valid[l]),
         .ack_tag_o     (ack_tag[l]),
         .ack_status_o  (ack_status[l]),
@@ -231,20 +238,24 @@ module ksc_rx_top
     );
 
     ksc_rx_return_tx u_return_tx (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .nak_valid_i  (nak_valid),
-        .nak_ready_o  (nak_ready),
-        .nak_seq_i    (nak_seq),
-        .fwd_valid_i  (fwd_valid[l]),
-        .fwd_ready_o  (fwd_ready[l]),
-        .fwd_tag_i    (fwd_tag[l]),
-        .fwd_addr_i   (fwd_addr[l]),
-        .fwd_data_i   (fwd_data[l]),
-        .lane_up_i    (lane_up[l]),
-        .lane_allow_i (lane_allow[l]),
-        .mask_seen_i  (mask_seen),
-        .ret_tx_data_o(ret_tx_data_o[l])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .nak_valid_i   (nak_valid),
+        .nak_ready_o   (nak_ready),
+        .nak_seq_i     (nak_seq),
+        .nak_report_i  (nak_report),
+        .report_valid_i(report_valid),
+        .report_seq_i  (report_seq),
+        .report_drop_o (report_drop),
+        .fwd_valid_i   (fwd_valid[l]),
+        .fwd_ready_o   (fwd_ready[l]),
+        .fwd_tag_i     (fwd_tag[l]),
+        .fwd_addr_i    (fwd_addr[l]),
+        .fwd_data_i    (fwd_data[l]),
+        .lane_up_i     (lane_up[l]),
+        .lane_allow_i  (lane_allow[l]),
+        .mask_seen_i   (mask_seen),
+        .ret_tx_data_o (ret_tx_data_o[l])
     );
 
     ksc_rx_recon #(
@@ -318,12 +329,19 @@ module ksc_rx_top
       end
     end
 
-    // Link counters: the segment checker owns all but three
+    assign report_valid = 1'b0;
+    assign report_seq = '0;
+    assign count_pair = 1'b0;
+    assign count_reference = 1'b0;
+
+    // Link counters: the segment checker owns all but five
     always_comb begin
       link_count[l] = segment_count;
       link_count[l][LCNT_LANE_DOWN] = lane_down;
       link_count[l][LCNT_OVERFLOW] = overflow;
       link_count[l][LCNT_DISABLED] = disabled;
+      link_count[l][LCNT_PAIR] = count_pair;
+      link_count[l][LCNT_REFERENCE] = count_reference;
       link_count[l][LCNT_WINDOW] = segment_count[LCNT_WINDOW] || aged || window_held_q;
     end
 
@@ -339,6 +357,9 @@ module ksc_rx_top
       segment_count[LCNT_LANE_DOWN],
       segment_count[LCNT_OVERFLOW],
       segment_count[LCNT_DISABLED],
+      segment_count[LCNT_PAIR],
+      segment_count[LCNT_REFERENCE],
+      report_drop,
       reserve_port,
       release_port,
       enq_port

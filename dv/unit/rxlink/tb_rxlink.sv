@@ -572,6 +572,7 @@ module tb_rxlink;
   int unsigned want_duplicates;
   int unsigned want_missing;
   int unsigned want_naks[$];
+  int unsigned want_reports[$];
   segment_c originals[128];
 
   // An original of number seq in the round age rounds back, sent with a fate
@@ -711,6 +712,29 @@ module tb_rxlink;
       want_duplicates = 1;
       want_missing = 2;
       want_naks = '{10, 13, 15, 21};
+      // The held NAKs of 12 and 17, and of 19, whose round is outside the
+      // window, go out as NAK_REPORTs
+      want_reports = '{12, 17, 19};
+    end else if (directed == "report_budget") begin
+      // Run with the due cycles of round slot 3 (age 0) in the past. A CRC
+      // failure whose retry fits is NAKed, one too late is reported instead.
+      send_originals(0, 4);
+      send_original(5, 1, SendPayloadHit);
+      send_original(6, 0, SendClean);
+      send_original(7, 0, SendPayloadHit);
+      send_original(8, 0, SendClean);
+      send_copy(5, SendClean, 5);
+
+      // A lost number is NAKed whatever its round, beside a late hint
+      send_original(9, 0, SendLost);
+      send_original(10, 0, SendPayloadHit);
+      send_original(11, 0, SendClean);
+      // 0 to 4, 6, 8 and 11, the records of 5, 7 and 10, and the replay of 5
+      want_deliveries = 12;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{5, 9};
+      want_reports = '{7, 10};
     end else if (directed == "restart_armed") begin
       // While the restart is armed, a replay and a STATUS are taken against
       // the old E = 10, and the first original then rebases E
@@ -1128,6 +1152,7 @@ module tb_rxlink;
 
   expect_c expect_seg[$];
   int unsigned expect_nak[$];
+  int unsigned expect_report[$];
   logic [7:0] expect_ack[$];
   logic [63:0] expect_txstat[$];
   int unsigned expect_count[KSC_LINK_COUNTERS];
@@ -1167,6 +1192,7 @@ module tb_rxlink;
     foreach (seg.payload[i]) ones += $countones(seg.payload[i]);
     item.desc.raw_count = 10'(ones);
     item.desc.status = corrupted ? REC_CORRUPTED : status_of(seg);
+    item.desc.seq = 7'(seg.shown_seq);
     if (!corrupted) item.payload = seg.payload;
     expect_seg.push_back(item);
     if (seg.replay && !corrupted) expect_count[LCNT_REPLAY_OK]++;
@@ -1191,12 +1217,14 @@ module tb_rxlink;
   endfunction
 
   // E up to number, exclusive, become missing and are NAKed, except the
-  // hinted number, which becomes pending and is NAKed only if its retry fits
+  // hinted number, which becomes pending and is NAKed only if its retry fits,
+  // and otherwise reported
   task automatic open_gap(input int unsigned number);
     while (expected != number) begin
       if (hint_valid && expected == hint_seq) begin
         entry[expected] = ModelPending;
         if (hint_retry_fits()) expect_nak.push_back(expected);
+        else expect_report.push_back(expected);
       end else begin
         entry[expected] = ModelMissing;
         expect_nak.push_back(expected);
@@ -1498,6 +1526,7 @@ module tb_rxlink;
   logic return_nak_ready;
   logic [7:0] ret_data;
   logic unused_fwd_ready;
+  logic unused_report_drop;
   logic enable_now;
   ksc_rx_cfg_t cfg;
   ksc_rx_bytes_t rx_bytes;
@@ -1512,6 +1541,7 @@ module tb_rxlink;
   logic nak_valid;
   logic nak_ready;
   logic [6:0] nak_seq;
+  logic nak_report;
   logic ack_valid;
   logic [7:0] ack_tag;
   logic [7:0] ack_status;
@@ -1559,6 +1589,7 @@ module tb_rxlink;
       .nak_valid_o   (nak_valid),
       .nak_ready_i   (nak_ready),
       .nak_seq_o     (nak_seq),
+      .nak_report_o  (nak_report),
       .ack_valid_o   (ack_valid),
       .ack_tag_o     (ack_tag),
       .ack_status_o  (ack_status),
@@ -1606,12 +1637,14 @@ module tb_rxlink;
   int unsigned lane_requests;
   int unsigned lane_blocks_needed;
   int unsigned return_naks[$];
+  int unsigned return_reports[$];
   logic [1:0] lane_up_q;
   int unsigned lane_falls[2];
   int unsigned lane_down_pulses;
   int unsigned numbering_pulses;
   int unsigned seen_count[KSC_LINK_COUNTERS];
   int unsigned seen_nak[$];
+  int unsigned seen_report[$];
   int unsigned delivered;
   byte unsigned collected[$];
   ksc_rx_seg_desc_t collected_desc;
@@ -1620,7 +1653,8 @@ module tb_rxlink;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < KSC_LINK_COUNTERS; i++) if (count[i]) seen_count[i]++;
-      if (nak_valid && nak_ready) seen_nak.push_back(nak_seq);
+      if (nak_valid && nak_ready && !nak_report) seen_nak.push_back(nak_seq);
+      if (nak_valid && nak_ready && nak_report) seen_report.push_back(nak_seq);
       if (ack_valid) begin
         if (expect_ack.size() == 0) begin
           $error("unexpected acknowledgement tag %0h", ack_tag);
@@ -1715,6 +1749,12 @@ module tb_rxlink;
             want_deliveries, want_duplicates, want_missing, want_naks);
         error_count++;
       end
+      sorted_seen = seen_report;
+      sorted_seen.sort();
+      if (sorted_seen != want_reports) begin
+        $error("%s: NAK_REPORTs %p, expected %p", directed, sorted_seen, want_reports);
+        error_count++;
+      end
     end
     if (expect_seg.size() != 0) begin
       $error("%0d expected segments never delivered, next %p", expect_seg.size(),
@@ -1732,6 +1772,14 @@ module tb_rxlink;
     sorted_want.sort();
     if (sorted_seen != sorted_want) begin
       $error("NAKs %p, expected %p", seen_nak, expect_nak);
+      error_count++;
+    end
+    sorted_seen = seen_report;
+    sorted_want = expect_report;
+    sorted_seen.sort();
+    sorted_want.sort();
+    if (sorted_seen != sorted_want) begin
+      $error("NAK_REPORTs %p, expected %p", seen_report, expect_report);
       error_count++;
     end
     for (int i = 0; i < KSC_LINK_COUNTERS; i++) begin
@@ -1768,8 +1816,9 @@ module tb_rxlink;
       error_count++;
     end
     if (mask_test) begin
-      if (return_naks != seen_nak) begin
-        $error("return lane NAKs %p, handed over %p", return_naks, seen_nak);
+      if (return_naks != seen_nak || return_reports != seen_report) begin
+        $error("return lane NAKs %p and NAK_REPORTs %p, handed over %p and %p", return_naks,
+               return_reports, seen_nak, seen_report);
         error_count++;
       end
       if (lane_blocks_needed < 2 || holds_done != 2 || tx_mask != 2'b11) begin
@@ -1892,6 +1941,10 @@ module tb_rxlink;
       .nak_valid_i  (nak_valid && mask_test),
       .nak_ready_o  (return_nak_ready),
       .nak_seq_i    (nak_seq),
+      .nak_report_i (nak_report),
+      .report_valid_i(1'b0),
+      .report_seq_i (7'd0),
+      .report_drop_o(unused_report_drop),
       .fwd_valid_i  (1'b0),
       .fwd_ready_o  (unused_fwd_ready),
       .fwd_tag_i    (8'h00),
@@ -1954,7 +2007,7 @@ module tb_rxlink;
           end
         end else if (ret_message.size() != 0 || value != 8'hFF) begin
           ret_message.push_back(value);
-          if (ret_message.size() == 1 && !(value inside {8'h01, 8'h02, 8'h03})) begin
+          if (ret_message.size() == 1 && !(value inside {8'h01, 8'h02, 8'h03, 8'h04})) begin
             $error("return lane message type %02h", value);
             error_count++;
             ret_message.delete();
@@ -1969,6 +2022,8 @@ module tb_rxlink;
               error_count++;
             end else if (ret_message[0] == 8'h01) begin
               return_naks.push_back(ret_message[1]);
+            end else if (ret_message[0] == 8'h04) begin
+              return_reports.push_back(ret_message[1]);
             end else if (ret_message[0] == 8'h03) begin
               lane_messages++;
               if (trace) $display("%0t LANE message %02b", $time, ret_message[1]);

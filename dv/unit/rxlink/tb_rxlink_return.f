@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/common/ksc_pkg.sv
 rtl/common/ksc_crc_pkg.sv
+rtl/common/ksc_fifo.sv
 rtl/common/ksc_lane_align.sv
 rtl/rx/ksc_rx_return_tx.sv
 dv/tb/tb_ksc_common_pkg.sv

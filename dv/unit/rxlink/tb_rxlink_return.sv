@@ -5,6 +5,8 @@ module tb_rxlink_return;
 
   localparam int unsigned Blocks = 40;
   localparam int unsigned BitOffset = 5;
+  // Report requests that may wait for the return lane (interface specification, "Return lane")
+  localparam int unsigned ReportDepth = 8;
 
   logic clk;
   logic rst_n;
@@ -20,6 +22,10 @@ module tb_rxlink_return;
   logic nak_valid;
   logic nak_ready;
   logic [6:0] nak_seq;
+  logic nak_report;
+  logic report_valid;
+  logic [6:0] report_seq;
+  logic report_drop;
   logic fwd_valid;
   logic fwd_ready;
   logic [7:0] fwd_tag;
@@ -36,6 +42,10 @@ module tb_rxlink_return;
       .nak_valid_i  (nak_valid),
       .nak_ready_o  (nak_ready),
       .nak_seq_i    (nak_seq),
+      .nak_report_i (nak_report),
+      .report_valid_i(report_valid),
+      .report_seq_i (report_seq),
+      .report_drop_o(report_drop),
       .fwd_valid_i  (fwd_valid),
       .fwd_ready_o  (fwd_ready),
       .fwd_tag_i    (fwd_tag),
@@ -85,24 +95,42 @@ module tb_rxlink_return;
   // ---------------------------------------------------------------------------
 
   logic [6:0] sent_nak[$];
+  logic [6:0] sent_report[$];
   logic [47:0] sent_write[$];
   int unsigned lane_phase;
+  bit reports;
+  int unsigned burst_left;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_valid <= 1'b0;
       nak_seq   <= '0;
+      nak_report <= 1'b0;
+      report_valid <= 1'b0;
+      report_seq <= '0;
+      burst_left = 0;
       fwd_valid <= 1'b0;
       fwd_tag   <= '0;
       fwd_addr  <= '0;
       fwd_data  <= '0;
     end else begin
-      if (nak_valid && nak_ready) sent_nak.push_back(nak_seq);
+      if (nak_valid && nak_ready && !nak_report) sent_nak.push_back(nak_seq);
+      if (nak_valid && nak_ready && nak_report) sent_report.push_back(nak_seq);
       if (fwd_valid && fwd_ready) sent_write.push_back({fwd_tag, fwd_addr, fwd_data});
       if (!nak_valid || nak_ready) begin
-        nak_valid <= ($urandom_range(0, 99) < 4);
-        nak_seq   <= 7'($urandom);
+        nak_valid  <= ($urandom_range(0, 99) < 4);
+        nak_seq    <= 7'($urandom);
+        nak_report <= reports && ($urandom_range(0, 99) < 30);
       end
+
+      // Reconstruction's requests: single pulses and bursts long enough to fill the queue
+      if (reports && block >= 1 && burst_left == 0) begin
+        if ($urandom_range(0, 999) < 8) burst_left = $urandom_range(14, 1);
+        else if ($urandom_range(0, 999) < 5) burst_left = 1;
+      end
+      report_valid <= (burst_left != 0);
+      report_seq   <= 7'($urandom);
+      if (burst_left != 0) burst_left--;
       if (!fwd_valid || fwd_ready) begin
         fwd_valid <= ($urandom_range(0, 99) < 2);
         fwd_tag   <= 8'($urandom);
@@ -142,8 +170,22 @@ module tb_rxlink_return;
   int unsigned writes_seen;
   byte unsigned logical[$];
 
+  // Report queue model
+  logic [6:0] queued_report[$];
+  int unsigned reports_accepted;
+  int unsigned reports_popped;
+  int unsigned drops_expected;
+  int unsigned drops_seen;
+  int unsigned checker_reports_seen;
+  int unsigned queue_reports_seen;
+  bit message_from_checker;
+  bit last_checker_nak;
+  bit last_checker_report_taken;
+  bit last_report_waiting;
+
   function automatic int unsigned length_of(input byte unsigned kind);
     if (kind == MSG_NAK) return KSC_NAK_BYTES;
+    if (kind == MSG_NAK_REPORT) return KSC_NAK_BYTES;
     if (kind == MSG_WRITE) return KSC_WRITE_BYTES;
     if (kind == MSG_LANE) return KSC_LANE_MSG_BYTES;
     return 0;
@@ -178,6 +220,20 @@ module tb_rxlink_return;
         error_count++;
       end
       if (sent_nak.size() != 0) void'(sent_nak.pop_front());
+    end else if (message[0] == MSG_NAK_REPORT) begin
+      logic [6:0] want;
+      if (message_from_checker) begin
+        checker_reports_seen++;
+        want = (sent_report.size() != 0) ? sent_report.pop_front() : 'x;
+      end else begin
+        queue_reports_seen++;
+        want = (queued_report.size() != 0) ? queued_report.pop_front() : 'x;
+      end
+      if (message[1] !== 8'(want)) begin
+        $error("NAK_REPORT %0h, expected %0h (from the %s)", message[1], want,
+               message_from_checker ? "checker" : "queue");
+        error_count++;
+      end
     end else if (message[0] == MSG_WRITE) begin
       logic [47:0] want;
       writes_seen++;
@@ -192,12 +248,52 @@ module tb_rxlink_return;
     end
   endtask
 
+  // A message on the lane started one cycle before its first byte shows, so
+  // the byte seen now tells what started last cycle
+
+  // A message that starts now: NAKs before NAK_REPORTs before WRITEs
+  task automatic message_started(input byte unsigned kind);
+    if (kind == MSG_NAK_REPORT) begin
+      message_from_checker = last_checker_report_taken;
+      if (!message_from_checker) reports_popped++;
+      if (last_checker_nak) begin
+        $error("NAK_REPORT started while a NAK waited");
+        error_count++;
+      end
+    end
+    if (kind == MSG_WRITE && last_report_waiting) begin
+      $error("WRITE started while a NAK_REPORT waited");
+      error_count++;
+    end
+  endtask
+
+  task automatic model_reports();
+    int unsigned waiting;
+    bit drop;
+    waiting = reports_accepted - reports_popped;
+    drop = report_valid && (waiting == ReportDepth);
+    if (report_drop !== drop) begin
+      $error("report request drop %b, expected %b with %0d waiting", report_drop, drop, waiting);
+      error_count++;
+    end
+    if (drop) drops_expected++;
+    if (report_drop) drops_seen++;
+    if (report_valid && !drop) begin
+      reports_accepted++;
+      queued_report.push_back(report_seq);
+    end
+    last_checker_nak = nak_valid && !nak_report;
+    last_checker_report_taken = nak_valid && nak_ready && nak_report;
+    last_report_waiting = (waiting != 0) || (nak_valid && nak_report);
+  endtask
+
   // The first sample after reset is still the reset value of the output register
   bit started;
 
   always @(posedge clk) begin
     if (rst_n && !started) begin
       started = 1'b1;
+      model_reports();
     end else if (rst_n) begin
       byte unsigned value;
       value = ret_data;
@@ -229,6 +325,7 @@ module tb_rxlink_return;
             end else begin
               message.push_back(value);
               message_length = length_of(value);
+              message_started(value);
             end
           end
         end else begin
@@ -239,6 +336,7 @@ module tb_rxlink_return;
           end
         end
       end
+      model_reports();
       if (position == 255) begin
         end_of_block();
         lane_messages = 0;
@@ -299,6 +397,7 @@ module tb_rxlink_return;
 
   initial begin
     error_count = 0;
+    reports = $test$plusargs("reports");
     position = 0;
     block = 0;
     lane_phase = 0;
@@ -310,6 +409,20 @@ module tb_rxlink_return;
              naks_seen, writes_seen, aligned_checked, aligned_start, error_count);
     if (naks_seen < 100 || writes_seen < 50) begin
       $error("too few messages");
+      error_count++;
+    end
+    $display("%0d NAK_REPORTs from the checker, %0d from the queue, %0d requests dropped",
+             checker_reports_seen, queue_reports_seen, drops_seen);
+    if (reports && (checker_reports_seen < 20 || queue_reports_seen < 50 || drops_seen < 5)) begin
+      $error("too few NAK_REPORTs or drops");
+      error_count++;
+    end
+    if (!reports && (checker_reports_seen != 0 || queue_reports_seen != 0 || drops_seen != 0)) begin
+      $error("NAK_REPORTs without report requests");
+      error_count++;
+    end
+    if (drops_seen != drops_expected) begin
+      $error("%0d requests dropped, expected %0d", drops_seen, drops_expected);
       error_count++;
     end
     if (error_count == 0) $display("TEST PASSED");
