@@ -81,6 +81,10 @@ module ksc_rx_control
   localparam int unsigned PortCntBase = int'(KSC_REG_PORT_CNT_BASE);
   localparam int unsigned PortCntEnd = PortCntBase + KSC_PORT_CNT_STRIDE * NUM_PORTS;
   localparam int unsigned OffsetW = KSC_APB_ADDR_W;
+  // Counter indexes in use within one block. The link block is full at 16,
+  // where a compare of the index would always pass.
+  localparam logic [15:0] LinkCounterUsed = 16'((17'd1 << KSC_LINK_COUNTERS) - 1'b1);
+  localparam logic [7:0] PortCounterUsed = 8'((9'd1 << KSC_PORT_COUNTERS) - 1'b1);
 
   // Reset values
   localparam logic [KSC_PERIOD_W-1:0] PeriodReset = KSC_PERIOD_W'(KSC_PERIOD_DEFAULT);
@@ -211,13 +215,13 @@ module ksc_rx_control
         endcase
       end else if (address >= LinkCntBase && address < LinkCntEnd) begin
         // Link counters
-        if (link_cnt_offset[5:2] < 4'(KSC_LINK_COUNTERS)) begin
+        if (LinkCounterUsed[link_cnt_offset[5:2]]) begin
           target = TARGET_COUNTER;
           sel_counter = link_counter(link_cnt_offset[LinkW+5:6], link_cnt_offset[5:2]);
         end
       end else if (address >= PortCntBase && address < PortCntEnd) begin
         // Port counters
-        if (port_cnt_offset[4:2] < 3'(KSC_PORT_COUNTERS)) begin
+        if (PortCounterUsed[port_cnt_offset[4:2]]) begin
           target = TARGET_COUNTER;
           sel_counter = port_counter(port_cnt_offset[PortW+4:5], port_cnt_offset[4:2]);
         end
@@ -402,9 +406,14 @@ module ksc_rx_control
   logic [KSC_IRQ_W-1:0] irq_event;
   logic [KSC_IRQ_W-1:0] irq_clear;
   logic [NUM_PORTS-1:0] word_drop;
+  logic [NUM_LINKS-1:0] reference_erasure;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_word_drop
     assign word_drop[p] = port_count_i[p][PCNT_WORD_DROP];
+  end
+
+  for (genvar l = 0; l < NUM_LINKS; l++) begin : gen_reference
+    assign reference_erasure[l] = link_count_i[l][LCNT_REFERENCE];
   end
 
   always_comb begin
@@ -417,6 +426,7 @@ module ksc_rx_control
     irq_event[KSC_IRQ_CONFIG_ERROR] = commit_refuse;
     irq_event[KSC_IRQ_NUMBERING] = |numbering_i;
     irq_event[KSC_IRQ_WORD_DROP] = |word_drop;
+    irq_event[KSC_IRQ_REFERENCE] = |reference_erasure;
   end
 
   assign irq_clear = (write && target_q == TARGET_IRQ_STATUS) ? pwdata_i[KSC_IRQ_W-1:0] : '0;

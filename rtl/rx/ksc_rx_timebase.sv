@@ -1,7 +1,8 @@
 // Receive timebase: counts round strobes and keeps the strobe cycle and the
 // due cycle of the four open rounds, one round slot per round r mod 4. A
 // strobe loads the slot of its new round, and strobe_o follows one cycle
-// later, when round_o, ts_o and due_o all show that round. The due cycle and
+// later, when round_o, ts_o and due_o all show that round. round_set_taken_o
+// marks the strobe_o of a round whose number came from a ROUND write. The due cycle and
 // slot validity are refreshed every cycle from the version, so they follow a
 // commit one cycle after it applies.
 `include "ksc_assert.svh"
@@ -20,6 +21,7 @@ module ksc_rx_timebase
     output logic                                                   round_valid_o,
     output logic                                                   round_set_pending_o,
     output logic                                                   strobe_o,
+    output logic                                                   round_set_taken_o,
     output logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts_o,
     output logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_o,
     output logic            [KSC_OPEN_ROUNDS-1:0]                  slot_valid_o
@@ -33,6 +35,7 @@ module ksc_rx_timebase
   logic [KSC_ROUND_W-1:0] round_next;
   logic round_valid_q;
   logic strobe_q;
+  logic set_taken_q;
   logic set_pending_q;
   logic [KSC_ROUND_W-1:0] set_round_q;
 
@@ -54,10 +57,12 @@ module ksc_rx_timebase
       round_q <= '1;
       round_valid_q <= 1'b0;
       strobe_q <= 1'b0;
+      set_taken_q <= 1'b0;
       set_pending_q <= 1'b0;
       set_round_q <= '0;
     end else begin
       strobe_q <= round_strobe_i;
+      set_taken_q <= round_strobe_i && set_pending_q;
       if (round_strobe_i) begin
         round_q <= round_next;
         round_valid_q <= 1'b1;
@@ -138,6 +143,7 @@ module ksc_rx_timebase
   assign round_valid_o = round_valid_q;
   assign round_set_pending_o = set_pending_q;
   assign strobe_o = strobe_q;
+  assign round_set_taken_o = set_taken_q;
   assign ts_o = ts_q;
   assign due_o = due_q;
   assign slot_valid_o = slot_valid_q;
@@ -161,5 +167,6 @@ module ksc_rx_timebase
   `KSC_ASSERT(RoundValidAfterStrobe, strobe_q |-> round_valid_q)
   `KSC_COVER(SetWithStrobe, round_set_valid_i && round_strobe_i)
   `KSC_COVER(StrobeTakesSet, round_strobe_i && set_pending_q)
+  `KSC_ASSERT(SetTakenWithStrobe, round_set_taken_o |-> strobe_o)
 
 endmodule

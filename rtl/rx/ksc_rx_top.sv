@@ -53,6 +53,7 @@ module ksc_rx_top
   logic round_set_valid;
   logic [KSC_ROUND_W-1:0] round_set;
   logic strobe;
+  logic round_set_taken;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due;
   logic [KSC_OPEN_ROUNDS-1:0] slot_valid;
@@ -105,6 +106,7 @@ module ksc_rx_top
       .round_valid_o      (round_valid),
       .round_set_pending_o(round_set_pending),
       .strobe_o           (strobe),
+      .round_set_taken_o  (round_set_taken),
       .ts_o               (ts),
       .due_o              (due),
       .slot_valid_o       (slot_valid)
@@ -419,7 +421,7 @@ module ksc_rx_top
   // The link of a cell also rides in its tag
   logic unused_top;
 
-  assign unused_top = ^{out_link, ts};
+  assign unused_top = ^{out_link, ts, round_set_taken};
 
   // Assertions
 `ifndef SYNTHESIS

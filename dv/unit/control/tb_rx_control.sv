@@ -35,6 +35,7 @@ module tb_rx_control;
   logic round_valid;
   logic round_set_pending;
   logic strobe;
+  logic round_set_taken;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due;
   logic [KSC_OPEN_ROUNDS-1:0] slot_valid;
@@ -76,6 +77,7 @@ module tb_rx_control;
       .round_valid_o      (round_valid),
       .round_set_pending_o(round_set_pending),
       .strobe_o           (strobe),
+      .round_set_taken_o  (round_set_taken),
       .ts_o               (ts),
       .due_o              (due),
       .slot_valid_o       (slot_valid)
@@ -172,6 +174,16 @@ module tb_rx_control;
   endtask
 
   logic [KSC_CYCLE_W-1:0] last_strobe_cycle;
+
+  // Rounds whose number came from a ROUND write, seen where the number takes effect
+  logic [KSC_ROUND_W-1:0] set_taken_round[$];
+
+  always @(posedge clk) begin
+    if (rst_n && round_set_taken) begin
+      set_taken_round.push_back(round);
+      tb_check(strobe === 1'b1, "round set taken without its strobe");
+    end
+  end
 
   task automatic strobe_round();
     @(negedge clk);
@@ -389,7 +401,9 @@ module tb_rx_control;
     read_reg(12'h006, value, 1'b1);
     read_reg(12'(32'h100 + 64 * NUM_LINKS), value, 1'b1);
     read_reg(12'(32'h400 + 16 * NUM_LINKS), value, 1'b1);
-    read_reg(12'h838, value, 1'b1);
+    // The link block is full: indexes 14 and 15 are the PAIR and REFERENCE counters
+    read_reg(12'h838, value, 1'b0);
+    read_reg(12'h83C, value, 1'b0);
     read_reg(12'(32'hC00 + 4 * KSC_PORT_COUNTERS), value, 1'b1);
     read_reg(12'(32'h800 + 64 * NUM_LINKS), value, 1'b1);
     read_reg(12'(32'hC00 + 32 * NUM_PORTS), value, 1'b1);
@@ -470,6 +484,9 @@ module tb_rx_control;
     expect_reg(KSC_REG_ROUND, 32'h0001_0102, '1);
     strobe_round();
     expect_reg(KSC_REG_ROUND, 32'h0000_0200, '1);
+    tb_check(set_taken_round.size() == 2 && set_taken_round[0] == 16'h0100 &&
+                 set_taken_round[1] == 16'h0200, $sformatf(
+             "round sets taken in rounds %p, expected 0x100 and 0x200", set_taken_round));
     // Strobe cycle of the current round
     tb_check(ts[round[1:0]] == last_strobe_cycle, "strobe cycle recorded");
     tb_check(slot_valid == '0, "no slot valid before the first commit");
@@ -798,6 +815,81 @@ module tb_rx_control;
     write_reg(KSC_REG_IRQ_ENABLE, 32'h0, 1'b0);
   endtask
 
+  // Pair coding: the two link counters fed by reconstruction, and the
+  // interrupt raised by a REFERENCE erasure alone
+  task automatic test_pair_counters();
+    int unsigned link;
+    link = NUM_LINKS - 1;
+    write_reg(KSC_REG_IRQ_STATUS, '1, 1'b0);
+    write_reg(KSC_REG_IRQ_ENABLE, 32'(1) << KSC_IRQ_REFERENCE, 1'b0);
+
+    // A decoded PAIR segment counts and raises nothing
+    @(negedge clk);
+    #0.1 link_count[link][LCNT_PAIR] = 1'b1;
+    @(negedge clk);
+    idle(2);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'd0, '1);
+    tb_check(irq == 1'b0, "a PAIR segment raised an interrupt");
+    expect_reg(12'('h800 + 64 * link + 4 * 14), 32'd1, '1);
+    expect_reg(12'('h800 + 64 * link + 4 * 15), 32'd0, '1);
+
+    // Two REFERENCE erasures on two links in one cycle
+    @(negedge clk);
+    #0.1 link_count[link][LCNT_REFERENCE] = 1'b1;
+    link_count[0][LCNT_REFERENCE] = 1'b1;
+    @(negedge clk);
+    idle(2);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'h100, '1);
+    tb_check(irq == 1'b1, "no interrupt after a REFERENCE erasure");
+    expect_reg(12'('h800 + 64 * link + 4 * 15), 32'd1, '1);
+    expect_reg(12'h800 + 12'(4 * 15), 32'd1, '1);
+    expect_reg(12'('h800 + 64 * link + 4 * 14), 32'd1, '1);
+
+    // Write one to clear, and a clear of the counter
+    write_reg(KSC_REG_IRQ_STATUS, 32'h0FF, 1'b0);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'h100, '1);
+    write_reg(KSC_REG_IRQ_STATUS, 32'h100, 1'b0);
+    expect_reg(KSC_REG_IRQ_STATUS, 32'd0, '1);
+    tb_check(irq == 1'b0, "interrupt after its clear");
+    write_reg(12'('h800 + 64 * link + 4 * 15), 32'd0, 1'b0);
+    expect_reg(12'('h800 + 64 * link + 4 * 15), 32'd0, '1);
+    write_reg(KSC_REG_IRQ_ENABLE, 32'h0, 1'b0);
+    for (int k = 0; k < NumCounters; k++) snapshot[k] = model_count[k];
+  endtask
+
+  // The pair-coding transmit registers are forwarded like any other address,
+  // and a WRITE_ACK that refuses the value sets the refused bit
+  task automatic test_pair_forwarding();
+    logic [31:0] value;
+    logic [7:0] tag;
+    int unsigned link;
+    link = 0;
+    for (int step = 0; step < 3; step++) begin
+      logic [7:0] address;
+      logic [31:0] data;
+      logic [7:0] status;
+      address = (step == 1) ? KSC_TX_REG_NAK_WAIT : KSC_TX_REG_KEY_INTERVAL;
+      data = (step == 0) ? 32'd5 : (step == 1) ? 32'd328 : 32'd0;
+      status = (step == 2) ? KSC_WRITE_VALUE_REFUSED : KSC_WRITE_DONE;
+      write_reg(12'('h400 + 16 * link), data, 1'b0);
+      write_reg(12'('h404 + 16 * link), 32'(address), 1'b0);
+      read_reg(12'('h408 + 16 * link), value, 1'b0);
+      tag = value[15:8];
+      tb_check(value[0] && value[19:16] == 1, $sformatf("status after sending 0x%02h: 0x%08h",
+                                                          address, value));
+      tb_check(fwd_addr[link] == address && fwd_data[link] == data && fwd_tag[link] == tag,
+               $sformatf("WRITE to 0x%02h", address));
+      idle(2);
+      send_ack(link, tag, status);
+      idle(2);
+      read_reg(12'('h408 + 16 * link), value, 1'b0);
+      tb_check(value == {12'd0, 4'd1, tag, 4'd0, (status != 0) ? 4'b1010 : 4'b0010}, $sformatf(
+               "status 0x%08h after the acknowledgement of 0x%02h with status %0d", value, address,
+               status));
+      expect_reg(12'('h404 + 16 * link), 32'(address), '1);
+    end
+  endtask
+
   task automatic test_counters();
     // Every counter every cycle, with reads back to back
     counters_random = 1;
@@ -850,7 +942,9 @@ module tb_rx_control;
     test_commits();
     test_forwarding();
     if ($test$plusargs("ack_during_resend")) test_ack_during_resend();
+    test_pair_forwarding();
     test_interrupts();
+    test_pair_counters();
     test_counters();
 
     tb_finish();
