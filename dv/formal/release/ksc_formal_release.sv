@@ -261,7 +261,7 @@ module ksc_formal_release
     port_cell.tag.round_slot = round[KSC_ROUND_SLOT_W-1:0] -
         ((cell_age_i == 2'd3) ? 2'd2 : cell_age_i);
     cell_status = cell_i.data[StatusLsb+:4];
-    if ((cell_status == 4'(REC_UNUSED)) || (cell_status > 4'(REC_HISTORY))) begin
+    if ((cell_status == 4'(REC_UNUSED)) || (cell_status > 4'(REC_REFERENCE))) begin
       cell_status = 4'(REC_MISSING);
     end
     cell_records = cell_i.data[RecordsLsb+:3];

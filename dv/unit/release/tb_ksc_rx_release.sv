@@ -844,6 +844,23 @@ module tb_ksc_rx_release;
         // Slot 12: an erasure on time
         send_status(round_number, 12, random_erasure(), ts + 50);
       end
+      "reference": begin
+        // REFERENCE records against the combining rule: data overrides every
+        // erasure cause, and among erasures the latest wins
+        longint at;
+        at = ts + 6;
+        send_status(round_number, 0, REC_REFERENCE, at);
+        send_status(round_number, 1, REC_REFERENCE, at + 2);
+        send_data(round_number, 1, $urandom_range(12, 0), 1'b0, at + 20, 1);
+        send_data(round_number, 2, $urandom_range(12, 0), index % 3 == 1, at + 4, 1);
+        send_status(round_number, 2, REC_REFERENCE, at + 40);
+        send_status(round_number, 3, random_erasure(), at + 6);
+        send_status(round_number, 3, REC_REFERENCE, at + 30);
+        send_status(round_number, 4, REC_REFERENCE, at + 8);
+        send_status(round_number, 4, random_erasure(), at + 36);
+        // After the cut-off: MISSING, and a late beat that carries REFERENCE
+        send_status(round_number, 5, REC_REFERENCE, cut + 5);
+      end
       "stall_late": begin
         // Every fourth round fills its budget of P - 1 beats exactly (twelve
         // slots of 29 beats and slot 12 with 11), so its beats run until
@@ -1004,6 +1021,14 @@ module tb_ksc_rx_release;
         map_slot(5, 3, 9, 1, 1'b0);
         map_slot(9, 0, 5, 8, 1'b0);
         map_slot(15, 7, 15, 12, 1'b0);
+      end
+      "reference": begin
+        map_slot(0, 0, 0, 2, 1'b0);
+        map_slot(1, 1, 3, 5, 1'b0);
+        map_slot(2, 2, 6, 12, 1'b0);
+        map_slot(3, 3, 9, 1, 1'b0);
+        map_slot(4, 6, 12, 8, 1'b0);
+        map_slot(5, 7, 15, 3, 1'b0);
       end
       "wrap": begin
         latency = 700;
@@ -1192,6 +1217,13 @@ module tb_ksc_rx_release;
              ));
     tb_check(scenario != "opening" || opening_cells == gen_rounds - 1, $sformatf(
              "%0d cells in a slot's opening cycle, %0d planned", opening_cells, gen_rounds - 1));
+    tb_check(scenario != "reference" || (records_of(REC_REFERENCE) == 2 * gen_rounds &&
+                                          late_beats == gen_rounds), $sformatf(
+             "%0d REFERENCE records and %0d late beats, %0d rounds planned",
+             records_of(REC_REFERENCE),
+             late_beats,
+             gen_rounds
+             ));
     tb_check(stall_allowed || counted[PCNT_STALL_DROPS] == 0, $sformatf(
              "STALL_DROPS %0d without a stall", counted[PCNT_STALL_DROPS]));
 
