@@ -94,8 +94,9 @@
 #define KSC_RX_IRQ_CONFIG_ERROR_SHIFT   5
 #define KSC_RX_IRQ_NUMBERING_SHIFT      6
 #define KSC_RX_IRQ_WORD_DROP_SHIFT      7
-#define KSC_RX_IRQ_WIDTH                8
-#define KSC_RX_IRQ_MASK                 0x000000FFu
+#define KSC_RX_IRQ_REFERENCE_SHIFT      8
+#define KSC_RX_IRQ_WIDTH                9
+#define KSC_RX_IRQ_MASK                 0x000001FFu
 #define KSC_RX_IRQ_STATUS_RESET         0x00000000u
 #define KSC_RX_IRQ_ENABLE_RESET         0x00000000u
 
@@ -233,7 +234,9 @@
 #define KSC_RX_LCNT_RESTART    11
 #define KSC_RX_LCNT_BUFFER     12
 #define KSC_RX_LCNT_DISABLED   13
-#define KSC_RX_LINK_COUNTERS   14
+#define KSC_RX_LCNT_PAIR       14
+#define KSC_RX_LCNT_REFERENCE  15
+#define KSC_RX_LINK_COUNTERS   16
 
 /* Port counter indices */
 #define KSC_RX_PCNT_FAULT_CYCLES 0
@@ -246,6 +249,23 @@
 #define KSC_RX_PORT_COUNTERS     7
 
 /* ------------------------------------------------------------------------- */
+/* Receive build: release records, 4 bits per slot of a release word         */
+/* ------------------------------------------------------------------------- */
+
+#define KSC_RX_REC_UNUSED     0u
+#define KSC_RX_REC_DATA       1u
+#define KSC_RX_REC_DATA_RESET 2u
+#define KSC_RX_REC_MISSING    3u
+#define KSC_RX_REC_CORRUPTED  4u
+#define KSC_RX_REC_DROPPED    5u
+#define KSC_RX_REC_READOUT    6u
+#define KSC_RX_REC_INCOMPLETE 7u
+#define KSC_RX_REC_OVERFLOW   8u
+#define KSC_RX_REC_LATE       9u
+#define KSC_RX_REC_HISTORY    10u
+#define KSC_RX_REC_REFERENCE  11u
+
+/* ------------------------------------------------------------------------- */
 /* Transmit build: registers written through FWD_DATA and FWD_ADDR            */
 /* ------------------------------------------------------------------------- */
 
@@ -253,6 +273,8 @@
 #define KSC_TX_REG_SEND_DEADLINE 0x01u
 #define KSC_TX_REG_RETRY_HORIZON 0x02u
 #define KSC_TX_REG_COMMIT        0x04u
+#define KSC_TX_REG_KEY_INTERVAL  0x05u
+#define KSC_TX_REG_NAK_WAIT      0x06u
 #define KSC_TX_REG_PATCH_BASE    0x10u
 #define KSC_TX_REG_PATCH_CFG(patch) (KSC_TX_REG_PATCH_BASE + (patch))
 
@@ -278,6 +300,18 @@
 #define KSC_TX_COMMIT_ROUND_MASK  0x0000FFFFu
 #define KSC_TX_COMMIT_RESET       0x00000000u
 
+/* KEY_INTERVAL: pair-coded rounds of a patch in a row, 1 to 15; 0 is refused */
+#define KSC_TX_KEY_INTERVAL_VALUE_SHIFT 0
+#define KSC_TX_KEY_INTERVAL_VALUE_WIDTH 4
+#define KSC_TX_KEY_INTERVAL_VALUE_MASK  0x0000000Fu
+#define KSC_TX_KEY_INTERVAL_RESET       8u
+
+/* NAK_WAIT: cycles from the end of a patch's original until it may pair again */
+#define KSC_TX_NAK_WAIT_VALUE_SHIFT 0
+#define KSC_TX_NAK_WAIT_VALUE_WIDTH 16
+#define KSC_TX_NAK_WAIT_VALUE_MASK  0x0000FFFFu
+#define KSC_TX_NAK_WAIT_RESET       1024u
+
 /* PATCH_CFG, staged */
 #define KSC_TX_PATCH_ENABLE_SHIFT        0
 #define KSC_TX_PATCH_ENABLE_WIDTH        1
@@ -291,6 +325,9 @@
 #define KSC_TX_PATCH_HISTORY_RESET_SHIFT 7
 #define KSC_TX_PATCH_HISTORY_RESET_WIDTH 1
 #define KSC_TX_PATCH_HISTORY_RESET_MASK  0x00000080u
+#define KSC_TX_PATCH_PAIR_SHIFT          8
+#define KSC_TX_PATCH_PAIR_WIDTH          2
+#define KSC_TX_PATCH_PAIR_MASK           0x00000300u
 #define KSC_TX_PATCH_CFG_RESET           0x00000000u
 
 /* Compression modes */
@@ -299,9 +336,15 @@
 #define KSC_TX_MODE_SPARSE 2u
 #define KSC_TX_MODE_RICE   3u
 
+/* Pair modes */
+#define KSC_TX_PAIR_OFF    0u
+#define KSC_TX_PAIR_AUTO   1u
+#define KSC_TX_PAIR_ALWAYS 2u
+
 /* WRITE_ACK status; anything but DONE sets the refused bit of FWD_STATUS */
 #define KSC_TX_ACK_DONE    0u
 #define KSC_TX_ACK_UNKNOWN 1u
 #define KSC_TX_ACK_REFUSED 2u
+#define KSC_TX_ACK_VALUE_REFUSED 3u
 
 #endif /* KSC_REGS_H */

@@ -137,6 +137,7 @@ module tb_regs_header;
     expect_value("KSC_RX_IRQ_CONFIG_ERROR_SHIFT", KSC_IRQ_CONFIG_ERROR);
     expect_value("KSC_RX_IRQ_NUMBERING_SHIFT", KSC_IRQ_NUMBERING);
     expect_value("KSC_RX_IRQ_WORD_DROP_SHIFT", KSC_IRQ_WORD_DROP);
+    expect_value("KSC_RX_IRQ_REFERENCE_SHIFT", KSC_IRQ_REFERENCE);
     expect_value("KSC_RX_IRQ_WIDTH", KSC_IRQ_W);
     expect_value("KSC_RX_IRQ_MASK", field_mask(0, KSC_IRQ_W));
     expect_value("KSC_RX_IRQ_STATUS_RESET", 0);
@@ -217,6 +218,17 @@ module tb_regs_header;
       end
     end
 
+    // Release records
+    begin
+      ksc_release_rec_e record;
+      record = record.first();
+      forever begin
+        expect_value({"KSC_RX_", record.name()}, record);
+        if (record == record.last()) break;
+        record = record.next();
+      end
+    end
+
     // Indexed addresses as listed in the header
     for (int link = 0; link < 8; link++) begin
       if (!(link inside {0, 1, 7})) continue;
@@ -252,6 +264,8 @@ module tb_regs_header;
     expect_value("KSC_TX_REG_SEND_DEADLINE", KSC_TX_REG_SEND_DEADLINE);
     expect_value("KSC_TX_REG_RETRY_HORIZON", KSC_TX_REG_RETRY_HORIZON);
     expect_value("KSC_TX_REG_COMMIT", KSC_TX_REG_COMMIT);
+    expect_value("KSC_TX_REG_KEY_INTERVAL", KSC_TX_REG_KEY_INTERVAL);
+    expect_value("KSC_TX_REG_NAK_WAIT", KSC_TX_REG_NAK_WAIT);
     expect_value("KSC_TX_REG_PATCH_BASE", KSC_TX_REG_PATCH_BASE);
     expect_value("KSC_TX_REG_PATCH_CFG(0)", KSC_TX_REG_PATCH_BASE);
     expect_value("KSC_TX_REG_PATCH_CFG(15)", KSC_TX_REG_PATCH_BASE + 15);
@@ -263,6 +277,10 @@ module tb_regs_header;
     expect_value("KSC_TX_RETRY_HORIZON_RESET", field_mask(0, KSC_TX_TIME_W));
     expect_field("KSC_TX_COMMIT_ROUND", 0, KSC_ROUND_W);
     expect_value("KSC_TX_COMMIT_RESET", 0);
+    expect_field("KSC_TX_KEY_INTERVAL_VALUE", 0, KSC_KEY_INTERVAL_W);
+    expect_value("KSC_TX_KEY_INTERVAL_RESET", KSC_KEY_INTERVAL_DEFAULT);
+    expect_field("KSC_TX_NAK_WAIT_VALUE", 0, KSC_TX_TIME_W);
+    expect_value("KSC_TX_NAK_WAIT_RESET", KSC_NAK_WAIT_DEFAULT);
     ones = '0;
     ones.enable = '1;
     expect_field("KSC_TX_PATCH_ENABLE", patch_field_shift(ones), patch_field_width(ones));
@@ -275,11 +293,18 @@ module tb_regs_header;
     ones = '0;
     ones.history_reset = '1;
     expect_field("KSC_TX_PATCH_HISTORY_RESET", patch_field_shift(ones), patch_field_width(ones));
+    ones = '0;
+    ones.pair_mode = ksc_pair_mode_e'('1);
+    expect_field("KSC_TX_PATCH_PAIR", patch_field_shift(ones), patch_field_width(ones));
     expect_value("KSC_TX_PATCH_CFG_RESET", 0);
     expect_value("KSC_TX_MODE_AUTO", COMP_AUTO);
     expect_value("KSC_TX_MODE_RAW", COMP_RAW);
     expect_value("KSC_TX_MODE_SPARSE", COMP_SPARSE);
     expect_value("KSC_TX_MODE_RICE", COMP_RICE);
+    expect_value("KSC_TX_PAIR_OFF", PAIR_OFF);
+    expect_value("KSC_TX_PAIR_AUTO", PAIR_AUTO);
+    expect_value("KSC_TX_PAIR_ALWAYS", PAIR_ALWAYS);
+    expect_value("KSC_TX_ACK_VALUE_REFUSED", KSC_WRITE_VALUE_REFUSED);
 
     // The acknowledgement codes live only inside the transmit register file,
     // so they are compared with what it answers (check_tx_view)
