@@ -23,6 +23,8 @@ module ksc_rx_recon
     input  ksc_link_map_t                     map_new_i,
     input  ksc_rx_version_t                   version_i,
     input  logic            [KSC_ROUND_W-1:0] round_i,
+    input  logic                              strobe_i,
+    input  logic                              reference_clear_i,
     output logic                              reserve_valid_o,
     output logic            [ KSC_PORT_W-1:0] reserve_port_o,
     output logic            [            8:0] reserve_cells_o,
@@ -35,7 +37,11 @@ module ksc_rx_recon
     output ksc_cell_t                         enq_cell_o,
     output logic                              overflow_o,
     output logic                              disabled_o,
-    output logic                              aged_o
+    output logic                              aged_o,
+    output logic                              report_valid_o,
+    output logic            [  KSC_SEQ_W-1:0] report_seq_o,
+    output logic                              count_pair_o,
+    output logic                              count_reference_o
 );
 
   localparam int unsigned DecodeWidth = 4;
@@ -527,10 +533,15 @@ module ksc_rx_recon
     end
   end
 
+  assign report_valid_o = 1'b0;
+  assign report_seq_o = '0;
+  assign count_pair_o = 1'b0;
+  assign count_reference_o = 1'b0;
+
   logic unused;
 
   assign unused = ^{version_i.timing_old, version_i.timing_new, desc_q, entry_q.enable,
-                    entry_q.bitmap};
+                    entry_q.bitmap, strobe_i, reference_clear_i};
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})

@@ -185,6 +185,10 @@ module ksc_rx_top
     logic overflow;
     logic disabled;
     logic aged;
+    logic report_valid;
+    logic [KSC_SEQ_W-1:0] report_seq;
+    logic count_pair;
+    logic count_reference;
     logic window_held_d;
     logic window_held_q;
     logic [NUM_PORTS-1:0][VoqCountW-1:0] occupancy;
@@ -250,28 +254,34 @@ module ksc_rx_top
     ksc_rx_recon #(
         .LINK(l)
     ) u_recon (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_n),
-        .seg_valid_i    (seg_valid),
-        .seg_ready_o    (seg_ready),
-        .seg_i          (seg),
-        .map_old_i      (map_old[l]),
-        .map_new_i      (map_new[l]),
-        .version_i      (version),
-        .round_i        (round),
-        .reserve_valid_o(reserve_valid),
-        .reserve_port_o (reserve_port),
-        .reserve_cells_o(reserve_cells),
-        .reserve_ok_i   (reserve_ok),
-        .release_valid_o(release_valid),
-        .release_port_o (release_port),
-        .release_cells_o(release_cells),
-        .enq_valid_o    (enq_valid),
-        .enq_port_o     (enq_port),
-        .enq_cell_o     (enq_cell),
-        .overflow_o     (overflow),
-        .disabled_o     (disabled),
-        .aged_o         (aged)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .seg_valid_i      (seg_valid),
+        .seg_ready_o      (seg_ready),
+        .seg_i            (seg),
+        .map_old_i        (map_old[l]),
+        .map_new_i        (map_new[l]),
+        .version_i        (version),
+        .round_i          (round),
+        .strobe_i         (strobe),
+        .reference_clear_i('0),
+        .reserve_valid_o  (reserve_valid),
+        .reserve_port_o   (reserve_port),
+        .reserve_cells_o  (reserve_cells),
+        .reserve_ok_i     (reserve_ok),
+        .release_valid_o  (release_valid),
+        .release_port_o   (release_port),
+        .release_cells_o  (release_cells),
+        .enq_valid_o      (enq_valid),
+        .enq_port_o       (enq_port),
+        .enq_cell_o       (enq_cell),
+        .overflow_o       (overflow),
+        .disabled_o       (disabled),
+        .aged_o           (aged),
+        .report_valid_o   (report_valid),
+        .report_seq_o     (report_seq),
+        .count_pair_o     (count_pair),
+        .count_reference_o(count_reference)
     );
 
     // A commit never maps a patch to a port outside the build, so the port
