@@ -193,10 +193,6 @@ module ksc_rx_top
     logic overflow;
     logic disabled;
     logic aged;
-    logic report_valid;
-    logic [KSC_SEQ_W-1:0] report_seq;
-    logic count_pair;
-    logic count_reference;
     logic window_held_d;
     logic window_held_q;
     logic [NUM_PORTS-1:0][VoqCountW-1:0] occupancy;
@@ -277,7 +273,7 @@ module ksc_rx_top
         .version_i        (version),
         .round_i          (round),
         .strobe_i         (strobe),
-        .reference_clear_i('0),
+        .reference_clear_i(round_set_taken),
         .reserve_valid_o  (reserve_valid),
         .reserve_port_o   (reserve_port),
         .reserve_cells_o  (reserve_cells),
@@ -340,11 +336,6 @@ module ksc_rx_top
         window_held_q <= window_held_d;
       end
     end
-
-    assign report_valid = 1'b0;
-    assign report_seq = '0;
-    assign count_pair = 1'b0;
-    assign count_reference = 1'b0;
 
     // Link counters: the segment checker owns all but five
     always_comb begin
@@ -431,7 +422,7 @@ module ksc_rx_top
   // The link of a cell also rides in its tag
   logic unused_top;
 
-  assign unused_top = ^{out_link, ts, round_set_taken};
+  assign unused_top = ^{out_link, ts};
 
   // Assertions
 `ifndef SYNTHESIS
