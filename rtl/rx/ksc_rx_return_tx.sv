@@ -43,7 +43,7 @@ module ksc_rx_return_tx
   // From here on a LANE message still owed in this block goes first
   localparam logic [KSC_BLOCK_W-1:0] LaneUrgent = KSC_BLOCK_W'(KSC_BLOCK_WORDS - 2 * MessageBytes);
   localparam logic [3:0] RestartBlocks = 4'(KSC_RESTART_BLOCKS);
-  localparam int unsigned ReportDepth = 8;
+  localparam int unsigned ReportDepth = 16;
   localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
 
   logic [KSC_BLOCK_W-1:0] position_q;

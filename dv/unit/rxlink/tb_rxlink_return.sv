@@ -5,8 +5,8 @@ module tb_rxlink_return;
 
   localparam int unsigned Blocks = 40;
   localparam int unsigned BitOffset = 5;
-  // Report requests that may wait for the return lane (interface specification, "Return lane")
-  localparam int unsigned ReportDepth = 8;
+  // Report requests that may wait for the return lane (replay protocol, "Key rounds")
+  localparam int unsigned ReportDepth = 16;
 
   logic clk;
   logic rst_n;
@@ -125,7 +125,7 @@ module tb_rxlink_return;
 
       // Reconstruction's requests: single pulses and bursts long enough to fill the queue
       if (reports && block >= 1 && burst_left == 0) begin
-        if ($urandom_range(0, 999) < 8) burst_left = $urandom_range(14, 1);
+        if ($urandom_range(0, 999) < 8) burst_left = $urandom_range(26, 1);
         else if ($urandom_range(0, 999) < 5) burst_left = 1;
       end
       report_valid <= (burst_left != 0);
