@@ -484,9 +484,10 @@ module tb_rx_control;
     expect_reg(KSC_REG_ROUND, 32'h0001_0102, '1);
     strobe_round();
     expect_reg(KSC_REG_ROUND, 32'h0000_0200, '1);
-    tb_check(set_taken_round.size() == 2 && set_taken_round[0] == 16'h0100 &&
-                 set_taken_round[1] == 16'h0200, $sformatf(
-             "round sets taken in rounds %p, expected 0x100 and 0x200", set_taken_round));
+    tb_check(
+        set_taken_round.size() == 2 && set_taken_round[0] == 16'h0100 &&
+                 set_taken_round[1] == 16'h0200,
+        $sformatf("round sets taken in rounds %p, expected 0x100 and 0x200", set_taken_round));
     // Strobe cycle of the current round
     tb_check(ts[round[1:0]] == last_strobe_cycle, "strobe cycle recorded");
     tb_check(slot_valid == '0, "no slot valid before the first commit");
@@ -865,9 +866,9 @@ module tb_rx_control;
     int unsigned link;
     link = 0;
     for (int step = 0; step < 3; step++) begin
-      logic [7:0] address;
+      logic [ 7:0] address;
       logic [31:0] data;
-      logic [7:0] status;
+      logic [ 7:0] status;
       address = (step == 1) ? KSC_TX_REG_NAK_WAIT : KSC_TX_REG_KEY_INTERVAL;
       data = (step == 0) ? 32'd5 : (step == 1) ? 32'd328 : 32'd0;
       status = (step == 2) ? KSC_WRITE_VALUE_REFUSED : KSC_WRITE_DONE;
@@ -875,8 +876,8 @@ module tb_rx_control;
       write_reg(12'('h404 + 16 * link), 32'(address), 1'b0);
       read_reg(12'('h408 + 16 * link), value, 1'b0);
       tag = value[15:8];
-      tb_check(value[0] && value[19:16] == 1, $sformatf("status after sending 0x%02h: 0x%08h",
-                                                          address, value));
+      tb_check(value[0] && value[19:16] == 1, $sformatf(
+               "status after sending 0x%02h: 0x%08h", address, value));
       tb_check(fwd_addr[link] == address && fwd_data[link] == data && fwd_tag[link] == tag,
                $sformatf("WRITE to 0x%02h", address));
       idle(2);
@@ -884,8 +885,11 @@ module tb_rx_control;
       idle(2);
       read_reg(12'('h408 + 16 * link), value, 1'b0);
       tb_check(value == {12'd0, 4'd1, tag, 4'd0, (status != 0) ? 4'b1010 : 4'b0010}, $sformatf(
-               "status 0x%08h after the acknowledgement of 0x%02h with status %0d", value, address,
-               status));
+               "status 0x%08h after the acknowledgement of 0x%02h with status %0d",
+               value,
+               address,
+               status
+               ));
       expect_reg(12'('h404 + 16 * link), 32'(address), '1);
     end
   endtask

@@ -1217,10 +1217,12 @@ module tb_ksc_rx_release;
              ));
     tb_check(scenario != "opening" || opening_cells == gen_rounds - 1, $sformatf(
              "%0d cells in a slot's opening cycle, %0d planned", opening_cells, gen_rounds - 1));
-    tb_check(scenario != "reference" || (records_of(REC_REFERENCE) == 2 * gen_rounds &&
-                                          late_beats == gen_rounds), $sformatf(
+    tb_check(scenario != "reference" || (records_of(REC_REFERENCE
+             ) == 2 * gen_rounds && late_beats == gen_rounds), $sformatf(
              "%0d REFERENCE records and %0d late beats, %0d rounds planned",
-             records_of(REC_REFERENCE),
+             records_of(
+                 REC_REFERENCE
+             ),
              late_beats,
              gen_rounds
              ));

@@ -37,24 +37,24 @@ module tb_rxlink_return;
   logic [7:0] ret_data;
 
   ksc_rx_return_tx u_return (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .nak_valid_i  (nak_valid),
-      .nak_ready_o  (nak_ready),
-      .nak_seq_i    (nak_seq),
-      .nak_report_i (nak_report),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .nak_valid_i   (nak_valid),
+      .nak_ready_o   (nak_ready),
+      .nak_seq_i     (nak_seq),
+      .nak_report_i  (nak_report),
       .report_valid_i(report_valid),
-      .report_seq_i (report_seq),
-      .report_drop_o(report_drop),
-      .fwd_valid_i  (fwd_valid),
-      .fwd_ready_o  (fwd_ready),
-      .fwd_tag_i    (fwd_tag),
-      .fwd_addr_i   (fwd_addr),
-      .fwd_data_i   (fwd_data),
-      .lane_up_i    (lane_up),
-      .lane_allow_i (lane_allow),
-      .mask_seen_i  (mask_seen),
-      .ret_tx_data_o(ret_data)
+      .report_seq_i  (report_seq),
+      .report_drop_o (report_drop),
+      .fwd_valid_i   (fwd_valid),
+      .fwd_ready_o   (fwd_ready),
+      .fwd_tag_i     (fwd_tag),
+      .fwd_addr_i    (fwd_addr),
+      .fwd_data_i    (fwd_data),
+      .lane_up_i     (lane_up),
+      .lane_allow_i  (lane_allow),
+      .mask_seen_i   (mask_seen),
+      .ret_tx_data_o (ret_data)
   );
 
   // The aligner sees the stream shifted by a few bits
@@ -104,7 +104,7 @@ module tb_rxlink_return;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_valid <= 1'b0;
-      nak_seq   <= '0;
+      nak_seq <= '0;
       nak_report <= 1'b0;
       report_valid <= 1'b0;
       report_seq <= '0;
