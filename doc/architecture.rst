@@ -51,9 +51,11 @@ Each link has its own lane receiver, segment checker, return-lane transmitter, r
 
 The **lane receiver** (``ksc_rx_lane``) runs two aligners, deskews the lanes by up to 16 words by lining up their block starts, and de-stripes by the mask in each block's markers into up to two logical bytes per cycle.
 
-The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 512-byte flop buffer with 32 descriptors while it computes the CRC-32 and counts the set bits of a RAW payload. Only a segment whose CRC-32 passed leaves the buffer. The buffer is sized for the backlog behind a dense round: a RAW round at 50% density decodes at four defects per cycle, half the lane rate, and the small segments of the next rounds queue behind it. A round of 12 patches of distance 3 to 25 left at most 39 words and 25 descriptors in use (``top_auto_2lane``), where the earlier 256 bytes and 8 descriptors dropped 9 clean segments. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends, so it needs no bypass when ends come in consecutive cycles. That happens when a header with a false length fails its CRC-32 one byte before the real segment beside it passes. If both bytes fall in one cycle, the parser holds the second end for a cycle, because the window takes one end per cycle. After a header-check failure, and beside every header it takes at its place, the parser searches byte by byte for a header just ahead of E or for the retransmission of a number the window still waits for (the window's missing and pending entries), following two candidates at once by the rule of the replay protocol's header search, and falls back to the next marker's pointer. When the lane receiver drops bytes, the parser ends a cut segment as a CRC-32 failure and waits for the next marker's pointer. Each tracker writes its payload into its own 10-word region past the buffer's reservation pointer and reserves its words only when its segment ends with a good CRC-32, so a failed segment or candidate leaves nothing to free. A segment taken from the second region carries a flag that makes the buffer skip the first, so a second candidate needs room for 10 words more than its own payload. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane.
+The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 512-byte flop buffer with 32 descriptors while it computes the CRC-32 and counts the set bits of a RAW payload. Only a segment whose CRC-32 passed leaves the buffer. The buffer is sized for the backlog behind a dense round: a RAW round at 50% density decodes at four defects per cycle, half the lane rate, and the small segments of the next rounds queue behind it. A round of 12 patches of distance 3 to 25 left at most 39 words and 25 descriptors in use (``top_auto_2lane``), where the earlier 256 bytes and 8 descriptors dropped 9 clean segments. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends, so it needs no bypass when ends come in consecutive cycles. That happens when a header with a false length fails its CRC-32 one byte before the real segment beside it passes. If both bytes fall in one cycle, the parser holds the second end for a cycle, because the window takes one end per cycle. After a header-check failure, and beside every header it takes at its place, the parser searches byte by byte for a header just ahead of E or for the retransmission of a number the window still waits for (the window's missing and pending entries), following two candidates at once by the rule of the replay protocol's header search, and falls back to the next marker's pointer. When the lane receiver drops bytes, the parser ends a cut segment as a CRC-32 failure and waits for the next marker's pointer. Each tracker writes its payload into its own 10-word region past the buffer's reservation pointer and reserves its words only when its segment ends with a good CRC-32, so a failed segment or candidate leaves nothing to free. A segment taken from the second region carries a flag that makes the buffer skip the first, so a second candidate needs room for 10 words more than its own payload. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane, with its sequence number in the descriptor so that reconstruction can ask for a NAK_REPORT of it.
 
-The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, forwarded WRITEs and, in every block while the transmitter's mask differs from the wanted one, a LANE message.
+The window keeps a second request bit per entry beside the NAK request. When a gap covers the hint of a CRC-32 failure whose retry no longer fits the budget, the entry becomes pending and its report bit is set instead of its NAK bit. One picker serves both, NAK bits first and report bits only when no NAK is waiting, oldest number first, so the NAK handshake to the return lane carries a flag that marks the NAK as a NAK_REPORT. Report bits are withdrawn and cleared by the same events as NAK bits, and with one bit per entry no report is lost for lack of room.
+
+The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, NAK_REPORTs, forwarded WRITEs and, in every block while the transmitter's mask differs from the wanted one, a LANE message. Reconstruction's report requests are one-cycle pulses with no ready, so they go into a 16-entry FIFO (``ksc_fifo``), and a pulse that finds it full is dropped and shown on ``report_drop_o``. Sixteen entries hold one request for every patch of a round, which is what a link sends when a whole round was lost while NAKs still hold the return lane. A waiting NAK from the checker goes first, then the checker's own NAK_REPORT, then the head of the FIFO, then a WRITE.
 
 **Reconstruction** (``ksc_rx_recon``) looks the patch up in the map version of the segment's round, reserves its cells in the VOQ store, and decodes RAW, SPARSE or RICE into cells of four compact records, or into bitmap cells. The last defect cell carries the patch round's final information, so a separate final cell is needed only for a round with no defect cells. A reservation that fails turns into a single OVERFLOW final cell, so reconstruction never stalls on a full store.
 
@@ -69,9 +71,9 @@ The decoder of reconstruction (``ksc_rx_recon_decode``) turns a payload into asc
 
 The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is asked, from registered free and reserved counts, and gives back the unused part of a bound after the segment's last cell. The **crossbar** (``ksc_rx_xbar``) runs the SBRG scheduler every cycle: output o prefers input (o − t) mod N, an input with a cell for its preferred output asks only for that one, outputs fall back to the oldest requester by an age matrix, and inputs accept their preferred output or round robin. Occupancy drops only for the accepted match. The request logic reads registered empty and two-or-more flags, so the occupancy adders stay out of the request, grant and accept loop. A cell enqueued in cycle t can be matched at t + 1 and leaves the switch at t + 4. Every waiting pair is served within N cycles while its port has credit.
 
-The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed.
+The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed. Records travel as 4-bit codes and only DATA and DATA_RESET are told apart, so REFERENCE (11) is stored, combined, counted as an erasure and sent in late beats like every other erasure cause.
 
-**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 168 counters (14 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds.
+**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 184 counters (16 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. Reconstruction feeds the PAIR and REFERENCE counters of its link, and any REFERENCE count raises ``IRQ_REFERENCE``. With 16 counters the link block is full, so its address decode takes every index, and the port block's decode uses the same table of indexes in use. Forwarded writes are sent by address, so KEY_INTERVAL, NAK_WAIT and the pair mode of PATCH_CFG need nothing new at the receiver, and any WRITE_ACK status other than 0 sets the refused bit. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds. It also flags the strobe whose round number came from a ROUND write, in the cycle the new number shows, and that flag clears every slot of the reference stores.
 
 Verification
 ------------

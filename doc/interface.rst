@@ -486,7 +486,7 @@ The return lane carries one byte per cycle from the receiver to the transmitter 
      - 3
      - ``04``, sequence, check
 
-A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. The receiver sends waiting messages in this order: NAKs, then NAK_REPORTs, then WRITEs. LANE follows its own rule above. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
 
 Transmit registers
 ------------------
@@ -679,7 +679,7 @@ The segment checker forwards only segments that passed both checks. The window r
 
 Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded and counted (``LCNT_OVERFLOW``), only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent and the release shows MISSING. The count rises once per segment in both cases.
 
-Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated, and a write of ``ROUND`` invalidates every slot. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
+Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated. A write of ``ROUND`` invalidates every slot at the strobe that takes the written number, which is when the round numbers change. Until then the slots still hold rounds of the old numbering, which the rounds in flight may need. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
 
 A PAIR segment of round r is decoded only if slot (r − 1) mod 4 of its patch is valid and its tag names round r − 1 at the segment's distance, and the mask fits the payload (3 + m ≤ 8 x length). Otherwise the patch round is released as REFERENCE (``LCNT_REFERENCE``, ``IRQ_REFERENCE``) through a final cell, writes no reference, and reconstruction asks for a NAK_REPORT of the segment's sequence number. A decoded PAIR segment counts in ``LCNT_PAIR`` and is delivered like any other DATA segment, as records or bitmap words. Two segments of one patch can reach reconstruction back to back (a retransmission of round r − 1 right before the original of round r), and the second sees the reference that the first wrote.
 
@@ -860,7 +860,7 @@ Counters are 32 bits, start at 0 after reset and saturate. A write of any value 
      - duplicates discarded
    * - 5
      - NAK_SENT
-     - NAKs sent
+     - NAKs sent (NAK_REPORTs are not counted)
    * - 6
      - REPLAY_OK
      - replays delivered

@@ -134,7 +134,11 @@ It is cleared when a key round of the patch is coded. The *pair-ready* state is 
 
 NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss that shows only at the next header or STATUS segment, the NAK's wait on the return lane, and the channel delay D each way. We set NAK_WAIT = 2D + 128. When the round trip is longer than the spacing of a patch's rounds, pairing simply stops, which is the price of a bounded loss.
 
-The receiver reports every loss that it will not retry. A CRC-32 failure with a good header check whose NAK is held back by the retry budget, and every number marked missing or pending that the rules above do not NAK, is sent as a NAK_REPORT instead, and a PAIR segment that finds no reference at reconstruction asks for a NAK_REPORT of its own number. A NAK_REPORT takes the return lane after the NAKs that are waiting and before WRITE messages. It is sent once, and one that finds the return-lane queue full is dropped and counted like a lost NAK. The transmitter never retransmits for a NAK_REPORT.
+The receiver reports every loss that it will not retry. A CRC-32 failure with a good header check whose NAK is held back by the retry budget, and every number marked missing or pending that the rules above do not NAK, is sent as a NAK_REPORT instead, and a PAIR segment that finds no reference at reconstruction asks for a NAK_REPORT of its own number. A NAK_REPORT takes the return lane after the NAKs that are waiting and before WRITE messages. It is sent once, and the transmitter never retransmits for it.
+
+The checker's NAK_REPORTs wait in the window beside its NAKs, one per entry, so none is lost for lack of room. Like a NAK, one that is still waiting when its number arrives (a proactive copy, for example) is not sent, and one that is still waiting when the window is cleared is withdrawn. Reconstruction's requests wait in a queue of 16 per link, one for every patch of a round. A request that arrives while 16 are waiting is dropped. The receive build has no counter for such drops, because the link counter block is full. The REFERENCE erasure that asked for the report is still counted, and the loss stays within the bound below.
+
+For example, take RETRY_BUDGET = 512. Segment 7 of round r arrives with a bad CRC-32, and segment 8 arrives intact 300 cycles before T(r) − C. Segment 8 opens the gap at 7, which becomes pending. The retry can't fit, so 7 is sent as the NAK_REPORT ``04 07 41`` and no NAK of 7 is sent. Had segment 8 arrived 600 cycles before T(r) − C, 7 would have been NAKed as before.
 
 The loss is bounded as follows. A lost round r costs only round r when its NAK or NAK_REPORT arrives, since round r + 1 is then a key round. If that message is lost on the return lane, round r + 1 is released as REFERENCE and its own NAK_REPORT makes round r + 2 a key round. Only if that is lost too do more rounds follow, and KEY_INTERVAL ends the run. A retransmission of round r − 1 that arrives after the original of round r + 1 still decodes from the older slot of the receiver's reference store, which holds four rounds. Nothing is ever delivered from a wrong reference, because a slot's tag names the full round and the distance, no slot outlives four rounds, and the CRC-32 covers the payload.
 
