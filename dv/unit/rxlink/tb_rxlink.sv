@@ -735,6 +735,34 @@ module tb_rxlink;
       want_missing = 1;
       want_naks = '{5, 9};
       want_reports = '{7, 10};
+    end else if (directed == "pair_headers") begin
+      // PAIR headers are valid with a length of 1 to the RAW bytes of their
+      // distance. One of length 0 and one a byte over RAW fail the field
+      // rules, so their numbers go missing.
+      send_originals(0, 3);
+      for (int unsigned n = 4; n <= 9; n++) begin
+        int unsigned length;
+        if (n == 7 || n == 9) begin
+          send_original(n, 0, SendClean);
+          continue;
+        end
+        seg = new_segment(0, n);
+        seg.coding = 7;
+        seg.reset = 1'b0;
+        length = (n == 4) ? 1 : (n == 6) ? 0 : raw_bytes_of(seg.distance) + ((n == 8) ? 1 : 0);
+        seg.payload.delete();
+        repeat (length) seg.payload.push_back(8'($urandom));
+        seg.unseen = (n == 6 || n == 8);
+        if (seg.unseen) header_hits++;
+        originals[n] = seg;
+        append_segment(seg);
+        append_idle(3);
+      end
+      // 0 to 5, 7 and 9
+      want_deliveries = 8;
+      want_duplicates = 0;
+      want_missing = 2;
+      want_naks = '{6, 8};
     end else if (directed == "restart_armed") begin
       // While the restart is armed, a replay and a STATUS are taken against
       // the old E = 10, and the first original then rebases E
