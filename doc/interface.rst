@@ -486,7 +486,9 @@ The return lane carries one byte per cycle from the receiver to the transmitter 
      - 3
      - ``04``, sequence, check
 
-A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. The receiver sends waiting messages in this order: NAKs, then NAK_REPORTs, then WRITEs. LANE follows its own rule above. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+
+The receiver sends waiting messages in this order: NAKs, then NAK_REPORTs, then WRITEs. LANE follows its own rule above.
 
 Transmit registers
 ------------------
