@@ -506,8 +506,8 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - 0
    * - ``0x01``
      - SEND_DEADLINE
-     - [15:0] cycles after the deadline reference
-     - 1024
+     - [15:0] cycles after the deadline reference, at most 965, the time two lanes take to send what the transmit store holds for replays (the replay protocol document, *Transmit side*). A larger value is refused (status 3) and the register keeps its value.
+     - 965
    * - ``0x02``
      - RETRY_HORIZON
      - [15:0] cycles after the deadline reference

@@ -31,7 +31,9 @@ DATA, ERASURE and DROP segments are numbered in the order they are built, from 0
 
 A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live and sent, and either not yet replayed or replayed only by a copy that is still booked. In the second case the copy is withdrawn and the retransmission goes out in its place, at NAK priority. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload, and so is a NAK that finds the transmitter's queue of 8 NAKs full. A booked retransmission or copy that has not started when its entry stops being live is dropped, and a dropped retransmission is counted there as well, as an ignored NAK. So a replay is taken for the lanes only if its first byte can leave before the deadline reference plus ``SEND_DEADLINE``.
 
-The transmit store is a circular store of 2,048 bytes, and the writer waits only for segments that have not yet gone out and for the replay being read. A replay is therefore also given up when more than 1,930 bytes have been written since its segment's first byte, because the writer could overtake it while it is read. A retransmission given up this way is counted as an ignored NAK. On two busy lanes 1,930 bytes take about 965 cycles, so with a ``SEND_DEADLINE`` near its default of 1,024 the store, not the deadline, can end a segment's replays.
+The transmit store is a circular store of 2,048 bytes, and the writer waits only for segments that have not yet gone out and for the replay being read. A replay is therefore also given up when more than 1,930 bytes have been written since its segment's first byte, because the writer could overtake it while it is read. A retransmission given up this way is counted as an ignored NAK.
+
+The deadline must end a segment's replays before the store does, so ``SEND_DEADLINE`` is capped at 965 cycles, the time in which two lanes send 1,930 bytes at two bytes a cycle. The transmitter refuses a larger value with WRITE_ACK status 3 and keeps the value it had, and the register resets to the cap. The store holds only payloads, while the lanes also carry the header and CRC of every segment and the markers, so at full rate the stored bytes take longer than that to go out. With 78-byte payloads back to back on both lanes they take about 1,090 cycles. Within the cap a live entry can still be overwritten before its deadline if more than 1,930 bytes of payload are written behind it in that time. That needs the lanes to carry originals nearly all the time from its start to its deadline with more segments still waiting, or DROP notices that skip stored payload, and both mean that the transmitter is offered more than its lanes carry. No use case comes near that, since three rounds at 4% on two lanes hold about 940 payload bytes. For example, with ``SEND_DEADLINE`` = 965, both lanes full of 78-byte segments and two more waiting, a NAK that arrives 120 cycles before a segment's deadline still gets its retransmission out 34 cycles before it (``make test TESTS=txlink_store_deadline``). The same testbench run with ``SEND_DEADLINE`` = 1,150 on the RTL before the cap, which took any value, lost the retransmission.
 
 A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. A copy is taken for the lanes only once 16 bytes or fewer are queued ahead of it, which still keeps copies back to back, so a NAK that arrives while copies go out waits behind one copy at most. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
 

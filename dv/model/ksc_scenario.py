@@ -76,6 +76,8 @@ ROUND_EVENTS = ("missing", "readout", "incomplete")
 RESET_CYCLES = 20
 # Receive allowance in the default SEND_DEADLINE, unchanged from the earlier fixed window
 RX_PIPELINE_ALLOWANCE = 96
+# Largest SEND_DEADLINE the transmitter takes
+TX_SEND_DEADLINE_MAX = 965
 POLL_TIMEOUT = 200000
 TX_RELOCK_ROUNDS = 4
 
@@ -367,7 +369,10 @@ def generate(sc, outdir):
         pipe = sc["checks"]["rx_pipeline"]
         if pipe == "bound":
             pipe = RX_PIPELINE_ALLOWANCE
-        sc["send_deadline"] = max(64, sc["latency"] - worst - pipe - kf.CUTOFF)
+        sc["send_deadline"] = min(TX_SEND_DEADLINE_MAX,
+                                  max(64, sc["latency"] - worst - pipe - kf.CUTOFF))
+    if sc["send_deadline"] > TX_SEND_DEADLINE_MAX:
+        raise ScenarioError(f"send_deadline {sc['send_deadline']} is above {TX_SEND_DEADLINE_MAX}")
 
     # Switch rounds of configuration events need room for the forwarded writes
     for event in sc["events"]:

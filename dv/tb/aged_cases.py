@@ -14,9 +14,11 @@ LATENCY = 3 * PERIOD
 PATCHES = 12
 ROUNDS = 60
 
-# Channel delay each way per link. A NAK retransmission arrives about three delays after its
-# original, so link 0 brings it back at age 2 and link 1 at age 3.
-DELAYS = {0: 275, 1: 400}
+# Channel delays per link, forward and return. A NAK retransmission arrives about two forward
+# delays and one return delay after its original, so link 0 brings it back at age 2 and link 1
+# at age 3. Link 1's short return delay lets its NAKs reach the transmitter before SEND_DEADLINE.
+DELAYS = {0: (275, 275), 1: (500, 50)}
+SEND_DEADLINE = 965
 
 # A zero retry budget lets the receiver NAK every hit original, also those whose retransmission
 # can only come back after the cut-off, which are the ones this case is after
@@ -40,14 +42,15 @@ def aged_segments():
                 events.append({"type": "segment_flip", "round": round_index, "link": link,
                                "patch": patch, "byte": 6, "mask": 16})
 
-    channels = [{"link": link, "fwd_delay": delay, "ret_delay": delay} for link, delay in DELAYS.items()]
+    channels = [{"link": link, "fwd_delay": forward, "ret_delay": back}
+                for link, (forward, back) in DELAYS.items()]
     description = ("Payload errors on two originals per link every fourth round at P = 360 and L = 3P, on "
                    "one lane. Their NAK retransmissions reach reconstruction two rounds old on link 0 (the "
                    "last patches of a round near or across the next round) and three rounds old on "
                    "link 1, where they must be dropped and counted in WINDOW. " + NOTE)
     return {"name": "aged_segments", "description": description, "seed": 251, "rounds": ROUNDS,
             "links": len(DELAYS), "ports": len(DELAYS), "lanes": 1, "density": 0.02,
-            "period": PERIOD, "latency": LATENCY, "retry_budget": RETRY_BUDGET, "send_deadline": 1800,
+            "period": PERIOD, "latency": LATENCY, "retry_budget": RETRY_BUDGET, "send_deadline": SEND_DEADLINE,
             "channels": channels,
             "patches": patches, "events": events, "checks": {"aged_segments": True}}
 

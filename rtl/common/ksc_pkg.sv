@@ -563,7 +563,11 @@ package ksc_pkg;
   localparam int unsigned KSC_PERIOD_DEFAULT = 360;
   localparam int unsigned KSC_LATENCY_DEFAULT = 1024;
   localparam int unsigned KSC_RETRY_BUDGET_DEFAULT = 512;
-  localparam int unsigned KSC_SEND_DEADLINE_DEFAULT = 1024;
+  // A replay is given up once 1,930 bytes have been written behind its first
+  // byte, which two lanes need at least 965 cycles to send. A larger send
+  // deadline could keep an entry live after the store has dropped it.
+  localparam int unsigned KSC_SEND_DEADLINE_MAX = 965;
+  localparam int unsigned KSC_SEND_DEADLINE_DEFAULT = KSC_SEND_DEADLINE_MAX;
   localparam int unsigned KSC_LINK_CNT_STRIDE = 64;
   localparam int unsigned KSC_PORT_CNT_STRIDE = 32;
 

@@ -28,6 +28,7 @@ module ksc_tx_regs
   localparam int unsigned AckWidth = KSC_TAG_W + KSC_TX_ADDR_W + 8;
   localparam int unsigned AckCountWidth = $clog2(AckDepth + 1);
   localparam logic [KSC_TX_TIME_W-1:0] SendDeadlineReset = KSC_TX_TIME_W'(KSC_SEND_DEADLINE_DEFAULT);
+  localparam logic [KSC_TX_TIME_W-1:0] SendDeadlineMax = KSC_TX_TIME_W'(KSC_SEND_DEADLINE_MAX);
   localparam logic [KSC_TX_TIME_W-1:0] RetryHorizonReset = '1;
   localparam logic [KSC_TX_ADDR_W-1:0] PatchAddrMask = 8'hF0;
 
@@ -49,6 +50,7 @@ module ksc_tx_regs
   logic is_patch;
   logic [KSC_PATCH_W-1:0] patch_index;
   logic staged_bad;
+  logic send_deadline_bad;
   logic [7:0] status;
 
   // Address decode
@@ -64,13 +66,16 @@ module ksc_tx_regs
     end
   end
 
+  assign send_deadline_bad = wr_data_i[KSC_TX_TIME_W-1:0] > SendDeadlineMax;
+
   always_comb begin
     status = StatusDone;
     if (is_patch) begin
       status = StatusDone;
     end else begin
       unique case (wr_addr_i)
-        KSC_TX_REG_CTRL, KSC_TX_REG_SEND_DEADLINE, KSC_TX_REG_RETRY_HORIZON: status = StatusDone;
+        KSC_TX_REG_CTRL, KSC_TX_REG_RETRY_HORIZON: status = StatusDone;
+        KSC_TX_REG_SEND_DEADLINE: status = send_deadline_bad ? KSC_WRITE_VALUE_REFUSED : StatusDone;
         KSC_TX_REG_COMMIT: status = staged_bad ? StatusRefused : StatusDone;
         default: status = StatusUnknown;
       endcase
@@ -155,7 +160,10 @@ module ksc_tx_regs
     `KSC_ASSERT(OldDistanceValid,
                 patch_old_q[p].enable |-> ksc_distance_valid(patch_old_q[p].distance))
   end
+  `KSC_ASSERT(SendDeadlineCapped, send_deadline_q <= SendDeadlineMax)
   `KSC_COVER(CommitRefused, apply && wr_addr_i == KSC_TX_REG_COMMIT && status == StatusRefused)
+  `KSC_COVER(SendDeadlineRefused,
+             apply && wr_addr_i == KSC_TX_REG_SEND_DEADLINE && status == KSC_WRITE_VALUE_REFUSED)
   `KSC_COVER(WriteDropped, wr_valid_i && !ack_push_ready)
 
 endmodule

@@ -259,6 +259,7 @@ module tb_regs_header;
     expect_value("KSC_TX_CTRL_RESET", 0);
     expect_field("KSC_TX_SEND_DEADLINE_VALUE", 0, KSC_TX_TIME_W);
     expect_value("KSC_TX_SEND_DEADLINE_RESET", KSC_SEND_DEADLINE_DEFAULT);
+    expect_value("KSC_TX_SEND_DEADLINE_MAX", KSC_SEND_DEADLINE_MAX);
     expect_field("KSC_TX_RETRY_HORIZON_VALUE", 0, KSC_TX_TIME_W);
     expect_value("KSC_TX_RETRY_HORIZON_RESET", field_mask(0, KSC_TX_TIME_W));
     expect_field("KSC_TX_COMMIT_ROUND", 0, KSC_ROUND_W);
@@ -592,7 +593,7 @@ module tb_regs_header;
     tb_check(tx_cfg.patch_new == '0 && tx_cfg.patch_old == '0, "PATCH_CFG reset");
 
     tx_write(h("KSC_TX_REG_CTRL"), put("KSC_TX_CTRL_ENABLE", 1), "KSC_TX_ACK_DONE");
-    tx_write(h("KSC_TX_REG_SEND_DEADLINE"), put("KSC_TX_SEND_DEADLINE_VALUE", 16'hA5C3),
+    tx_write(h("KSC_TX_REG_SEND_DEADLINE"), put("KSC_TX_SEND_DEADLINE_VALUE", 16'h02C3),
              "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_RETRY_HORIZON"), put("KSC_TX_RETRY_HORIZON_VALUE", 16'h3C5A),
              "KSC_TX_ACK_DONE");
@@ -600,7 +601,7 @@ module tb_regs_header;
         put("KSC_TX_PATCH_MODE", h("KSC_TX_MODE_SPARSE")) | put("KSC_TX_PATCH_HISTORY_RESET", 1);
     tx_write(ksc_header_address(KindTxPatch, 3, 0), patch_value, "KSC_TX_ACK_DONE");
     tx_write(h("KSC_TX_REG_COMMIT"), put("KSC_TX_COMMIT_ROUND", 16'h1234), "KSC_TX_ACK_DONE");
-    tb_check(tx_cfg.enable && tx_cfg.send_deadline == 16'hA5C3 && tx_cfg.retry_horizon == 16'h3C5A,
+    tb_check(tx_cfg.enable && tx_cfg.send_deadline == 16'h02C3 && tx_cfg.retry_horizon == 16'h3C5A,
              "transmit CTRL, SEND_DEADLINE and RETRY_HORIZON fields");
     tb_check(
         tx_cfg.patch_new[3].enable && tx_cfg.patch_new[3].distance == 5 &&

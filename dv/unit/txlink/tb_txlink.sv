@@ -685,8 +685,9 @@ module tb_txlink;
 
     $display("directed: DROP and deadline done");
 
-    // Longer deadlines from here, so that only the window retires entries
-    write_register(KSC_TX_REG_SEND_DEADLINE, 32'd8000);
+    // The longest deadline from here, so that the window retires entries
+    // well before their deadlines pass
+    write_register(KSC_TX_REG_SEND_DEADLINE, 32'd965);
 
     // 64 newer numbers retire an entry, 63 do not
     build_directed(8, 0, first_index);
@@ -702,16 +703,18 @@ module tb_txlink;
     $display("directed: window retirement done");
 
     // Model case 3: a late original books a copy, which waits behind new
-    // segments until 64 newer numbers exist and must then never go out
-    write_register(KSC_TX_REG_RETRY_HORIZON, 32'd3000);
-    build_directed(78, 3500, first_index);
-    for (int i = 0; i < 70; i++) build_directed(8, 0, index);
+    // segments until 64 newer numbers exist and must then never go out. The
+    // new segments are empty, so the lanes are free again before the late
+    // one's deadline.
+    write_register(KSC_TX_REG_RETRY_HORIZON, 32'd300);
+    build_directed(78, 350, first_index);
+    for (int i = 0; i < 70; i++) build_directed(0, 0, index);
     wait_drained();
     repeat (500) @(posedge clk);
     expect_replays("model case 3", first_index, 1'b0);
 
     // The copy is booked when the original ends, so a later NAK is ignored
-    build_directed(78, 3500, index);
+    build_directed(78, 350, index);
     wait_on_lanes(index, 1'b1);
     repeat (20) @(posedge clk);
     inject_nak(index, when);
@@ -721,7 +724,7 @@ module tb_txlink;
 
     // A NAK while the late original is still on the lanes books the
     // retransmission, and the end of the original books no copy
-    build_directed(78, 3500, index);
+    build_directed(78, 350, index);
     wait_on_lanes(index, 1'b0);
     repeat (LaneSlack + 4) @(posedge clk);
     tb_check(!last_on_lanes.exists(index % 128), $sformatf(
@@ -733,7 +736,7 @@ module tb_txlink;
     // A NAK for a copy that still waits behind new segments takes its place
     // and goes out ahead of them, and the copy is not sent as well
     wait_drained();
-    build_directed(78, 3500, index);
+    build_directed(78, 350, index);
     fork
       begin
         for (int i = 0; i < 24; i++) build_directed(78, 0, first_index);
@@ -754,17 +757,18 @@ module tb_txlink;
     // Twenty late originals back to back. The first 19 book their copies
     // while newer originals still wait, and the stack keeps the newest 16 of
     // them; the first copy goes out before the last original ends. So the
-    // three oldest get no copy, and a later NAK for one of them still books
-    // its retransmission.
-    build_directed(78, 3500, first_index);
-    for (int i = 0; i < 19; i++) build_directed(78, 3500, index);
+    // three oldest get no copy, and a NAK for one of them still books its
+    // retransmission. Segments of 32 bytes let all 16 copies start before
+    // their deadlines, and the NAK comes while they go out.
+    write_register(KSC_TX_REG_RETRY_HORIZON, 32'd30);
+    build_directed(32, 40, first_index);
+    for (int i = 0; i < 19; i++) build_directed(32, 40, index);
     wait_drained();
+    inject_nak(first_index, when);
     repeat (2000) @(posedge clk);
-    for (int i = 0; i < 20; i++) begin
+    for (int i = 1; i < 20; i++) begin
       expect_replays("copy stack of 16", first_index + i, i >= 3);
     end
-    inject_nak(first_index, when);
-    repeat (300) @(posedge clk);
     expect_replays("NAK after the copy left the stack", first_index, 1'b1);
 
     write_register(KSC_TX_REG_RETRY_HORIZON, 32'h0000_FFFF);
