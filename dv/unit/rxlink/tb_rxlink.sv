@@ -855,7 +855,9 @@ module tb_rxlink;
         // payload would cost it. Such payloads are drawn again.
         do begin
           seg = sparse_original(hit + 1, 12);
-        end while (holds_false_header(seg));
+        end while (holds_false_header(
+            seg
+        ));
         append_segment(seg);
         append_idle(3);
         send_copy(hit, SendClean, hit);
@@ -894,14 +896,18 @@ module tb_rxlink;
       pad_to_block_offset(40);
       do begin
         seg = sparse_original(10, 20);
-      end while (holds_false_header(seg));
+      end while (holds_false_header(
+          seg
+      ));
       seg.fate = SendLengthLong;
       seg.length_extra = 20;
       append_segment(seg);
       do begin
         seg = sparse_original(11, 12);
         put_false_header(seg, 2, 13, 78, 1'b0);
-      end while (false_headers_in(seg) != 1);
+      end while (false_headers_in(
+          seg
+      ) != 1);
       seg.unseen = 1'b1;
       append_segment(seg);
       append_idle(3);
@@ -1128,6 +1134,8 @@ module tb_rxlink;
 
   expect_c expect_seg[$];
   int unsigned expect_nak[$];
+  // NAKs that a clear of the window may have withdrawn before they went out
+  int unsigned withdrawable_nak[$];
   logic [7:0] expect_ack[$];
   logic [63:0] expect_txstat[$];
   int unsigned expect_count[KSC_LINK_COUNTERS];
@@ -1175,6 +1183,9 @@ module tb_rxlink;
   // The arrival table of the replay rules, one event at a time
   model_entry_e entry[128];
   int unsigned expected;
+  int unsigned model_event;
+  int unsigned gap_nak[$];
+  int unsigned gap_event[$];
   bit hint_valid;
   int unsigned hint_seq;
   int unsigned hint_age;
@@ -1196,10 +1207,16 @@ module tb_rxlink;
     while (expected != number) begin
       if (hint_valid && expected == hint_seq) begin
         entry[expected] = ModelPending;
-        if (hint_retry_fits()) expect_nak.push_back(expected);
+        if (hint_retry_fits()) begin
+          expect_nak.push_back(expected);
+          gap_nak.push_back(expected);
+          gap_event.push_back(model_event);
+        end
       end else begin
         entry[expected] = ModelMissing;
         expect_nak.push_back(expected);
+        gap_nak.push_back(expected);
+        gap_event.push_back(model_event);
         expect_count[LCNT_MISSING]++;
       end
       expected = (expected + 1) % 128;
@@ -1216,7 +1233,17 @@ module tb_rxlink;
     if (hint_valid && !ahead_of_expected(hint_seq)) hint_valid = 1'b0;
   endtask
 
+  // A clear withdraws the NAKs that still wait to go out. They leave one
+  // every few cycles, so we take the NAKs of gaps opened by the last
+  // WithdrawEvents arrivals before the clear as possibly withdrawn.
+  localparam int unsigned WithdrawEvents = 8;
+
   task automatic clear_to(input int unsigned new_expected);
+    foreach (gap_nak[i]) begin
+      if (model_event - gap_event[i] < WithdrawEvents) withdrawable_nak.push_back(gap_nak[i]);
+    end
+    gap_nak.delete();
+    gap_event.delete();
     foreach (entry[i]) entry[i] = ModelReceived;
     expected   = new_expected;
     hint_valid = 1'b0;
@@ -1235,6 +1262,7 @@ module tb_rxlink;
     foreach (event_kind[e]) begin
       segment_c seg;
       int unsigned number;
+      model_event = e;
       if (event_kind[e] == EventRestart) begin
         restart_pending = 1'b1;
         expect_count[LCNT_RESTART]++;
@@ -1703,7 +1731,6 @@ module tb_rxlink;
 
   task automatic final_checks();
     int unsigned sorted_seen[$];
-    int unsigned sorted_want[$];
     if (directed != "") begin
       sorted_seen = seen_nak;
       sorted_seen.sort();
@@ -1726,13 +1753,35 @@ module tb_rxlink;
              expect_txstat.size());
       error_count++;
     end
-    sorted_seen = seen_nak;
-    sorted_want = expect_nak;
-    sorted_seen.sort();
-    sorted_want.sort();
-    if (sorted_seen != sorted_want) begin
-      $error("NAKs %p, expected %p", seen_nak, expect_nak);
-      error_count++;
+    // Every NAK seen was owed, and every owed NAK not seen may have been
+    // withdrawn by a clear
+    begin
+      int unsigned owed[$];
+      int unsigned unseen[$];
+      bit ok;
+      ok   = 1'b1;
+      owed = expect_nak;
+      foreach (seen_nak[i]) begin
+        int found[$];
+        found = owed.find_first_index(x) with (x == seen_nak[i]);
+        if (found.size() == 0) ok = 1'b0;
+        else owed.delete(found[0]);
+      end
+      unseen = withdrawable_nak;
+      foreach (owed[i]) begin
+        int found[$];
+        found = unseen.find_first_index(x) with (x == owed[i]);
+        if (found.size() == 0) ok = 1'b0;
+        else unseen.delete(found[0]);
+      end
+      if (!ok) begin
+        $error("NAKs %p, expected %p, of which a clear may have withdrawn %p", seen_nak,
+               expect_nak, withdrawable_nak);
+        error_count++;
+      end else if (owed.size() != 0) begin
+        $display("%0d NAKs withdrawn by a clear of the window: %p", owed.size(), owed);
+        expect_count[LCNT_NAK_SENT] -= owed.size();
+      end
     end
     for (int i = 0; i < KSC_LINK_COUNTERS; i++) begin
       if (i == LCNT_HEADER_BAD) continue;
