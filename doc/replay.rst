@@ -185,11 +185,12 @@ Models
 
 Both models are Murphi files in ``dv/murphi`` and are run by ``make model`` (see *Running the models*).
 
-The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay index, a queue of built segments, deadlines that pass in build order at any moment, proactive copies, DROP notices, STATUS segments and resets with restart markers. The forward lane delivers in order and may lose a segment (which also stands for a destroyed header), corrupt its payload, or corrupt its header so that the check still passes with another number. The return lane may lose NAKs. Each message carries, for the scoreboard only, the run and build index of the segment it holds. The model checks four properties:
+The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay index, a queue of built segments, deadlines that pass in build order at any moment, proactive copies, DROP notices, STATUS segments and resets with restart markers. The forward lane delivers in order and may lose a segment (which also stands for a destroyed header), corrupt its payload, or corrupt its header so that the check still passes with another number. The receiver may send a NAK_REPORT in place of the NAK of the first number of a gap, for a loss whose retry does not fit, and the transmitter answers a report with no retransmission. The model's return queue stands for the messages that wait at the receiver as well as those on the lane, oldest first, and a clear of the window may withdraw any number of the newest ones, which the receiver has not sent yet. The return lane may lose NAKs and NAK_REPORTs. Each message carries, for the scoreboard only, the run and build index of the segment it holds. The model checks five properties:
 
 * No segment is delivered twice, counted per segment over the whole run, a DROP included.
 * A delivered payload is the one built for that number. The receiver never takes an older segment of a number after a newer one, nor a segment of an older transmitter run after a newer one.
 * A received entry never returns to pending.
+* A NAK_REPORT never causes a retransmission. Every retransmission that the transmitter sends for a NAK was booked by a NAK.
 * From every state the link can reach quiescence, with both lanes empty and every transmitter entry resolved (rumur's liveness check), and no state is stuck.
 
 .. list-table:: Sizes of the message model
@@ -204,15 +205,15 @@ The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay
      - 8, 4
    * - segments per run
      - unbounded
-     - 6 from number 5 (one wrap), then one transmitter reset and 3 from 0
+     - 5 from number 5 (one wrap), then one transmitter reset and 3 from 0
    * - forward lane, return lane, built segments waiting
      - set by delay and rate
-     - 2 segments, 2 NAKs, 2 segments
-   * - lane faults and lost NAKs per run
+     - 2 segments, 2 NAKs or NAK_REPORTs, 2 segments
+   * - lane faults and lost return-lane messages per run
      - unbounded
      - 2 in all
 
-Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case. A fourth, ``NAK_TAKES_COPY``, lets a NAK take the place of a booked copy that has not been sent. It is a rule of the protocol rather than a fix. Set to false, it gives the earlier rule, under which such a NAK is ignored.
+Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case. A fourth, ``NAK_TAKES_COPY``, lets a NAK take the place of a booked copy that has not been sent. It is a rule of the protocol rather than a fix. Set to false, it gives the earlier rule, under which such a NAK is ignored. A fifth, ``REPORT_RETRANSMITS``, set to true makes the transmitter answer a NAK_REPORT like a NAK, and the run then fails on the report property.
 
 The pipeline model, ``ksc_checker_pipe.m``, checks the window update of the segment checker as a two-stage pipeline. Stage 1 reads E, the restart flag and the entry of s. Stage 2 makes the writes of the rules above using the values that stage 1 read. A reference takes the same segments in one step, and after every write the model compares the decision (delivered or not, the NAKed range), E, the restart flag and every entry inside the window. The input is any sequence of originals, replays, CRC failures, CONTROL segments and restart markers, one per cycle or with idle cycles between them. The RTL's pipeline had not been written when this was modelled, so this model states the requirement that the RTL must meet. Stage 1 must see everything stage 2 writes in the same cycle: E, the restart flag, the single entry, the range of a gap and the clearing of the window. ``BYPASS`` selects what stage 1 sees (``BYPASS_FULL``, ``BYPASS_SAME_NUMBER`` for case 5, ``BYPASS_NONE`` for case 4). Only the full bypass passes. Segments on the link end at least 4 cycles apart, so one segment per cycle is a stricter load than the link can present.
 
@@ -229,16 +230,19 @@ The rules leave some cases open. The models fix them as follows, and the RTL mus
 * The first restart marker goes out before any segment of the new run. A second one may follow later segments.
 * Several booked retransmissions may go out in any order. The RTL may use a FIFO.
 * At power-up both ends start at the same number (5 in the first run of the message model, so that its numbers wrap).
+* A clear of the window withdraws the NAKs that the receiver has not sent yet, and a withdrawn NAK is not sent as a NAK_REPORT either.
+* A NAK_REPORT books nothing at the transmitter, whatever the state of its entry. It only sets the key-needed flag of the entry's patch, which the model leaves out.
 
 What the reduced sizes leave out
 --------------------------------
 
-The message model explores 905,237 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 248 and 31 seconds while other jobs loaded it, close to the five-minute limit of each run, and the message model took 73 seconds on a quieter machine before a NAK could take the place of a copy. To stay that small, the message model leaves out the following.
+The message model explores 1,220,356 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 218 and 26 seconds while other jobs loaded it (load average 22 to 31), inside the five-minute limit of each run. Report-only NAKs and the withdrawal of waiting NAKs made the message model larger. With 6 segments in the first run, as before them, it passed 1,660,000 states in 184 seconds and was still growing, where it had 905,237 states without them, so the first run now has 5 segments. That still wraps the numbers, and at this size each of the three fix constants set to false still ends in a segment delivered twice. To stay that small, the message model leaves out the following.
 
-* Runs longer than 6 segments, more than one transmitter reset and more than 2 faults in one run. An outage of 4 or more numbers therefore happens only across a transmitter reset.
+* Runs longer than 5 segments, more than one transmitter reset and more than 2 faults in one run. An outage of 4 or more numbers therefore happens only across a transmitter reset.
 * The builder's wait for the segment 64 numbers back. At most 2 built segments wait, which is fewer than the window, so the wait never applies.
 * Time itself. Deadlines pass in build order at any moment, so rounds, release times, the retry budget and the round window of the receiver are not modelled.
-* The CRC-failure hint. It only relabels a missing entry as pending and may hold back its NAK, which the model covers as a lost NAK.
+* The CRC-failure hint. It only relabels a missing entry as pending and may hold back its NAK, which then becomes a NAK_REPORT. The model lets a NAK_REPORT take the place of the first NAK of any gap, which covers that case and more.
+* The order and pace of the receiver's messages. A gap's messages enter the return queue in number order at once, and a clear withdraws them all, some or none. A NAK withdrawn because its own number arrived is left out, since all it spares is a duplicate. The key-needed flag and pair coding are left out too, so the model checks that a report books no retransmission, not which round becomes a key round.
 * Everything below the segment level, namely header search, relock, LANE and WRITE messages, write acknowledgements, markers other than the restart markers, and a receiver reset.
 
 The pipeline model uses numbers modulo 6 with a window of 3, which still allows gaps of two numbers and clears. It does not model the NAK queue, stalls or the lane receiver.

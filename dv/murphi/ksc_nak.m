@@ -6,7 +6,7 @@ const
   FORWARD_DEPTH: 2;
   RETURN_DEPTH: 2;
   TX_QUEUE_DEPTH: 2;
-  SEGMENTS: 6;
+  SEGMENTS: 5;
   START_SEQ: 5;
   RESTARTS: 1;
   RESTART_SEGMENTS: 3;
@@ -23,6 +23,10 @@ const
   -- takes the copy's place. The copy is withdrawn, so the entry still
   -- goes out at most twice.
   NAK_TAKES_COPY: true;
+
+  -- Set to true, the TX answers a NAK_REPORT like a NAK, which breaks the
+  -- rule that a report never causes a retransmission.
+  REPORT_RETRANSMITS: false;
 
 type
   seq_t: 0..SEQ_SPACE-1;
@@ -47,14 +51,27 @@ type
     slot: array [0..FORWARD_DEPTH-1] of message_t;
   end;
 
-  return_lane_t: record
-    count: 0..RETURN_DEPTH;
-    slot: array [0..RETURN_DEPTH-1] of seq_t;
+  -- NAK asks for a retransmission, NAK_REPORT only reports a loss
+  return_kind_t: enum { NAK, NAK_REPORT };
+
+  return_message_t: record
+    kind: return_kind_t;
+    seq: seq_t;
   end;
 
+  -- The return queue holds the messages that wait at the RX as well as
+  -- those on the lane, oldest first
+  return_lane_t: record
+    count: 0..RETURN_DEPTH;
+    slot: array [0..RETURN_DEPTH-1] of return_message_t;
+  end;
+
+  -- by_nak, for the scoreboard only: the booked retransmission came from
+  -- a NAK
   entry_t: record
     replayed: boolean;
     nak_due: boolean;
+    by_nak: boolean;
     copy_due: boolean;
   end;
 
@@ -223,14 +240,26 @@ end;
 
 -- receiver helpers
 
--- A NAK that finds the return queue full is dropped, which the protocol
--- has to survive anyway as a lost NAK.
-procedure SendNak(s: seq_t);
+-- A message that finds the return queue full is dropped, which the
+-- protocol has to survive anyway as a lost one.
+procedure SendReturn(kind: return_kind_t; s: seq_t);
 begin
   if backward.count < RETURN_DEPTH then
-    backward.slot[backward.count] := s;
+    backward.slot[backward.count].kind := kind;
+    backward.slot[backward.count].seq := s;
     backward.count := backward.count + 1;
   end;
+end;
+
+-- The newest messages of the return queue, which the RX has not sent yet
+procedure Withdraw(count: 0..RETURN_DEPTH);
+begin
+  for i: 0..RETURN_DEPTH-1 do
+    if i >= backward.count - count & i < backward.count then
+      undefine backward.slot[i];
+    end;
+  end;
+  backward.count := backward.count - count;
 end;
 
 procedure MoveNext(next: seq_t);
@@ -255,15 +284,20 @@ begin
   end;
 end;
 
--- E up to s - 1 become missing, one NAK each
-procedure MarkGap(s: seq_t);
+-- E up to s - 1 become missing, one NAK each. When the retry of the
+-- first one does not fit, it gets a NAK_REPORT instead.
+procedure MarkGap(s: seq_t; retry_fits: boolean);
 var p: seq_t;
 begin
   for i: 0..WINDOW-1 do
     if i < Distance(rx_next, s) then
       p := (rx_next + i) % SEQ_SPACE;
       rx_window[p] := MISSING;
-      SendNak(p);
+      if i = 0 & !retry_fits then
+        SendReturn(NAK_REPORT, p);
+      else
+        SendReturn(NAK, p);
+      end;
     end;
   end;
 end;
@@ -294,34 +328,42 @@ begin
   resolved[m.epoch][m.index] := true;
 end;
 
+-- A clear makes every entry received, so it also withdraws the messages
+-- that the RX has not sent yet
+procedure ClearAndWithdraw(next: seq_t; unsent: 0..RETURN_DEPTH);
+begin
+  ClearWindow(next);
+  Withdraw(unsent);
+end;
+
 -- rules 1 and 5, and rule 2 ahead of E
-procedure AcceptNew(m: message_t);
+procedure AcceptNew(m: message_t; retry_fits: boolean; unsent: 0..RETURN_DEPTH);
 begin
   if rx_restart_armed & m.kind != REPLAY then
-    ClearWindow((m.seq + 1) % SEQ_SPACE);
+    ClearAndWithdraw((m.seq + 1) % SEQ_SPACE, unsent);
     rx_restart_armed := false;
   elsif IsAhead(m.seq) then
-    MarkGap(m.seq);
+    MarkGap(m.seq, retry_fits);
     rx_window[m.seq] := RECEIVED;
     MoveNext((m.seq + 1) % SEQ_SPACE);
   else
-    ClearWindow((m.seq + 1) % SEQ_SPACE);
+    ClearAndWithdraw((m.seq + 1) % SEQ_SPACE, unsent);
   end;
   Resolve(m);
 end;
 
-procedure ReceiveGood(m: message_t);
+procedure ReceiveGood(m: message_t; retry_fits: boolean; unsent: 0..RETURN_DEPTH);
 begin
   switch m.kind
   case MARKER:
     rx_restart_armed := true;
 
   case ORIGINAL, DROP:
-    AcceptNew(m);
+    AcceptNew(m, retry_fits, unsent);
 
   case REPLAY:
     if IsAhead(m.seq) then
-      AcceptNew(m);
+      AcceptNew(m, retry_fits, unsent);
     elsif rx_window[m.seq] != RECEIVED then
       rx_window[m.seq] := RECEIVED;
       Resolve(m);
@@ -329,10 +371,10 @@ begin
 
   case CONTROL:
     if IsAhead(m.seq) then
-      MarkGap(m.seq);
+      MarkGap(m.seq, retry_fits);
       MoveNext(m.seq);
     else
-      ClearWindow(m.seq);
+      ClearAndWithdraw(m.seq, unsent);
     end;
   end;
 end;
@@ -348,11 +390,13 @@ begin
     if CRC_FAIL_KEEPS_NEXT then
       return;
     end;
-    MarkGap(s);
+    MarkGap(s, true);
     SetPending(s);
     MoveNext((s + 1) % SEQ_SPACE);
     if nak_allowed then
-      SendNak(s);
+      SendReturn(NAK, s);
+    else
+      SendReturn(NAK_REPORT, s);
     end;
   elsif rx_window[s] = MISSING then
     SetPending(s);
@@ -437,6 +481,7 @@ begin
   s := SeqOf(tx_epoch, tx_built);
   tx_entry[s].replayed := false;
   tx_entry[s].nak_due := false;
+  tx_entry[s].by_nak := false;
   tx_entry[s].copy_due := false;
   tx_built := tx_built + 1;
   ForgetDead();
@@ -470,8 +515,10 @@ ruleset s: seq_t do
     !isundefined(tx_entry[s].nak_due) & tx_entry[s].nak_due & LanesFree()
   ==>
   begin
+    assert tx_entry[s].by_nak "retransmission for a NAK_REPORT";
     Send(REPLAY, s, LiveIndex(s));
     tx_entry[s].nak_due := false;
+    tx_entry[s].by_nak := false;
   end;
 end;
 
@@ -522,20 +569,27 @@ begin
   tx_status_due := false;
 end;
 
-rule "TX takes a NAK"
+-- A NAK_REPORT only sets the key-needed flag of the segment's patch,
+-- which the model leaves out
+rule "TX takes a return-lane message"
   backward.count > 0
 ==>
-var s: seq_t;
+var m: return_message_t;
+    s: seq_t;
 begin
-  s := backward.slot[0];
+  m := backward.slot[0];
+  s := m.seq;
   PopReturn();
-  if IsLive(s) & (!NAK_NEEDS_SENT | IsSent(s)) then
+  if (m.kind = NAK | REPORT_RETRANSMITS)
+     & IsLive(s) & (!NAK_NEEDS_SENT | IsSent(s)) then
     if !tx_entry[s].replayed then
       tx_entry[s].replayed := true;
       tx_entry[s].nak_due := true;
+      tx_entry[s].by_nak := m.kind = NAK;
     elsif NAK_TAKES_COPY & tx_entry[s].copy_due then
       tx_entry[s].copy_due := false;
       tx_entry[s].nak_due := true;
+      tx_entry[s].by_nak := m.kind = NAK;
     end;
   end;
 end;
@@ -556,7 +610,7 @@ end;
 
 -- lane faults
 
-rule "return lane loses a NAK"
+rule "return lane loses a message"
   backward.count > 0 & faults < FAULTS
 ==>
 begin
@@ -576,15 +630,17 @@ end;
 
 -- receiver
 
-rule "RX takes a good segment"
-  forward.count > 0
-==>
-var m: message_t;
-begin
-  m := forward.slot[0];
-  PopForward();
-  ReceiveGood(m);
-  ForgetDead();
+ruleset retry_fits: boolean; unsent: 0..RETURN_DEPTH do
+  rule "RX takes a good segment"
+    forward.count > 0 & unsent <= backward.count
+  ==>
+  var m: message_t;
+  begin
+    m := forward.slot[0];
+    PopForward();
+    ReceiveGood(m, retry_fits, unsent);
+    ForgetDead();
+  end;
 end;
 
 ruleset nak_allowed: boolean do
