@@ -108,6 +108,8 @@ module tb_rxlink;
     fate_e fate;
     // A replay of an original that never arrived
     bit of_lost;
+    // Follows a hit idle byte, so the header search reaches it
+    bit searched;
     // Passes both checks but finds no room in the segment buffer
     bit buffer_lost;
     // Bytes added to the length of a SendLengthLong header
@@ -517,6 +519,7 @@ module tb_rxlink;
           idle_hits.push_back(stream.size());
           stream.push_back(8'hFF ^ 8'(1 << $urandom_range(0, 7)));
           boundary.push_back(1'b1);
+          seg.searched = 1'b1;
         end
         append_segment(seg);
         made++;
@@ -1261,6 +1264,13 @@ module tb_rxlink;
           entry[number] = ModelPending;
           model_deliver(seg, 1'b1);
         end
+        continue;
+      end
+
+      // The search takes a replay behind E only when its entry is missing or pending. A
+      // replay whose original a restart cleared is skipped there and counted nowhere.
+      if (seg.searched && enabled && !restart_pending && !ahead_of_expected(seg.seq) &&
+          entry[seg.seq] == ModelReceived) begin
         continue;
       end
 
