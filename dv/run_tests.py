@@ -31,8 +31,6 @@ LOG_LIMIT_BYTES = 256 << 20
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 SIZE_PARAMETERS = {"-GNUM_LINKS=": "num_links", "-GNUM_PORTS=": "num_ports"}
-# Events whose forwarded writes during traffic are spaced by the scenario's write allowance
-SPACED_EVENTS = ("config", "tx_reset")
 
 
 class Test:
@@ -223,35 +221,9 @@ def scenario_links(root, test):
         return None
 
 
-def write_allowance(root, scenario):
-    """Cycles set aside per forwarded write before the first strobe, or None to keep the model's.
-
-    The model's default is 2 x (fwd_delay + ret_delay) + 600 per write, while a write on an idle
-    link is acknowledged after one round trip and about 40 cycles. Twice the longest round trip
-    plus 100 cycles keeps a margin of two, and the testbench fails a set-up operation that ends
-    after the first strobe. A scenario that gives its own allowance, or whose configuration
-    changes or transmitter resets space their writes during traffic by it, keeps its schedule.
-    """
-    if scenario.get("write_cycles") is not None:
-        return None
-    if any(event.get("type") in SPACED_EVENTS for event in scenario.get("events") or []):
-        return None
-    model = str(root / "dv" / "model")
-    if model not in sys.path:
-        sys.path.insert(0, model)
-    import ksc_scenario  # pylint: disable=import-outside-toplevel
-    try:
-        channels = ksc_scenario.normalize(json.loads(json.dumps(scenario)))["channels"]
-    except ksc_scenario.ScenarioError:
-        # The model's own run names the fault
-        return None
-    trip = max(channel["fwd_delay"] + channel["fwd_skew"] + channel["ret_delay"] for channel in channels)
-    return 2 * trip + 100
-
-
 def sized_scenario(test, root, folder):
     """The scenario, with the receive build's size taken from the test's -G arguments when it has them,
-    its length from the test's rounds= when it has one, and the set-up allowance of write_allowance.
+    and its length from the test's rounds= when it has one.
 
     Ports beyond the built ones are folded onto them (port p goes to p modulo the port count, and
     its patches take the next free slots there). Links can't be folded, so a scenario that uses
@@ -264,12 +236,9 @@ def sized_scenario(test, root, folder):
         scenario = json.loads(path.read_text())
     except ValueError as error:
         return path, f"scenario can't be read: {error}"
-    allowance = write_allowance(root, scenario)
-    if not sizes and test.rounds is None and allowance is None:
+    if not sizes and test.rounds is None:
         return path, None
     scenario.update(sizes)
-    if allowance is not None:
-        scenario["write_cycles"] = allowance
     if test.rounds is not None:
         scenario["rounds"] = test.rounds
         scenario["description"] = (scenario.get("description", "") +

@@ -343,6 +343,17 @@ def write_cycles(sc, link):
     return 2 * (channel["fwd_delay"] + channel["ret_delay"]) + 600
 
 
+# Set-up allowance per forwarded write before the first strobe. On an idle link a write is
+# acknowledged one round trip and about 40 cycles after it is sent, so twice the longest round
+# trip plus 100 leaves a margin of two. Writes during traffic wait behind segments and keep the
+# wider spacing of write_cycles.
+def setup_write_cycles(sc):
+    if sc["write_cycles"] is not None:
+        return sc["write_cycles"]
+    trip = max(c["fwd_delay"] + c["fwd_skew"] + c["ret_delay"] for c in sc["channels"])
+    return 2 * trip + 100
+
+
 # Measurement beats
 def _shape_for(rng, code, position, count, requested):
     shapes = ["no_last", "strobe"]
@@ -379,7 +390,7 @@ def generate(sc, outdir):
     steps = config_timeline(sc)
     table0 = steps[0][1]
 
-    setup_cycles = 6000 + sum(tx_write_count(sc, table0, l) * write_cycles(sc, l) for l in range(links))
+    setup_cycles = 6000 + sum(tx_write_count(sc, table0, l) for l in range(links)) * setup_write_cycles(sc)
     sc["first_strobe"] = RESET_CYCLES + setup_cycles
     last_strobe = strobe_cycle(sc, rounds - 1)
     max_latency = max(step[3] for step in steps)
