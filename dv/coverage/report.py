@@ -1,16 +1,19 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the shipped RTL, merged over every test's coverage.dat."""
+"""Line, branch and cover-point coverage of the shipped RTL over every test, by unit."""
 
 import argparse
 import fnmatch
 import os
 import re
+import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 SHIPPED_LISTS = ["rtl/tx.f", "rtl/rx.f"]
 TARGET = 90.0
+TOOL = "verilator_coverage"
+POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 # Units, first match wins; the same grouping as the mutation table plus the shared files and tops
 UNITS = [
@@ -166,32 +169,49 @@ def parse_lines_field(text):
     return lines
 
 
-def read_coverage(path, points, problems):
-    """Adds the points of one coverage.dat to points: key -> [count, lines, kind]."""
+def run_tool(arguments, problems):
+    """Runs the coverage tool; returns its output, or None after noting why it failed."""
+    try:
+        result = subprocess.run([TOOL, *arguments], cwd=ROOT, capture_output=True, text=True)
+    except OSError as error:
+        problems.append(f"{TOOL} can't be run: {error.strerror}")
+        return None
+    if result.returncode != 0:
+        message = (result.stderr or result.stdout).strip().splitlines()
+        problems.append(f"{TOOL} {arguments[0]} failed with exit status {result.returncode}"
+                        + (f": {message[0]}" if message else ""))
+        return None
+    return result.stdout
+
+
+def shipped_path(source):
+    """The file's path from the root when it lies under rtl/, else None."""
+    if os.path.isabs(source):
+        try:
+            source = str(Path(source).resolve().relative_to(ROOT))
+        except ValueError:
+            return None
+    source = os.path.normpath(source)
+    return source if source.startswith("rtl/") else None
+
+
+def read_points(path, problems):
+    """Code and cover points of the merged counts, each merged over instances and parameter sets:
+    (source, line, column, type, arm) -> [count, lines, kind]."""
+    points = {}
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), start=1):
         if not line.strip() or line.startswith("#"):
             continue
-        match = re.match(r"^C '(.*)' (\d+)$", line)
+        match = POINT.match(line)
         if not match:
             problems.append(f"{path}:{number}: unparsed line")
             continue
-        fields = {}
-        for item in match.group(1).split("\x01"):
-            if "\x02" in item:
-                name, value = item.split("\x02", 1)
-                fields[name] = value
-        count = int(match.group(2))
-        source = fields.get("f", "")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        source = shipped_path(fields.get("f", ""))
         page = fields.get("page", "")
-        if os.path.isabs(source):
-            try:
-                source = str(Path(source).resolve().relative_to(ROOT))
-            except ValueError:
-                continue
-        source = os.path.normpath(source)
-        if not source.startswith("rtl/"):
+        if source is None:
             continue
-        if page.startswith("v_line/") or page.startswith("v_branch/"):
+        if page.startswith(("v_line/", "v_branch/")):
             kind = "code"
         elif page.startswith("v_user/"):
             kind = "cover"
@@ -203,12 +223,11 @@ def read_coverage(path, points, problems):
         except ValueError:
             problems.append(f"{path}:{number}: bad line numbers")
             continue
-        # Instances and parameter sets of one source point are merged
-        key = (source, at_line, fields.get("n", ""), fields.get("t", ""), fields.get("o", ""),
-               "")
+        key = (source, at_line, fields.get("n", ""), fields.get("t", ""), fields.get("o", ""))
         entry = points.setdefault(key, [0, set(), kind])
-        entry[0] += count
+        entry[0] += int(match.group(2))
         entry[1].update(lines)
+    return points
 
 
 def guard_lines(text, name):
@@ -368,51 +387,6 @@ def ranges(numbers):
     return runs
 
 
-def items_of(points):
-    """The lines, branch arms and cover points that a set of counts hits."""
-    hit = set()
-    for (source, at_line, column, point_type, arm, _), (count, lines, kind) in points.items():
-        if not count:
-            continue
-        if kind == "cover":
-            hit.add(("cover", source, at_line))
-            continue
-        hit.update(("line", source, line) for line in lines)
-        if point_type == "branch" or arm in BRANCH_ARMS:
-            hit.add(("arm", source, at_line, column, arm))
-    return hit
-
-
-def write_contributions(tests, path):
-    """Lists the tests whose lines, arms and cover points the other tests all hit as well.
-
-    Tests are dropped one at a time, the one with the fewest points first, and a test stays when
-    one of its points would be lost, so the tests left keep the union of every test.
-    """
-    hits = {}
-    for folder in tests:
-        dat = folder / "coverage.dat"
-        if dat.is_file():
-            points = {}
-            read_coverage(dat, points, [])
-            hits[folder.name] = items_of(points)
-    holders = {}
-    for name, items in hits.items():
-        for item in items:
-            holders[item] = holders.get(item, 0) + 1
-    dropped = []
-    for name in sorted(hits, key=lambda test: (len(hits[test]), test)):
-        if all(holders[item] > 1 for item in hits[name]):
-            dropped.append(name)
-            for item in hits[name]:
-                holders[item] -= 1
-    kept = sorted(set(hits) - set(dropped))
-    lines = [f"# {len(kept)} tests keep every point hit by the {len(hits)} tests; the others add none",
-             *[f"keep {name} {sum(holders[item] == 1 for item in hits[name])}" for name in kept],
-             *[f"drop {name}" for name in sorted(dropped)]]
-    path.write_text("\n".join(lines) + "\n")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True, action="append",
@@ -420,7 +394,7 @@ def main():
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
     parser.add_argument("--out", required=True, help="folder for the report and the uncovered list")
     parser.add_argument("--contributions", action="store_true",
-                        help="also write contributions.txt: the tests that add no point to the others")
+                        help="also write contributions.txt, the tool's ranking of the tests")
     arguments = parser.parse_args()
 
     problems = []
@@ -435,8 +409,7 @@ def main():
                 shipped.append(source)
     sources = sorted(set(shipped) | {str(p.relative_to(ROOT)) for p in (ROOT / "rtl").rglob("*.sv*")})
 
-    # Coverage of every test
-    points = {}
+    # Counts of every test, merged by the tool
     tests = []
     for data in map(Path, arguments.data):
         found = sorted(folder for folder in data.iterdir() if folder.is_dir()) if data.is_dir() else []
@@ -451,15 +424,24 @@ def main():
             if text:
                 known.add(text.split()[0])
     notes = []
+    dats = []
     for folder in tests:
         dat = folder / "coverage.dat"
         if dat.is_file():
-            read_coverage(dat, points, problems)
+            # The tool passes over a line it can't read, so every line is checked here first
+            for number, line in enumerate(dat.read_text(errors="replace").splitlines(), start=1):
+                if line.strip() and not line.startswith("#") and not POINT.match(line):
+                    problems.append(f"{dat}:{number}: unparsed line")
+            dats.append(str(dat))
         elif folder.name in known:
             # A failing simulation stops before it writes its counts; a listed failure only lowers the figures
             notes.append(f"known issue {folder.name} wrote no coverage.dat and is not counted")
         else:
             problems.append(f"test {folder.name} wrote no coverage.dat")
+    merged = out / "merged.dat"
+    points = {}
+    if dats and run_tool(["--write", str(merged), *dats], problems) is not None:
+        points = read_points(merged, problems)
 
     unreachable = {}
     rules = read_exclusions(Path(arguments.exclusions), sources, problems, unreachable)
@@ -468,12 +450,13 @@ def main():
         for source, lines in by_file.items():
             excluded.setdefault(source, set()).update(lines)
 
-    # Lines and branch arms per file
+    # Lines and branch arms per file. A line counts only inside a point's statement range, so an
+    # empty else does not mark its own line as run, which the tool's lcov lines would.
     line_counts = {}
     arms = {}
     covers = {}
     rule_used = {where: False for where, _ in rules}
-    for (source, at_line, column, point_type, arm, page), (count, lines, kind) in points.items():
+    for (source, at_line, column, point_type, arm), (count, lines, kind) in points.items():
         if kind == "cover":
             covers[(source, at_line)] = covers.get((source, at_line), 0) + count
             continue
@@ -485,9 +468,8 @@ def main():
             counts = line_counts.setdefault(source, {})
             counts[line] = max(counts.get(line, 0), count)
         if (point_type == "branch" or arm in BRANCH_ARMS) and at_line not in dropped:
-            key = (at_line, column, arm)
             file_arms = arms.setdefault(source, {})
-            file_arms[key] = file_arms.get(key, 0) + count
+            file_arms[(at_line, column, arm)] = file_arms.get((at_line, column, arm), 0) + count
     for where, used in rule_used.items():
         if not used:
             problems.append(f"{where}: excludes no coverage point")
@@ -639,8 +621,13 @@ def main():
                       for source, at_line in sorted(proved))
     print(f"{verdict} coverage:cover_properties {covers_hit} of {covers_reachable} hit (target all)"
           + (f"; unreachable by an assertion: {shown}" if proved else ""))
-    if arguments.contributions:
-        write_contributions(tests, out / "contributions.txt")
+    if arguments.contributions and dats:
+        ranking = run_tool(["--rank", *dats], problems)
+        if ranking is None:
+            print(f"FAIL coverage:setup ({problems[-1]})")
+            failed += 1
+        else:
+            (out / "contributions.txt").write_text(ranking)
     print(f"coverage: report in {out / 'report.txt'}, uncovered lines and arms in {out / 'uncovered.txt'}")
     return 1 if failed else 0
 
