@@ -211,6 +211,7 @@ module tb_txlink_pair;
   int unsigned replays_of[int unsigned];
   int unsigned data_segments;
   int unsigned drops;
+  int unsigned pair_segments;
   logic [Patches-1:0] dropped;
   byte unsigned last_ack[$];
   int unsigned acks;
@@ -251,6 +252,7 @@ module tb_txlink_pair;
       if (outstanding[patch] == 0) ended_at[patch] = cycle;
     end
     if (kind == 0) data_segments++;
+    if (kind == 0 && header[37:35] == 3'd7) pair_segments++;
     if (kind == 2) begin
       drops++;
       dropped[patch] = 1'b1;
@@ -483,6 +485,9 @@ module tb_txlink_pair;
     end
     repeat_events = 1'b0;
     intervals_reached = 0;
+    pair_segments = 0;
+    data_segments = 0;
+    drops = 0;
     u_clock.release_reset(5);
 
     // Event words only: erasures, a tag break and, with one patch, rounds
@@ -537,6 +542,8 @@ module tb_txlink_pair;
       $display("%0d decisions, %0d paired, KEY_INTERVAL %0d reached %0d times", decisions,
                paired_decisions, key_interval, intervals_reached);
       tb_check(paired_decisions != 0, "no round was paired");
+      tb_check(pair_segments == paired_decisions, $sformatf(
+               "%0d PAIR segments for %0d paired decisions", pair_segments, paired_decisions));
       tb_check(intervals_reached >= 2 * Patches, $sformatf(
                "KEY_INTERVAL reached %0d times in 12 rounds of 16 patches", intervals_reached));
       tb_finish();
@@ -760,6 +767,10 @@ module tb_txlink_pair;
 
     $display("%0d decisions, %0d allowed, %0d paired, %0d not judged near pair-ready",
              decisions, allowed_decisions, paired_decisions, unjudged);
+    $display("%0d DATA segments, %0d of them PAIR, %0d DROP notices", data_segments,
+             pair_segments, drops);
+    tb_check(pair_segments <= paired_decisions, $sformatf(
+             "%0d PAIR segments for %0d paired decisions", pair_segments, paired_decisions));
     tb_finish();
   end
 
