@@ -1,6 +1,4 @@
-// Pair state alone: every key-needed cause one at a time, pair-ready after
-// NAK_WAIT and the KEY_INTERVAL run, with the coder's decisions and the
-// framer's events driven by the testbench
+// Pair state alone: each key-needed cause, pair-ready after NAK_WAIT and the KEY_INTERVAL run
 `timescale 1ns / 1ps
 
 module tb_tx_pair_state;

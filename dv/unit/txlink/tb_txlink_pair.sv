@@ -1,8 +1,5 @@
-// Transmit build with pair coding on: the key-needed causes one by one,
-// pair-ready after NAK_WAIT, NAK_REPORT and NAKs of retired entries, and the
-// KEY_INTERVAL register, checked at every coding decision against a model of
-// the key rules. With +interval, rounds that repeat their events under ALWAYS
-// instead, which must reach KEY_INTERVAL.
+// Transmit build with pair coding on, checked at every coding decision against a model of the
+// key rules; +events checks the event words into the coder, +interval the KEY_INTERVAL runs
 `timescale 1ns / 1ps
 
 module tb_txlink_pair;
