@@ -26,10 +26,16 @@ module ksc_tx_coder_mask
   localparam int unsigned Levels = KSC_POS_W;
 
   // ---------------------------------------------------------------------------
-  // Byte counts of the previous events
+  // Clear previous bits below each byte, and the word's count
   // ---------------------------------------------------------------------------
 
-  logic [Bytes-1:0][3:0] byte_count;
+  logic [    Bytes-1:0][          3:0] byte_count;
+  logic [    Bytes-1:0][KSC_POS_W-1:0] byte_base;
+  logic [KSC_POS_W-1:0]                pair_01;
+  logic [KSC_POS_W-1:0]                pair_45;
+  logic [KSC_POS_W-1:0]                quad_0123;
+  logic [    Bytes-1:0][KSC_POS_W-1:0] zero_base;
+  logic [KSC_POP_W-1:0]                total;
 
   always_comb begin
     for (int byte_index = 0; byte_index < Bytes; byte_index++) begin
@@ -38,34 +44,54 @@ module ksc_tx_coder_mask
         byte_count[byte_index] += 4'(in_prev_i[8*byte_index+bit_index]);
       end
     end
+
+    // Exclusive prefix over bytes as a tree
+    pair_01 = KSC_POS_W'(byte_count[0]) + KSC_POS_W'(byte_count[1]);
+    pair_45 = KSC_POS_W'(byte_count[4]) + KSC_POS_W'(byte_count[5]);
+    quad_0123 = pair_01 + KSC_POS_W'(byte_count[2]) + KSC_POS_W'(byte_count[3]);
+    byte_base[0] = '0;
+    byte_base[1] = KSC_POS_W'(byte_count[0]);
+    byte_base[2] = pair_01;
+    byte_base[3] = pair_01 + KSC_POS_W'(byte_count[2]);
+    byte_base[4] = quad_0123;
+    byte_base[5] = quad_0123 + KSC_POS_W'(byte_count[4]);
+    byte_base[6] = quad_0123 + pair_45;
+    byte_base[7] = quad_0123 + pair_45 + KSC_POS_W'(byte_count[6]);
+    for (int byte_index = 0; byte_index < Bytes; byte_index++) begin
+      zero_base[byte_index] = KSC_POS_W'(8 * byte_index) - byte_base[byte_index];
+    end
+    total = KSC_POP_W'(byte_base[Bytes-1]) + KSC_POP_W'(byte_count[Bytes-1]);
   end
 
-  logic                             count_valid_q;
-  logic                             count_first_q;
-  logic [KSC_STORE_ADDR_W-1:0]      count_addr_q;
-  logic [      KSC_WORD_W-1:0]      count_hits_q;
-  logic [      KSC_WORD_W-1:0]      count_prev_q;
-  logic [           Bytes-1:0][3:0] count_bytes_q;
+  logic                                       count_valid_q;
+  logic                                       count_first_q;
+  logic [KSC_STORE_ADDR_W-1:0]                count_addr_q;
+  logic [      KSC_WORD_W-1:0]                count_hits_q;
+  logic [      KSC_WORD_W-1:0]                count_prev_q;
+  logic [           Bytes-1:0][KSC_POS_W-1:0] count_zero_base_q;
+  logic [       KSC_POP_W-1:0]                count_total_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
       count_first_q <= 1'b0;
       count_addr_q  <= '0;
+      count_total_q <= '0;
     end else begin
       count_valid_q <= in_valid_i;
       if (in_valid_i) begin
         count_first_q <= in_first_i;
         count_addr_q  <= in_addr_i;
+        count_total_q <= total;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      count_hits_q  <= in_events_i & in_prev_i;
-      count_prev_q  <= in_prev_i;
-      count_bytes_q <= byte_count;
+      count_hits_q      <= in_events_i & in_prev_i;
+      count_prev_q      <= in_prev_i;
+      count_zero_base_q <= zero_base;
     end
   end
 
@@ -73,30 +99,18 @@ module ksc_tx_coder_mask
   // Compress stage
   // ---------------------------------------------------------------------------
 
-  logic [Bytes-1:0][KSC_POS_W-1:0] byte_base;
-  logic [KSC_POP_W-1:0] total;
   logic [KSC_WORD_W-1:0][KSC_POS_W-1:0] first_shift;
   logic [KSC_WORD_W-1:0] compact;
 
-  always_comb begin
-    logic [KSC_POS_W-1:0] running;
-    running = '0;
-    for (int byte_index = 0; byte_index < Bytes; byte_index++) begin
-      byte_base[byte_index] = running;
-      running = running + KSC_POS_W'(count_bytes_q[byte_index]);
-    end
-    total = KSC_POP_W'(byte_base[Bytes-1]) + KSC_POP_W'(count_bytes_q[Bytes-1]);
-  end
-
   // Clear previous bits below each bit is its distance to its place
   always_comb begin
-    logic [KSC_POS_W-1:0] rank;
+    logic [2:0] zeros;
     for (int bit_index = 0; bit_index < KSC_WORD_W; bit_index++) begin
-      rank = byte_base[bit_index/8];
+      zeros = '0;
       for (int below = 8 * (bit_index / 8); below < bit_index; below++) begin
-        rank += KSC_POS_W'(count_prev_q[below]);
+        zeros += 3'(!count_prev_q[below]);
       end
-      first_shift[bit_index] = KSC_POS_W'(bit_index) - rank;
+      first_shift[bit_index] = count_zero_base_q[bit_index/8] + KSC_POS_W'(zeros);
     end
   end
 
@@ -157,7 +171,7 @@ module ksc_tx_coder_mask
       if (count_valid_q) begin
         packed_first_q <= count_first_q;
         packed_addr_q  <= count_addr_q;
-        packed_count_q <= total;
+        packed_count_q <= count_total_q;
       end
     end
   end

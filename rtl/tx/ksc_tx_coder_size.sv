@@ -115,6 +115,8 @@ module ksc_tx_coder_size
   logic     [       KSC_POP_W-1:0] left_next;
   logic     [      KSC_WORD_W-1:0] in_prev_q;
   logic     [       KSC_POP_W-1:0] in_mask_count_q;
+  logic                            in_stored_q;
+  logic     [KSC_STORE_ADDR_W-1:0] in_addr_q;
 
   assign input_free = !in_valid_q || in_last_slice_q;
   assign evt_ready_o = credit_ok && input_free;
@@ -156,6 +158,8 @@ module ksc_tx_coder_size
       in_first_q      <= 1'b0;
       in_last_q       <= 1'b0;
       in_mask_count_q <= '0;
+      in_stored_q     <= 1'b0;
+      in_addr_q       <= '0;
       ctx_q           <= '0;
       wptr_q          <= '0;
     end else begin
@@ -168,6 +172,8 @@ module ksc_tx_coder_size
         in_first_q      <= evt_i.first;
         in_last_q       <= evt_i.last;
         in_mask_count_q <= evt_i.has_events ? prev_pop : '0;
+        in_stored_q     <= evt_i.has_events;
+        in_addr_q       <= wptr_q;
         ctx_q           <= ctx_d;
       end else if (in_valid_q && !in_last_slice_q) begin
         in_slice_q      <= in_slice_q + 1'b1;
@@ -196,14 +202,15 @@ module ksc_tx_coder_size
   assign store_wdata_o = {evt_pop, evt_i.events};
   assign prev_wdata_o  = evt_i.prev_events;
 
+  // The mask gather takes each stored word once, from the input stage
   ksc_tx_coder_mask u_mask (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .in_valid_i  (store_write),
-      .in_first_i  (evt_i.first),
-      .in_addr_i   (wptr_q),
-      .in_events_i (evt_i.events),
-      .in_prev_i   (evt_i.prev_events),
+      .in_valid_i  (in_valid_q && in_slice_q == '0 && in_stored_q),
+      .in_first_i  (in_first_q),
+      .in_addr_i   (in_addr_q),
+      .in_events_i (in_events_q),
+      .in_prev_i   (in_prev_q),
       .mask_we_o   (mask_we_o),
       .mask_waddr_o(mask_waddr_o),
       .mask_wdata_o(mask_wdata_o)
@@ -401,29 +408,70 @@ module ksc_tx_coder_size
     end
   end
 
-  // Inner coding by bits, ties to the lower code. SPARSE has no bits exactly
-  // when there are no new events, since every index is at least 3 bits wide.
-  logic              [ KSC_SIZE_BITS_W-1:0] inner_bits;
-  ksc_inner_coding_e                        inner_coding;
-  logic              [ KSC_SIZE_BITS_W-1:0] pair_bits;
-  logic              [KSC_SIZE_BYTES_W-1:0] pair_bytes;
-  logic              [      KSC_BEAT_W-1:0] mask_word_count;
+  // Inner coding by bits, ties to the lower code, as a tree of three levels.
+  // The PAIR bytes of every candidate are formed beside the comparisons, so
+  // the tree only selects them. SPARSE has no bits exactly when there are no
+  // new events, since every index is at least 3 bits wide.
+  localparam int unsigned InnerCandidates = 1 + KSC_RICE_CODINGS;
+
+  logic              [ InnerCandidates-1:0][ KSC_SIZE_BITS_W-1:0] candidate_bits;
+  logic              [ InnerCandidates-1:0][KSC_SIZE_BYTES_W-1:0] candidate_bytes;
+  logic              [ InnerCandidates-1:0][                 2:0] candidate_code;
+  logic              [                 2:0][ KSC_SIZE_BITS_W-1:0] pair_level_bits;
+  logic              [                 2:0][KSC_SIZE_BYTES_W-1:0] pair_level_bytes;
+  logic              [                 2:0][                 2:0] pair_level_code;
+  logic              [ KSC_SIZE_BITS_W-1:0]                       quad_bits;
+  logic              [KSC_SIZE_BYTES_W-1:0]                       quad_bytes;
+  logic              [                 2:0]                       quad_code;
+  ksc_inner_coding_e                                              inner_coding;
+  logic              [KSC_SIZE_BYTES_W-1:0]                       pair_bytes;
+  logic              [      KSC_BEAT_W-1:0]                       mask_word_count;
 
   always_comb begin
-    inner_bits   = total_new_sparse_q;
-    inner_coding = INNER_SPARSE;
+    candidate_bits[0] = total_new_sparse_q;
+    candidate_code[0] = 3'(INNER_SPARSE);
     for (int rice = 0; rice < KSC_RICE_CODINGS; rice++) begin
-      if (total_new_rice_q[rice] < inner_bits) begin
-        inner_bits   = total_new_rice_q[rice];
-        inner_coding = ksc_inner_coding_e'(KSC_RICE_K_MIN + rice);
+      candidate_bits[1+rice] = total_new_rice_q[rice];
+      candidate_code[1+rice] = 3'(KSC_RICE_K_MIN + rice);
+    end
+    for (int candidate = 0; candidate < InnerCandidates; candidate++) begin
+      candidate_bytes[candidate] = bytes_of(KSC_SIZE_BITS_W'(KSC_INNER_CODING_W) +
+                                            KSC_SIZE_BITS_W'(total_mask_q) +
+                                            candidate_bits[candidate]);
+    end
+
+    for (int node = 0; node < 3; node++) begin
+      if (candidate_bits[2*node] <= candidate_bits[2*node+1]) begin
+        pair_level_bits[node]  = candidate_bits[2*node];
+        pair_level_bytes[node] = candidate_bytes[2*node];
+        pair_level_code[node]  = candidate_code[2*node];
+      end else begin
+        pair_level_bits[node]  = candidate_bits[2*node+1];
+        pair_level_bytes[node] = candidate_bytes[2*node+1];
+        pair_level_code[node]  = candidate_code[2*node+1];
       end
     end
+
+    if (pair_level_bits[0] <= pair_level_bits[1]) begin
+      quad_bits  = pair_level_bits[0];
+      quad_bytes = pair_level_bytes[0];
+      quad_code  = pair_level_code[0];
+    end else begin
+      quad_bits  = pair_level_bits[1];
+      quad_bytes = pair_level_bytes[1];
+      quad_code  = pair_level_code[1];
+    end
+
+    if (quad_bits <= pair_level_bits[2]) begin
+      pair_bytes   = quad_bytes;
+      inner_coding = ksc_inner_coding_e'(quad_code);
+    end else begin
+      pair_bytes   = pair_level_bytes[2];
+      inner_coding = ksc_inner_coding_e'(pair_level_code[2]);
+    end
     if (total_new_sparse_q == '0) begin
-      inner_bits   = '0;
       inner_coding = INNER_NONE;
     end
-    pair_bits = KSC_SIZE_BITS_W'(KSC_INNER_CODING_W) + KSC_SIZE_BITS_W'(total_mask_q) + inner_bits;
-    pair_bytes = bytes_of(pair_bits);
     mask_word_count = KSC_BEAT_W'((total_mask_q + KSC_MASK_LEN_W'(KSC_WORD_W - 1)) >> KSC_POS_W);
   end
 
