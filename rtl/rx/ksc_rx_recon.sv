@@ -5,7 +5,9 @@
 // codes, records and cells are still on their way. Status segments and
 // segments whose reservation fails become a single FINAL cell that follows the
 // earlier segments' cells in order. Bitmap segments run alone, because all of
-// their cells wait for the whole payload to be decoded.
+// their cells wait for the whole payload to be decoded. Every DATA segment in
+// the round window is decoded for the reference store, also when it gets no
+// cells, and a PAIR segment is first merged with its reference into RAW words.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon
@@ -51,46 +53,6 @@ module ksc_rx_recon
   localparam int unsigned PendingW = 3;
   localparam int unsigned AgeLimit = 3;
 
-  // Row reciprocals ceil(2^11 / W) with W = code + 1, by distance code
-  localparam logic [15:0][KSC_RECON_RECIP_W-1:0] RowReciprocal = {
-    11'd0,
-    11'd0,
-    11'd0,
-    11'd158,
-    11'd171,
-    11'd187,
-    11'd205,
-    11'd228,
-    11'd256,
-    11'd293,
-    11'd342,
-    11'd410,
-    11'd512,
-    11'd683,
-    11'd1024,
-    11'd0
-  };
-
-  // Defect bound reciprocals ceil(2^13 / q), by field width q
-  localparam logic [15:0][11:0] BoundReciprocal = {
-    12'd0,
-    12'd0,
-    12'd0,
-    12'd0,
-    12'd0,
-    12'd820,
-    12'd911,
-    12'd1024,
-    12'd1171,
-    12'd1366,
-    12'd1639,
-    12'd2048,
-    12'd2731,
-    12'd0,
-    12'd0,
-    12'd0
-  };
-
   // ---------------------------------------------------------------------------
   // Segment head: map lookup and the cells to reserve
   // ---------------------------------------------------------------------------
@@ -107,6 +69,7 @@ module ksc_rx_recon
   logic [KSC_COUNT_W-1:0] head_defects;
   logic [KSC_ROUND_W-1:0] head_age;
   logic head_aged;
+  logic head_pair;
 
   assign head = seg_i.desc;
   assign head_new = version_i.new_valid && ksc_round_at_or_after(
@@ -115,6 +78,7 @@ module ksc_rx_recon
   assign head_entry = head_new ? map_new_i[head.patch] : map_old_i[head.patch];
   assign head_enabled = (head_new || version_i.old_valid) && head_entry.enable;
   assign head_data = (head.status == REC_DATA) || (head.status == REC_DATA_RESET);
+  assign head_pair = head_data && (head.coding == CODING_PAIR);
 
   // A segment 3 rounds old is past its cut-off, and a cell of it could land in
   // round r + 4 after the 2-bit round slot is reused, so it is dropped here
@@ -128,7 +92,7 @@ module ksc_rx_recon
   ) : (4'(head.coding) + 4'd1);
   assign head_length_bits = {head.length, 3'b000};
   assign head_product = (KSC_LEN_W + 15)'(head_length_bits) *
-      (KSC_LEN_W + 15)'(BoundReciprocal[head_divisor]);
+      (KSC_LEN_W + 15)'(KSC_RECON_BOUND_RECIPROCAL[head_divisor]);
   assign head_bound = KSC_COUNT_W'(head_product >> BoundShift);
   assign head_defects = (head.coding == CODING_RAW) ? head.raw_count : head_bound;
 
@@ -145,7 +109,10 @@ module ksc_rx_recon
     RECON_DRAIN        = 4'd5,
     RECON_BITMAP       = 4'd6,
     RECON_BITMAP_OUT   = 4'd7,
-    RECON_BITMAP_FINAL = 4'd8
+    RECON_BITMAP_FINAL = 4'd8,
+    RECON_PAIR_WAIT    = 4'd9,
+    RECON_PAIR_SIZE    = 4'd10,
+    RECON_PAIR_IN      = 4'd11
   } recon_state_e;
 
   recon_state_e state_q;
@@ -160,6 +127,13 @@ module ksc_rx_recon
   ksc_recon_layout_t layout_q;
   logic words_done_q;
   logic [CellsW-1:0] reserve_cells;
+  logic pair_q;
+  logic pair_fail_q;
+  logic silent_q;
+  logic from_pair_q;
+  logic word_first_q;
+  logic [2:0] inner_q;
+  ksc_recon_ref_tag_t tag_q;
 
   logic take_word;
   logic last_taken;
@@ -175,6 +149,31 @@ module ksc_rx_recon
   logic context_ready;
   ksc_recon_context_t segment;
   logic backend_idle;
+  logic capture;
+  logic capture_ready;
+  logic reference_settled;
+  logic pair_start;
+  logic pair_word_ready;
+  logic pair_out_valid;
+  logic [KSC_WORD_W-1:0] pair_out_word;
+  logic pair_out_last;
+  logic pair_busy;
+  logic reference_event;
+
+  // Word source: the segment, or the merged words of a PAIR segment
+  logic source_valid;
+  logic source_ready;
+  logic [KSC_WORD_W-1:0] source_data;
+  logic [3:0] source_bytes;
+  logic source_last;
+
+  assign source_valid = from_pair_q ? pair_out_valid : seg_valid_i;
+  assign source_data = from_pair_q ? pair_out_word : seg_i.data;
+  assign source_bytes = from_pair_q ? 4'(KSC_BYTES_PER_WORD) : seg_i.bytes;
+  assign source_last = from_pair_q ? pair_out_last : seg_i.last;
+
+  // A DATA segment inside the round window writes its events as the reference
+  assign capture = data_q && !aged_q;
 
   // The cell count is taken from the registered bound, because the bound's
   // multiply fills the cycle of the head word.
@@ -203,13 +202,13 @@ module ksc_rx_recon
   assign start_ok = (!decode_active_q || decode_done) &&
       ((status_pending_q == '0) || ((status_pending_q == PendingW'(1)) && status_inject));
 
-  // A bitmap segment waits for the back end to empty, since it writes its
-  // cells itself
+  // A bitmap segment waits for the back end, the decoder and the reference
+  // store to empty, since it writes its cells and its reference words itself
   always_comb begin
     if (!enabled_q) begin
       reserve_go = 1'b1;
     end else if (data_q && bitmap_q) begin
-      reserve_go = backend_idle;
+      reserve_go = backend_idle && !decode_active_q && reference_settled;
     end else begin
       reserve_go = context_ready;
     end
@@ -227,33 +226,54 @@ module ksc_rx_recon
   // registered
   always_comb begin
     unique case (state_q)
-      RECON_RESERVE: seg_ready_o = (reserve_go && (!enabled_q || !data_q)) || decode_start;
-      RECON_START: seg_ready_o = decode_start;
-      RECON_OVERFLOW: seg_ready_o = !words_done_q;
-      RECON_DRAIN: seg_ready_o = 1'b1;
-      RECON_FEED: seg_ready_o = decode_ready;
-      RECON_BITMAP: seg_ready_o = !words_done_q && (raw_q || decode_ready);
-      default: seg_ready_o = 1'b0;
+      RECON_RESERVE: source_ready = (reserve_go && (!data_q || aged_q)) || decode_start;
+      RECON_START: source_ready = decode_start;
+      RECON_OVERFLOW: source_ready = !words_done_q && !data_q;
+      RECON_DRAIN: source_ready = 1'b1;
+      RECON_FEED: source_ready = decode_ready;
+      RECON_BITMAP: source_ready = !words_done_q && (raw_q || decode_ready);
+      RECON_PAIR_IN: source_ready = pair_word_ready;
+      default: source_ready = 1'b0;
     endcase
   end
 
-  assign take_word  = seg_valid_i && seg_ready_o;
-  assign last_taken = take_word && seg_i.last;
+  assign seg_ready_o = source_ready && !from_pair_q;
+  assign take_word   = source_valid && source_ready;
+  assign last_taken  = take_word && source_last;
 
   always_comb begin
     decode_start = 1'b0;
-    if (reserve_attempt && reserve_ok_i && data_q) begin
-      decode_start = bitmap_q ? !raw_q : start_ok;
+    if (reserve_attempt && reserve_ok_i && data_q && !pair_q) begin
+      decode_start = bitmap_q ? !raw_q : (start_ok && capture_ready);
     end else if (state_q == RECON_START) begin
-      decode_start = start_ok;
+      decode_start = start_ok && capture_ready && source_valid;
     end
   end
+
+  // A PAIR segment is merged whatever happens to its cells
+  always_comb begin
+    pair_start = 1'b0;
+    if (pair_q && data_q) begin
+      if (state_q == RECON_RESERVE) begin
+        pair_start = enabled_q ? (reserve_attempt && reserve_ok_i) : capture;
+      end else if (state_q == RECON_OVERFLOW) begin
+        pair_start = 1'b1;
+      end
+    end
+  end
+
+  // A PAIR segment without its reference leaves as a REFERENCE erasure
+  assign reference_event = (state_q == RECON_RESERVE) && pair_fail_q && reserve_go;
+  assign report_valid_o = reference_event;
+  assign report_seq_o = desc_q.seq;
+  assign count_reference_o = reference_event && enabled_q;
+  assign count_pair_o = pair_start;
 
   // Contexts of record and status segments, in segment order
   always_comb begin
     segment = '0;
     segment.status_only = 1'b1;
-    segment.status = desc_q.status;
+    segment.status = pair_fail_q ? REC_REFERENCE : desc_q.status;
     segment.distance = desc_q.distance;
     segment.patch = desc_q.patch;
     segment.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
@@ -281,10 +301,13 @@ module ksc_rx_recon
   // ---------------------------------------------------------------------------
 
   logic decode_word_valid;
+  logic decode_silent_q;
+  logic [2:0] decode_coding;
 
   // The first word goes in with the start
-  assign decode_word_valid = seg_valid_i && (decode_start || (state_q == RECON_FEED) ||
+  assign decode_word_valid = source_valid && (decode_start || (state_q == RECON_FEED) ||
       ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
+  assign decode_coding = raw_q ? 3'(CODING_RAW) : desc_q.coding;
 
   ksc_rx_recon_decode #(
       .IndexPerCycle(DecodeWidth)
@@ -292,13 +315,13 @@ module ksc_rx_recon
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (decode_start),
-      .coding_i     (desc_q.coding),
+      .coding_i     (decode_coding),
       .code_i       (desc_q.distance),
       .word_valid_i (decode_word_valid),
       .word_ready_o (decode_ready),
-      .word_i       (seg_i.data),
-      .word_bytes_i (seg_i.bytes),
-      .word_last_i  (seg_i.last),
+      .word_i       (source_data),
+      .word_bytes_i (source_bytes),
+      .word_last_i  (source_last),
       .index_valid_o(decode_valid),
       .index_o      (decode_index),
       .done_o       (decode_done)
@@ -314,8 +337,8 @@ module ksc_rx_recon
   logic [KSC_PORT_W-1:0] pack_enq_port;
   ksc_cell_t pack_enq_cell;
 
-  assign record_valid = decode_bitmap_q ? '0 : decode_valid;
-  assign record_end   = (decode_done && !decode_bitmap_q) || status_inject;
+  assign record_valid = (decode_bitmap_q || decode_silent_q) ? '0 : decode_valid;
+  assign record_end   = (decode_done && !decode_bitmap_q && !decode_silent_q) || status_inject;
 
   ksc_rx_recon_pack #(
       .LINK        (LINK),
@@ -348,6 +371,7 @@ module ksc_rx_recon
   logic [KSC_COUNT_W-1:0] bitmap_total_q;
   logic [KSC_COUNT_W-1:0] bitmap_arriving;
   logic [KSC_WORD_W-1:0] raw_word;
+  logic [KSC_COUNT_W-1:0] pair_count;
   ksc_final_info_t bitmap_info;
   logic bitmap_enq;
   ksc_cell_t bitmap_cell;
@@ -360,9 +384,9 @@ module ksc_rx_recon
   end
 
   always_comb begin
-    raw_word = seg_i.data;
+    raw_word = source_data;
     for (int b = 0; b < KSC_BYTES_PER_WORD; b++) begin
-      if (4'(b) >= seg_i.bytes) begin
+      if (4'(b) >= source_bytes) begin
         raw_word[8*b+:8] = 8'h00;
       end
     end
@@ -371,7 +395,7 @@ module ksc_rx_recon
   always_comb begin
     bitmap_info = '0;
     bitmap_info.status = desc_q.status;
-    bitmap_info.count = raw_q ? desc_q.raw_count : bitmap_total_q;
+    bitmap_info.count = pair_q ? pair_count : (raw_q ? desc_q.raw_count : bitmap_total_q);
     bitmap_info.distance = desc_q.distance;
     bitmap_info.reset = desc_q.reset;
   end
@@ -386,7 +410,7 @@ module ksc_rx_recon
     bitmap_cell.tag.kind = CELL_BITMAP;
     unique case (state_q)
       RECON_BITMAP: begin
-        bitmap_enq = raw_q && seg_valid_i && !words_done_q;
+        bitmap_enq = raw_q && source_valid && !words_done_q;
         bitmap_cell.data = raw_word;
       end
       RECON_BITMAP_OUT: begin
@@ -407,6 +431,80 @@ module ksc_rx_recon
   assign enq_valid_o = pack_enq_valid || bitmap_enq;
   assign enq_port_o  = bitmap_enq ? entry_q.port : pack_enq_port;
   assign enq_cell_o  = bitmap_enq ? bitmap_cell : pack_enq_cell;
+
+  // ---------------------------------------------------------------------------
+  // Reference store and PAIR decoder
+  // ---------------------------------------------------------------------------
+
+  logic [KSC_ROUND_SLOT_W-1:0] reference_slot;
+  ksc_recon_ref_tag_t lookup_tag;
+  logic word_capture;
+  logic pair_read;
+  logic [KSC_BEAT_W-1:0] pair_read_word;
+  logic [KSC_WORD_W-1:0] pair_read_data;
+  logic pair_match;
+  logic [KSC_COUNT_W-1:0] pair_bound;
+
+  assign reference_slot = KSC_ROUND_SLOT_W'(desc_q.round - 1'b1);
+  assign word_capture   = (state_q == RECON_BITMAP) && bitmap_enq;
+
+  ksc_rx_recon_ref #(
+      .LANES(DecodeWidth)
+  ) u_ref (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .strobe_i             (strobe_i),
+      .round_i              (round_i),
+      .clear_i              (reference_clear_i),
+      .capture_start_i      (decode_start),
+      .capture_patch_i      (desc_q.patch),
+      .capture_round_i      (desc_q.round),
+      .capture_distance_i   (desc_q.distance),
+      .capture_index_valid_i(decode_valid),
+      .capture_index_i      (decode_index),
+      .capture_end_i        (decode_done),
+      .capture_word_valid_i (word_capture),
+      .capture_word_first_i (word_first_q),
+      .capture_word_last_i  (source_last),
+      .capture_word_i       (raw_word),
+      .capture_ready_o      (capture_ready),
+      .settled_o            (reference_settled),
+      .lookup_patch_i       (desc_q.patch),
+      .lookup_slot_i        (reference_slot),
+      .lookup_tag_o         (lookup_tag),
+      .read_i               (pair_read),
+      .read_slot_i          (reference_slot),
+      .read_patch_i         (desc_q.patch),
+      .read_word_i          (pair_read_word),
+      .read_data_o          (pair_read_data)
+  );
+
+  ksc_rx_recon_pair u_pair (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inner_i     (inner_q),
+      .length_i    (desc_q.length),
+      .distance_i  (desc_q.distance),
+      .round_i     (desc_q.round),
+      .tag_i       (tag_q),
+      .match_o     (pair_match),
+      .bound_o     (pair_bound),
+      .start_i     (pair_start),
+      .word_valid_i(seg_valid_i && (state_q == RECON_PAIR_IN)),
+      .word_ready_o(pair_word_ready),
+      .word_i      (seg_i.data),
+      .word_bytes_i(seg_i.bytes),
+      .word_last_i (seg_i.last),
+      .read_o      (pair_read),
+      .read_word_o (pair_read_word),
+      .read_data_i (pair_read_data),
+      .out_valid_o (pair_out_valid),
+      .out_ready_i (from_pair_q && source_ready),
+      .out_word_o  (pair_out_word),
+      .out_last_o  (pair_out_last),
+      .count_o     (pair_count),
+      .busy_o      (pair_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // State
@@ -433,7 +531,15 @@ module ksc_rx_recon
       words_done_q <= 1'b0;
       decode_active_q <= 1'b0;
       decode_bitmap_q <= 1'b0;
+      decode_silent_q <= 1'b0;
       decode_layout_q <= '0;
+      pair_q <= 1'b0;
+      pair_fail_q <= 1'b0;
+      silent_q <= 1'b0;
+      from_pair_q <= 1'b0;
+      word_first_q <= 1'b0;
+      inner_q <= '0;
+      tag_q <= '0;
       status_pending_q <= '0;
       bitmap_bits_q <= '0;
       bitmap_word_q <= '0;
@@ -444,17 +550,48 @@ module ksc_rx_recon
       unique case (state_q)
         RECON_HEAD: begin
           if (head_take) begin
-            state_q <= RECON_RESERVE;
+            state_q <= (head_pair && !head_aged) ? RECON_PAIR_WAIT : RECON_RESERVE;
+          end
+        end
+        RECON_PAIR_WAIT: begin
+          if (reference_settled) begin
+            state_q <= RECON_PAIR_SIZE;
+            tag_q   <= lookup_tag;
+          end
+        end
+        RECON_PAIR_SIZE: begin
+          state_q <= RECON_RESERVE;
+          if (pair_match) begin
+            raw_q <= 1'b1;
+            defects_q <= pair_bound;
+          end else begin
+            pair_fail_q <= 1'b1;
+            data_q <= 1'b0;
+            bitmap_q <= 1'b0;
+          end
+        end
+        RECON_PAIR_IN: begin
+          if (last_taken) begin
+            state_q <= (bitmap_q && !silent_q) ? RECON_BITMAP : RECON_START;
+            from_pair_q <= 1'b1;
+            words_done_q <= 1'b0;
           end
         end
         RECON_RESERVE: begin
           if (!enabled_q) begin
-            state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
+            if (capture) begin
+              state_q  <= pair_q ? RECON_PAIR_IN : RECON_START;
+              silent_q <= 1'b1;
+            end else begin
+              state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
+            end
           end else if (reserve_go) begin
             if (!reserve_ok_i) begin
               state_q <= RECON_OVERFLOW;
             end else if (!data_q) begin
               state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
+            end else if (pair_q) begin
+              state_q <= RECON_PAIR_IN;
             end else if (bitmap_q) begin
               state_q <= RECON_BITMAP;
             end else begin
@@ -467,7 +604,12 @@ module ksc_rx_recon
           end
         end
         RECON_OVERFLOW: begin
-          state_q <= words_done_after ? RECON_HEAD : RECON_DRAIN;
+          if (data_q) begin
+            state_q  <= pair_q ? RECON_PAIR_IN : RECON_START;
+            silent_q <= 1'b1;
+          end else begin
+            state_q <= words_done_after ? RECON_HEAD : RECON_DRAIN;
+          end
         end
         RECON_START: begin
           if (decode_start) begin
@@ -480,6 +622,9 @@ module ksc_rx_recon
           end
         end
         RECON_BITMAP: begin
+          if (take_word) begin
+            word_first_q <= 1'b0;
+          end
           if (raw_q ? last_taken : decode_done) begin
             state_q <= raw_q ? RECON_BITMAP_FINAL : RECON_BITMAP_OUT;
           end
@@ -514,8 +659,14 @@ module ksc_rx_recon
         defects_q <= head_defects;
         layout_q.half <= ksc_stabilizers(head.distance) >> 1;
         layout_q.width <= ksc_row_width(head.distance);
-        layout_q.reciprocal <= RowReciprocal[head.distance];
+        layout_q.reciprocal <= KSC_RECON_ROW_RECIPROCAL[head.distance];
         words_done_q <= 1'b0;
+        pair_q <= head_pair;
+        pair_fail_q <= 1'b0;
+        silent_q <= 1'b0;
+        from_pair_q <= 1'b0;
+        word_first_q <= 1'b1;
+        inner_q <= seg_i.data[2:0];
         bitmap_bits_q <= '0;
         bitmap_word_q <= '0;
         bitmap_total_q <= '0;
@@ -523,7 +674,8 @@ module ksc_rx_recon
 
       if (decode_start) begin
         decode_active_q <= 1'b1;
-        decode_bitmap_q <= bitmap_q;
+        decode_bitmap_q <= bitmap_q && !silent_q;
+        decode_silent_q <= silent_q;
         decode_layout_q <= layout_q;
       end else if (decode_done) begin
         decode_active_q <= 1'b0;
@@ -533,15 +685,10 @@ module ksc_rx_recon
     end
   end
 
-  assign report_valid_o = 1'b0;
-  assign report_seq_o = '0;
-  assign count_pair_o = 1'b0;
-  assign count_reference_o = 1'b0;
-
   logic unused;
 
   assign unused = ^{version_i.timing_old, version_i.timing_new, desc_q, entry_q.enable,
-                    entry_q.bitmap, strobe_i, reference_clear_i};
+                    entry_q.bitmap, pair_busy};
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})
@@ -551,7 +698,7 @@ module ksc_rx_recon
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
   `KSC_ASSERT(DecoderFree, decode_start |-> (!decode_active_q || decode_done))
-  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && seg_valid_i))
+  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && source_valid))
   `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
   `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
@@ -562,5 +709,16 @@ module ksc_rx_recon
   `KSC_COVER(StatusBehindDecode, status_push && decode_active_q)
   `KSC_COVER(HeadDuringDecode, head_take && decode_active_q)
   `KSC_COVER(AgedSegment, aged_o)
+
+  // Pair coding
+  `KSC_ASSERT(PairMatchesTag, pair_start |-> pair_match)
+  `KSC_ASSERT(PairReadsSettled, pair_read |-> reference_settled)
+  `KSC_ASSERT(PairAlone, pair_start |-> !pair_busy)
+  `KSC_COVER(PairDecoded, pair_start)
+  `KSC_COVER(PairSilent, pair_start && !enabled_q)
+  `KSC_COVER(ReferenceErasure, reference_event && enabled_q)
+  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !reference_settled)
+  `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
+  `KSC_COVER(SilentDecode, decode_start && silent_q)
 
 endmodule

@@ -1,4 +1,4 @@
-// Reconstruction types shared by the segment front end and the cell packer
+// Reconstruction types and tables shared by its modules
 
 package ksc_rx_recon_pkg;
 
@@ -6,6 +6,46 @@ package ksc_rx_recon_pkg;
 
   localparam int unsigned KSC_RECON_CELLS_W = 9;
   localparam int unsigned KSC_RECON_RECIP_W = 11;
+
+  // Row reciprocals ceil(2^11 / W) with W = code + 1, by distance code
+  localparam logic [15:0][KSC_RECON_RECIP_W-1:0] KSC_RECON_ROW_RECIPROCAL = {
+    11'd0,
+    11'd0,
+    11'd0,
+    11'd158,
+    11'd171,
+    11'd187,
+    11'd205,
+    11'd228,
+    11'd256,
+    11'd293,
+    11'd342,
+    11'd410,
+    11'd512,
+    11'd683,
+    11'd1024,
+    11'd0
+  };
+
+  // Defect bound reciprocals ceil(2^13 / q), by field width q
+  localparam logic [15:0][11:0] KSC_RECON_BOUND_RECIPROCAL = {
+    12'd0,
+    12'd0,
+    12'd0,
+    12'd0,
+    12'd0,
+    12'd820,
+    12'd911,
+    12'd1024,
+    12'd1171,
+    12'd1366,
+    12'd1639,
+    12'd2048,
+    12'd2731,
+    12'd0,
+    12'd0,
+    12'd0
+  };
 
   // What the packer needs to close one segment
   typedef struct packed {
@@ -32,5 +72,14 @@ package ksc_rx_recon_pkg;
     logic [KSC_PORT_W-1:0] port;
     ksc_cell_t             queued;
   } ksc_recon_out_t;
+
+  // Reference tag of one patch round: round slot by patch
+  typedef struct packed {
+    logic                     valid;
+    logic [KSC_ROUND_W-1:0]   round;
+    logic [KSC_DIST_W-1:0]    distance;
+    logic [KSC_COUNT_W-1:0]   count;
+    logic [KSC_MAX_BEATS-1:0] mask;
+  } ksc_recon_ref_tag_t;
 
 endpackage

@@ -217,6 +217,8 @@ module ksc_formal_recon
     version.old_valid = 1'b1;
   end
 
+  // The round follows the segments here, with no strobes, so the reference
+  // store is held clear
   ksc_rx_recon #(
       .LINK(0)
   ) u_recon (
@@ -230,7 +232,7 @@ module ksc_formal_recon
       .version_i        (version),
       .round_i          (checked.desc.round),
       .strobe_i         (1'b0),
-      .reference_clear_i(1'b0),
+      .reference_clear_i(1'b1),
       .reserve_valid_o  (reserve_valid),
       .reserve_port_o   (reserve_port),
       .reserve_cells_o  (reserve_cells),

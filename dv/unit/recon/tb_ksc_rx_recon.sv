@@ -46,8 +46,8 @@ module tb_ksc_rx_recon;
       .map_new_i        (map_new),
       .version_i        (version),
       .round_i          (current_round),
-      .strobe_i         (1'b0),
-      .reference_clear_i(1'b0),
+      .strobe_i         (strobe),
+      .reference_clear_i(reference_clear),
       .reserve_valid_o  (reserve_valid),
       .reserve_port_o   (reserve_port),
       .reserve_cells_o  (reserve_cells),
@@ -66,6 +66,18 @@ module tb_ksc_rx_recon;
       .count_pair_o     (),
       .count_reference_o()
   );
+
+  // Round strobe when the round steps by one, a counter write when it jumps
+  logic strobe;
+  logic reference_clear;
+  logic [KSC_ROUND_W-1:0] round_seen;
+
+  always @(posedge clk) begin
+    round_seen <= current_round;
+  end
+
+  assign strobe = rst_n && (current_round == round_seen + 1'b1);
+  assign reference_clear = rst_n && (current_round != round_seen) && !strobe;
 
   tb_ksc_clock u_clock (
       .clk_o (clk),

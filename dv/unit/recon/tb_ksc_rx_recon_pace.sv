@@ -50,8 +50,8 @@ module tb_ksc_rx_recon_pace;
       .map_new_i        (map),
       .version_i        (version),
       .round_i          (seg.desc.round),
-      .strobe_i         (1'b0),
-      .reference_clear_i(1'b0),
+      .strobe_i         (strobe),
+      .reference_clear_i(reference_clear),
       .reserve_valid_o  (reserve_valid),
       .reserve_port_o   (reserve_port),
       .reserve_cells_o  (reserve_cells),
@@ -70,6 +70,18 @@ module tb_ksc_rx_recon_pace;
       .count_pair_o     (),
       .count_reference_o()
   );
+
+  // Round strobe when the round steps by one, a counter write when it jumps
+  logic strobe;
+  logic reference_clear;
+  logic [KSC_ROUND_W-1:0] round_seen;
+
+  always @(posedge clk) begin
+    round_seen <= seg.desc.round;
+  end
+
+  assign strobe = rst_n && (seg.desc.round == round_seen + 1'b1);
+  assign reference_clear = rst_n && (seg.desc.round != round_seen) && !strobe;
 
   tb_ksc_clock u_clock (
       .clk_o (clk),

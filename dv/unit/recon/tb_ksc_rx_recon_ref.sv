@@ -1,0 +1,927 @@
+// Reconstruction test of pair coding: the testbench's own PAIR encoder and
+// reference store model (interface specification, "Pair coding" and "Receive
+// datapath rules"), directed cases, then random rounds with repeats,
+// retransmissions, refusals, disabled entries and round counter writes
+`timescale 1ns / 1ps
+
+module tb_ksc_rx_recon_ref;
+
+  import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
+
+  localparam int unsigned Link = 2;
+
+  logic clk;
+  logic rst_n;
+  logic seg_valid;
+  logic seg_ready;
+  ksc_rx_payload_t seg;
+  ksc_link_map_t map;
+  ksc_rx_version_t version;
+  logic reserve_valid;
+  logic [KSC_PORT_W-1:0] reserve_port;
+  logic [8:0] reserve_cells;
+  logic reserve_ok;
+  logic release_valid;
+  logic [KSC_PORT_W-1:0] release_port;
+  logic [8:0] release_cells;
+  logic enq_valid;
+  logic [KSC_PORT_W-1:0] enq_port;
+  ksc_cell_t enq_cell;
+  logic overflow;
+  logic disabled;
+  logic aged;
+  logic report_valid;
+  logic [KSC_SEQ_W-1:0] report_seq;
+  logic count_pair;
+  logic count_reference;
+  logic [KSC_ROUND_W-1:0] current_round;
+  logic strobe;
+  logic reference_clear;
+  logic [KSC_ROUND_W-1:0] round_seen;
+  logic clear_force;
+  int distance_codes[3] = '{1, 2, 12};
+
+  ksc_rx_recon #(
+      .LINK(Link)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .seg_valid_i      (seg_valid),
+      .seg_ready_o      (seg_ready),
+      .seg_i            (seg),
+      .map_old_i        (map),
+      .map_new_i        (map),
+      .version_i        (version),
+      .round_i          (current_round),
+      .strobe_i         (strobe),
+      .reference_clear_i(reference_clear),
+      .reserve_valid_o  (reserve_valid),
+      .reserve_port_o   (reserve_port),
+      .reserve_cells_o  (reserve_cells),
+      .reserve_ok_i     (reserve_ok),
+      .release_valid_o  (release_valid),
+      .release_port_o   (release_port),
+      .release_cells_o  (release_cells),
+      .enq_valid_o      (enq_valid),
+      .enq_port_o       (enq_port),
+      .enq_cell_o       (enq_cell),
+      .overflow_o       (overflow),
+      .disabled_o       (disabled),
+      .aged_o           (aged),
+      .report_valid_o   (report_valid),
+      .report_seq_o     (report_seq),
+      .count_pair_o     (count_pair),
+      .count_reference_o(count_reference)
+  );
+
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
+
+  // Round strobe when the round steps by one, a counter write when it jumps
+  always @(posedge clk) begin
+    round_seen <= current_round;
+  end
+
+  assign strobe = rst_n && (current_round == round_seen + 1'b1);
+  assign reference_clear = rst_n && (((current_round != round_seen) && !strobe) || clear_force);
+
+  // ---------------------------------------------------------------------------
+  // Layout and codings
+  // ---------------------------------------------------------------------------
+
+  typedef int index_list_t[$];
+  typedef bit stream_t[$];
+
+  function automatic int stabilizers(int code);
+    return (2 * code + 1) * (2 * code + 1) - 1;
+  endfunction
+
+  function automatic int index_bits(int code);
+    int w;
+    w = 0;
+    while ((1 << w) < stabilizers(code)) w++;
+    return w;
+  endfunction
+
+  function automatic int raw_bytes(int code);
+    return (stabilizers(code) + 7) / 8;
+  endfunction
+
+  function automatic ksc_cell_record_t index_record(int code, int index);
+    int half;
+    int j;
+    ksc_cell_record_t record;
+    half = stabilizers(code) / 2;
+    record.stype = (index >= half);
+    j = index % half;
+    record.y = KSC_Y_W'(j / (code + 1));
+    record.x = KSC_X_W'(j % (code + 1));
+    return record;
+  endfunction
+
+  function automatic bit contains(index_list_t list, int value);
+    foreach (list[i]) if (list[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Fields of SPARSE or codes of RICE k, without padding
+  function automatic stream_t code_stream(int coding, int code, index_list_t index);
+    stream_t stream;
+    if (coding == int'(CODING_SPARSE)) begin
+      foreach (index[i]) begin
+        for (int b = 0; b < index_bits(code); b++) stream.push_back(bit'((index[i] >> b) & 1));
+      end
+    end else begin
+      int previous;
+      previous = -1;
+      foreach (index[i]) begin
+        int gap;
+        gap = index[i] - previous - 1;
+        for (int o = 0; o < (gap >> coding); o++) stream.push_back(1'b1);
+        stream.push_back(1'b0);
+        for (int b = 0; b < coding; b++) stream.push_back(bit'((gap >> b) & 1));
+        previous = index[i];
+      end
+    end
+    return stream;
+  endfunction
+
+  function automatic void to_bytes(stream_t stream, bit pad, ref byte unsigned bytes[$]);
+    while (stream.size() % 8 != 0) stream.push_back(pad);
+    bytes.delete();
+    for (int b = 0; b < stream.size() / 8; b++) begin
+      byte unsigned value;
+      value = 0;
+      for (int i = 0; i < 8; i++) value |= byte'(stream[8*b+i]) << i;
+      bytes.push_back(value);
+    end
+  endfunction
+
+  // Independent payload; RAW when the coding is longer than RAW
+  function automatic int encode(int coding, int code, index_list_t index,
+                                ref byte unsigned bytes[$]);
+    stream_t stream;
+    if (coding != int'(CODING_RAW)) begin
+      stream = code_stream(coding, code, index);
+      to_bytes(stream, coding != int'(CODING_SPARSE), bytes);
+      if (bytes.size() <= raw_bytes(code)) return coding;
+    end
+    stream.delete();
+    for (int b = 0; b < 8 * raw_bytes(code); b++) stream.push_back(contains(index, b));
+    to_bytes(stream, 1'b0, bytes);
+    return int'(CODING_RAW);
+  endfunction
+
+  // PAIR payload of round r against D(r - 1). An inner coding below zero
+  // takes the shortest one, ties to the lowest code.
+  function automatic int encode_pair(int code, index_list_t previous, index_list_t now, int inner,
+                                     ref byte unsigned bytes[$]);
+    stream_t stream;
+    stream_t body;
+    index_list_t fresh;
+    foreach (now[i]) if (!contains(previous, now[i])) fresh.push_back(now[i]);
+    if (fresh.size() == 0) begin
+      inner = 0;
+    end else if (inner <= 0) begin
+      int best;
+      best = -1;
+      for (int c = 1; c <= 6; c++) begin
+        stream_t trial;
+        trial = code_stream(c, code, fresh);
+        if (best < 0 || trial.size() < best) begin
+          best  = trial.size();
+          inner = c;
+        end
+      end
+    end
+    for (int b = 0; b < 3; b++) stream.push_back(bit'((inner >> b) & 1));
+    foreach (previous[j]) stream.push_back(contains(now, previous[j]));
+    if (inner != 0) body = code_stream(inner, code, fresh);
+    foreach (body[i]) stream.push_back(body[i]);
+    to_bytes(stream, inner >= 2, bytes);
+    return inner;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference store model
+  // ---------------------------------------------------------------------------
+
+  bit ref_valid[4][16];
+  int ref_round[4][16];
+  int ref_code[4][16];
+  index_list_t ref_events[4][16];
+
+  function automatic void ref_write(int patch, int round_number, int code, index_list_t events);
+    int slot;
+    slot = round_number % 4;
+    ref_valid[slot][patch] = 1'b1;
+    ref_round[slot][patch] = round_number;
+    ref_code[slot][patch] = code;
+    ref_events[slot][patch] = events;
+  endfunction
+
+  function automatic void ref_clear_all();
+    foreach (ref_valid[s, p]) ref_valid[s][p] = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected cells, reservations, releases and pulses
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    ksc_cell_t item_cell;
+    int port;
+  } cell_t;
+
+  cell_t expected[$];
+  int expect_reserve[$];
+  int expect_release[$];
+  int expect_report[$];
+  bit answers[$];
+  bit answer_next;
+  int reserved_open;
+  int expect_pairs;
+  int expect_references;
+  int expect_disabled;
+  int expect_aged;
+  int expect_overflow;
+  int pairs_seen;
+  int references_seen;
+  int disabled_seen;
+  int aged_seen;
+  int overflow_seen;
+  int cells_seen;
+
+  function automatic ksc_cell_t tag_cell(ksc_cell_kind_e kind, bit last, int patch, int slot,
+                                         int round_number, logic [63:0] data);
+    ksc_cell_t made;
+    made.tag.kind = kind;
+    made.tag.last = last;
+    made.tag.link = KSC_LINK_W'(Link);
+    made.tag.patch = KSC_PATCH_W'(patch);
+    made.tag.slot = KSC_SLOT_W'(slot);
+    made.tag.round_slot = KSC_ROUND_SLOT_W'(round_number % 4);
+    made.data = data;
+    return made;
+  endfunction
+
+  function automatic logic [63:0] final_word(ksc_release_rec_e status, int count_value, int code,
+                                             bit reset);
+    ksc_final_info_t info;
+    info = '0;
+    info.status = status;
+    info.count = KSC_COUNT_W'(count_value);
+    info.distance = KSC_DIST_W'(code);
+    info.reset = reset;
+    return {info, 43'd0};
+  endfunction
+
+  function automatic void expect_cell(ksc_cell_kind_e kind, bit last, int patch, int round_number,
+                                      logic [63:0] data);
+    expected.push_back('{tag_cell(kind, last, patch, map[patch].slot, round_number, data),
+                       map[patch].port});
+  endfunction
+
+  // Cells of a delivered patch round, after a reservation of the given size
+  function automatic void expect_data(int patch, int round_number, int code, index_list_t events,
+                                      ksc_release_rec_e status, bit reset, int cells);
+    int written;
+    int n;
+    n = stabilizers(code);
+    expect_reserve.push_back(cells);
+    if (map[patch].bitmap) begin
+      for (int b = 0; b < (n + 63) / 64; b++) begin
+        logic [63:0] word;
+        word = '0;
+        foreach (events[i]) if (events[i] / 64 == b) word[events[i]%64] = 1'b1;
+        expect_cell(CELL_BITMAP, 1'b0, patch, round_number, word);
+      end
+      expect_cell(CELL_FINAL, 1'b1, patch, round_number, final_word(
+                  status, events.size(), code, reset));
+      written = (n + 63) / 64 + 1;
+    end else if (events.size() == 0) begin
+      expect_cell(CELL_FINAL, 1'b1, patch, round_number, final_word(status, 0, code, reset));
+      written = 1;
+    end else begin
+      int used;
+      used = (events.size() + 3) / 4;
+      for (int c = 0; c < used; c++) begin
+        ksc_defect_cell_t body;
+        int records;
+        bit last;
+        last = (c == used - 1);
+        records = last ? events.size() - 4 * c : 4;
+        body = '0;
+        body.records = 3'(records);
+        for (int r = 0; r < records; r++) body.record[r] = index_record(code, events[4*c+r]);
+        if (last) body.final_info = final_word(status, events.size(), code, reset) >> 43;
+        expect_cell(CELL_DEFECT, last, patch, round_number, body);
+      end
+      written = used;
+    end
+    tb_check(cells >= written, $sformatf(
+             "model: %0d cells written under a reservation of %0d", written, cells));
+    if (cells > written) expect_release.push_back(cells - written);
+  endfunction
+
+  // Independent sizing of a record-mode reservation
+  function automatic int cells_for(int coding, int code, int length, int count_value, int m,
+                                   int inner);
+    int bound;
+    int n;
+    n = stabilizers(code);
+    if (coding == int'(CODING_RAW)) begin
+      bound = count_value;
+    end else if (coding == int'(CODING_PAIR)) begin
+      int shortest;
+      bound = m;
+      if (inner == 1) shortest = index_bits(code);
+      else shortest = inner + 1;
+      if (inner >= 1 && inner <= 6) bound += (8 * length - 3 - m) / shortest;
+      if (bound > n) bound = n;
+    end else if (coding == int'(CODING_SPARSE)) begin
+      bound = 8 * length / index_bits(code);
+    end else begin
+      bound = 8 * length / (coding + 1);
+    end
+    return (bound == 0) ? 1 : (bound + 3) / 4;
+  endfunction
+
+  // VOQ answers are taken between clock edges, one per attempt in order
+  always @(negedge clk) begin
+    answer_next = (answers.size() == 0) ? 1'b1 : answers[0];
+  end
+
+  always_comb begin
+    reserve_ok = reserve_valid && answer_next;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (reserve_valid) begin
+        if (answers.size() == 0) tb_error("reservation attempt not expected");
+        else void'(answers.pop_front());
+        if (reserve_ok) begin
+          reserved_open += int'(reserve_cells);
+          if (expect_reserve.size() == 0) begin
+            tb_error($sformatf("reservation of %0d cells not expected", reserve_cells));
+          end else begin
+            int want;
+            want = expect_reserve.pop_front();
+            if (want != int'(reserve_cells)) begin
+              tb_error($sformatf("reserved %0d cells, expected %0d", reserve_cells, want));
+            end
+          end
+        end
+      end
+      if (enq_valid) begin
+        cells_seen++;
+        reserved_open--;
+        if (reserved_open < 0) tb_error("cell written beyond its reservation");
+        if (expected.size() == 0) begin
+          tb_error($sformatf("unexpected cell %h", enq_cell));
+        end else begin
+          cell_t want;
+          want = expected.pop_front();
+          if (want.item_cell != enq_cell || want.port != int'(enq_port)) begin
+            tb_error($sformatf(
+                     "cell %h port %0d, expected %h port %0d",
+                     enq_cell,
+                     enq_port,
+                     want.item_cell,
+                     want.port
+                     ));
+          end
+        end
+      end
+      if (release_valid) begin
+        reserved_open -= int'(release_cells);
+        if (expect_release.size() == 0) begin
+          tb_error("unexpected release");
+        end else begin
+          int want;
+          want = expect_release.pop_front();
+          if (want != int'(release_cells)) begin
+            tb_error($sformatf("released %0d cells, expected %0d", release_cells, want));
+          end
+        end
+      end
+      if (report_valid) begin
+        if (expect_report.size() == 0) begin
+          tb_error($sformatf("report of sequence %0d not expected", report_seq));
+        end else begin
+          int want;
+          want = expect_report.pop_front();
+          if (want != int'(report_seq)) begin
+            tb_error($sformatf("report of sequence %0d, expected %0d", report_seq, want));
+          end
+        end
+      end
+      pairs_seen += int'(count_pair);
+      references_seen += int'(count_reference);
+      disabled_seen += int'(disabled);
+      aged_seen += int'(aged);
+      overflow_seen += int'(overflow);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Segments
+  // ---------------------------------------------------------------------------
+
+  int seq_next;
+  int pair_decoded;
+  int pair_erased;
+  int older_slot_decodes;
+
+  task automatic send_words(ksc_rx_seg_desc_t desc, byte unsigned bytes[$]);
+    int words;
+    words = (bytes.size() + 7) / 8;
+    if (words == 0) words = 1;
+    for (int w = 0; w < words; w++) begin
+      ksc_rx_payload_t item;
+      item.desc  = desc;
+      item.first = (w == 0);
+      item.last  = (w == words - 1);
+      item.bytes = 4'(((bytes.size() - 8 * w) > 8) ? 8 : bytes.size() - 8 * w);
+      item.data  = '0;
+      for (int b = 0; b < 8; b++) begin
+        if (8 * w + b < bytes.size()) item.data[8*b+:8] = bytes[8*w+b];
+      end
+      seg_valid <= 1'b1;
+      seg <= item;
+      @(posedge clk);
+      while (!seg_ready) @(posedge clk);
+    end
+    seg_valid <= 1'b0;
+  endtask
+
+  // One DATA segment as the transmitter built it: the events of the round,
+  // the coding field and payload bytes, and its sequence number. The model
+  // predicts what reconstruction does with it in the current round.
+  task automatic send_data(int patch, int round_number, int code, index_list_t events, int coding,
+                           byte unsigned bytes[$], index_list_t encoded_against, int seq,
+                           int refuse);
+    ksc_rx_seg_desc_t desc;
+    int age;
+    bit enabled;
+    bit decoded;
+    index_list_t result;
+
+    desc = '0;
+    desc.kind = SEG_DATA;
+    desc.coding = 3'(coding);
+    desc.patch = KSC_PATCH_W'(patch);
+    desc.distance = KSC_DIST_W'(code);
+    desc.round = 16'(round_number);
+    desc.length = KSC_LEN_W'(bytes.size());
+    desc.raw_count = KSC_COUNT_W'(events.size());
+    desc.status = REC_DATA;
+    desc.seq = KSC_SEQ_W'(seq);
+
+    age = int'(current_round) - round_number;
+    if (age < 0) age += 65536;
+    enabled = map[patch].enable;
+    decoded = 1'b1;
+    result  = events;
+
+    if (age >= 3) begin
+      expect_aged++;
+      decoded = 1'b0;
+    end else if (coding == int'(CODING_PAIR)) begin
+      int slot;
+      int m;
+      slot = (round_number + 65535) % 4;
+      m = ref_valid[slot][patch] ? ref_events[slot][patch].size() : 0;
+      if (!ref_valid[slot][patch] || ref_round[slot][patch] != (round_number + 65535) % 65536 ||
+          ref_code[slot][patch] != code || 3 + m > 8 * bytes.size()) begin
+        // REFERENCE erasure and a report request
+        decoded = 1'b0;
+        pair_erased++;
+        expect_report.push_back(seq);
+        if (enabled) begin
+          expect_references++;
+          answers.push_back(refuse == 0);
+          if (refuse != 0) answers.push_back(refuse == 1);
+          if (refuse == 0) begin
+            expect_reserve.push_back(1);
+            expect_cell(CELL_FINAL, 1'b1, patch, round_number, final_word(
+                        REC_REFERENCE, 0, code, 1'b0));
+          end else begin
+            expect_overflow++;
+            if (refuse == 1) begin
+              expect_reserve.push_back(1);
+              expect_cell(CELL_FINAL, 1'b1, patch, round_number, final_word(
+                          REC_OVERFLOW, 0, code, 1'b0));
+            end
+          end
+        end else begin
+          expect_disabled++;
+        end
+      end else begin
+        // Masked elements of D(r - 1) together with the new events
+        index_list_t previous;
+        int inner;
+        byte unsigned first;
+        previous = ref_events[slot][patch];
+        first = bytes[0];
+        inner = first & 7;
+        tb_check(previous == encoded_against, $sformatf(
+                 "testbench: patch %0d round %0d coded against %p, the model holds %p",
+                 patch,
+                 round_number,
+                 encoded_against,
+                 previous
+                 ));
+        expect_pairs++;
+        pair_decoded++;
+        if (age >= 2) older_slot_decodes++;
+        if (enabled) begin
+          int cells;
+          cells = map[patch].bitmap ? (stabilizers(code) + 63) / 64 + 1 :
+              cells_for(coding, code, bytes.size(), events.size(), previous.size(), inner);
+          answers.push_back(refuse == 0);
+          if (refuse != 0) answers.push_back(refuse == 1);
+          if (refuse == 0) begin
+            expect_data(patch, round_number, code, result, REC_DATA, 1'b0, cells);
+          end else begin
+            expect_overflow++;
+            if (refuse == 1) begin
+              expect_reserve.push_back(1);
+              expect_cell(CELL_FINAL, 1'b1, patch, round_number, final_word(
+                          REC_OVERFLOW, 0, code, 1'b0));
+            end
+          end
+        end else begin
+          expect_disabled++;
+        end
+      end
+    end else if (enabled) begin
+      answers.push_back(refuse == 0);
+      if (refuse != 0) answers.push_back(refuse == 1);
+      if (refuse == 0) begin
+        int cells;
+        cells = map[patch].bitmap ? (stabilizers(code) + 63) / 64 + 1 :
+            cells_for(coding, code, bytes.size(), events.size(), 0, 0);
+        expect_data(patch, round_number, code, events, REC_DATA, 1'b0, cells);
+      end else begin
+        expect_overflow++;
+        if (refuse == 1) begin
+          expect_reserve.push_back(1);
+          expect_cell(CELL_FINAL, 1'b1, patch, round_number, final_word(REC_OVERFLOW, 0, code, 1'b0
+                      ));
+        end
+      end
+    end else begin
+      expect_disabled++;
+    end
+
+    if (decoded) ref_write(patch, round_number, code, result);
+    send_words(desc, bytes);
+  endtask
+
+  // Events of a round from the previous one: repeats, fresh ones and a density
+  function automatic index_list_t next_events(int code, index_list_t previous, int repeat_percent,
+                                              int fresh_permille);
+    index_list_t events;
+    int n;
+    n = stabilizers(code);
+    for (int i = 0; i < n; i++) begin
+      if (contains(previous, i)) begin
+        if ($urandom_range(99, 0) < repeat_percent) events.push_back(i);
+      end else if ($urandom_range(999, 0) < fresh_permille) begin
+        events.push_back(i);
+      end
+    end
+    return events;
+  endfunction
+
+  // Round r of a patch, coded as PAIR against the given previous round
+  task automatic send_pair(int patch, int round_number, int code, index_list_t previous,
+                           index_list_t events, int inner, int refuse);
+    byte unsigned bytes[$];
+    void'(encode_pair(code, previous, events, inner, bytes));
+    if (bytes.size() > raw_bytes(code)) begin
+      send_plain(patch, round_number, code, events, int'(CODING_RAW), refuse);
+      return;
+    end
+    send_data(patch, round_number, code, events, int'(CODING_PAIR), bytes, previous, seq_next,
+              refuse);
+    seq_next = (seq_next + 1) % 128;
+  endtask
+
+  task automatic send_plain(int patch, int round_number, int code, index_list_t events, int coding,
+                            int refuse);
+    byte unsigned bytes[$];
+    index_list_t  none;
+    coding = encode(coding, code, events, bytes);
+    send_data(patch, round_number, code, events, coding, bytes, none, seq_next, refuse);
+    seq_next = (seq_next + 1) % 128;
+  endtask
+
+  // Round change once reconstruction has gone quiet
+  task automatic settle();
+    repeat (60) @(posedge clk);
+  endtask
+
+  task automatic next_round();
+    settle();
+    current_round <= current_round + 1'b1;
+    @(posedge clk);
+    for (int p = 0; p < 16; p++) ref_valid[(int'(current_round))%4][p] = 1'b0;
+  endtask
+
+  task automatic set_round(int value);
+    settle();
+    current_round <= 16'(value);
+    @(posedge clk);
+    ref_clear_all();
+  endtask
+
+  function automatic index_list_t list_of(int a[]);
+    index_list_t made;
+    foreach (a[i]) made.push_back(a[i]);
+    return made;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_bytes(string what, byte unsigned got[$], byte unsigned want[$]);
+    bit same;
+    same = (got.size() == want.size());
+    foreach (want[i]) if (same && got[i] != want[i]) same = 1'b0;
+    tb_check(same, $sformatf("%s: encoder gives %p, the specification %p", what, got, want));
+  endfunction
+
+  task automatic directed();
+    index_list_t previous;
+    index_list_t events;
+    index_list_t many;
+    byte unsigned bytes[$];
+    int base;
+
+    // Worked examples at d = 5, D(r - 1) = {2, 7, 11, 20}
+    previous = list_of('{2, 7, 11, 20});
+    void'(encode_pair(2, previous, previous, -1, bytes));
+    check_bytes("NONE example", bytes, '{8'h78});
+    events = list_of('{7, 11, 15, 16});
+    tb_check(encode_pair(2, previous, events, -1, bytes) == 2, "example inner coding RICE2");
+    check_bytes("RICE2 example", bytes, '{8'hB2, 8'h1B});
+    void'(encode(2, 2, events, bytes));
+    check_bytes("independent RICE2 example", bytes, '{8'h6D, 8'hE3});
+
+    // Both examples decoded into records (patch 0)
+    base = int'(current_round) + 10;
+    set_round(base);
+    send_plain(0, base, 2, previous, 2, 0);
+    next_round();
+    send_pair(0, base + 1, 2, previous, previous, -1, 0);
+    next_round();
+    send_pair(0, base + 2, 2, previous, events, -1, 0);
+
+    // Into bitmap words (patch 1) and records (patch 4) at d = 3, 5 and 25
+    foreach (distance_codes[i]) begin
+      index_list_t first;
+      index_list_t second;
+      int code;
+      code = distance_codes[i];
+      set_round(base + 100 * code);
+      first  = next_events(code, first, 0, 60);
+      second = next_events(code, first, 50, 30);
+      send_plain(1, base + 100 * code, code, first, 1, 0);
+      send_plain(4, base + 100 * code, code, first, 3, 0);
+      next_round();
+      send_pair(1, base + 100 * code + 1, code, first, second, -1, 0);
+      send_pair(4, base + 100 * code + 1, code, first, second, -1, 0);
+    end
+
+    // NONE at d = 3 to 11: every second of up to six events repeats
+    for (int code = 1; code <= 5; code++) begin
+      index_list_t first;
+      index_list_t second;
+      set_round(base + 2000 + 10 * code);
+      for (int i = 0; i < 6; i++) if (i * 3 + 1 < stabilizers(code)) first.push_back(i * 3 + 1);
+      for (int i = 0; i < first.size(); i += 2) second.push_back(first[i]);
+      send_plain(4, base + 2000 + 10 * code, code, first, 1, 0);
+      send_plain(1, base + 2000 + 10 * code, code, first, 1, 0);
+      next_round();
+      send_pair(4, base + 2001 + 10 * code, code, first, second, 0, 0);
+      send_pair(1, base + 2001 + 10 * code, code, first, second, 0, 0);
+    end
+
+    // Design review row 20: d = 25, six events, three repeats and three new
+    // ones, a 5-byte payload that holds two cells
+    set_round(base + 3000);
+    previous = list_of('{10, 100, 200, 300, 400, 500});
+    events   = list_of('{10, 200, 400, 450, 460, 470});
+    send_plain(0, base + 3000, 12, previous, 1, 0);
+    next_round();
+    send_pair(0, base + 3001, 12, previous, events, 1, 0);
+
+    // Missing reference, distance mismatch, mask that does not fit
+    set_round(base + 4000);
+    next_round();
+    send_pair(0, base + 4001, 5, list_of('{1, 2}), list_of('{1, 2}), -1, 0);
+    send_plain(0, base + 4000, 5, list_of('{1, 2, 3}), 1, 0);
+    send_pair(0, base + 4001, 6, list_of('{1, 2, 3}), list_of('{1, 2, 3}), -1, 0);
+    for (int i = 0; i < 12; i++) many.push_back(i + 1);
+    send_plain(4, base + 4000, 12, many, 1, 0);
+    bytes = '{8'h00};
+    send_data(4, base + 4001, 12, many, int'(CODING_PAIR), bytes, many, seq_next, 0);
+    seq_next++;
+
+    // The strobe of round q clears slot q mod 4 of every patch
+    set_round(base + 5000);
+    send_plain(0, base + 5000, 3, list_of('{5, 9}), 1, 0);
+    send_plain(7, base + 5000, 3, list_of('{6}), 1, 0);
+    for (int i = 0; i < 3; i++) next_round();
+    settle();
+    tb_check(dut.u_ref.tags_q[(base+5000)%4][0].valid && dut.u_ref.tags_q[(base+5000)%4][7].valid,
+             "slot of round r invalid in round r + 3");
+    next_round();
+    repeat (2) @(posedge clk);
+    tb_check(!dut.u_ref.tags_q[(base+5000)%4][0].valid && !dut.u_ref.tags_q[(base+5000)%4][7].valid,
+             "slot of round r still valid after the strobe of round r + 4");
+
+    // A round counter write clears every slot
+    set_round(base + 5100);
+    send_plain(0, base + 5100, 3, list_of('{5, 9}), 1, 0);
+    next_round();
+    settle();
+    clear_force <= 1'b1;
+    @(posedge clk);
+    clear_force <= 1'b0;
+    ref_clear_all();
+    send_pair(0, base + 5101, 3, list_of('{5, 9}), list_of('{5}), -1, 0);
+
+    // L = 3P: the retransmission of round r - 1 comes after the originals of
+    // r and r + 1 and decodes from the older slot
+    set_round(base + 6000);
+    send_plain(6, base + 6000, 4, list_of('{3, 30, 60}), 1, 0);
+    next_round();
+    next_round();
+    send_plain(6, base + 6002, 4, list_of('{3, 60, 61}), 2, 0);
+    next_round();
+    send_pair(6, base + 6003, 4, list_of('{3, 60, 61}), list_of('{61, 70}), -1, 0);
+    send_pair(6, base + 6001, 4, list_of('{3, 30, 60}), list_of('{3, 60}), -1, 0);
+
+    // Back to back: a retransmission of r - 1 right before the original of r
+    set_round(base + 7000);
+    send_plain(6, base + 7000, 12, list_of('{3, 330, 600}), 1, 0);
+    send_plain(5, base + 7000, 12, list_of('{4, 331, 601}), 1, 0);
+    next_round();
+    next_round();
+    send_pair(6, base + 7001, 12, list_of('{3, 330, 600}), list_of('{3, 600, 601}), -1, 0);
+    send_pair(6, base + 7002, 12, list_of('{3, 600, 601}), list_of('{600, 601}), -1, 0);
+    send_pair(5, base + 7001, 12, list_of('{4, 331, 601}), list_of('{4, 601, 602}), -1, 0);
+    send_pair(5, base + 7002, 12, list_of('{4, 601, 602}), list_of('{4}), -1, 0);
+
+    // A disabled entry and an overflow refusal still write the reference
+    set_round(base + 8000);
+    send_plain(13, base + 8000, 2, list_of('{4, 8}), 1, 0);
+    send_plain(0, base + 8000, 2, list_of('{4, 8}), 1, 1);
+    send_plain(4, base + 8000, 2, list_of('{4, 8, 11}), 2, 2);
+    next_round();
+    send_pair(13, base + 8001, 2, list_of('{4, 8}), list_of('{8, 9}), -1, 0);
+    send_pair(0, base + 8001, 2, list_of('{4, 8}), list_of('{8, 9}), -1, 2);
+    send_pair(4, base + 8001, 2, list_of('{4, 8, 11}), list_of('{8, 11, 12}), -1, 1);
+    next_round();
+    map[13].enable = 1'b1;
+    send_pair(13, base + 8002, 2, list_of('{8, 9}), list_of('{8, 9, 10}), -1, 0);
+    send_pair(0, base + 8002, 2, list_of('{8, 9}), list_of('{9}), -1, 0);
+    send_pair(4, base + 8002, 2, list_of('{8, 11, 12}), list_of('{11}), -1, 0);
+    settle();
+    map[13].enable = 1'b0;
+
+    // An aged segment writes nothing
+    set_round(base + 9000);
+    send_plain(0, base + 9000, 2, list_of('{4, 8}), 1, 0);
+    for (int i = 0; i < 3; i++) next_round();
+    send_plain(0, base + 9000, 2, list_of('{7}), 1, 0);
+    send_pair(0, base + 9001, 2, list_of('{4, 8}), list_of('{8}), -1, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random rounds
+  // ---------------------------------------------------------------------------
+
+  task automatic random_rounds(int rounds, int refuse_percent);
+    index_list_t last_events[16];
+    int last_round[16];
+    int code_of[16];
+    int sent[16];
+    int order[$];
+    for (int p = 0; p < 16; p++) order.push_back(p);
+    for (int p = 0; p < 16; p++) begin
+      code_of[p] = $urandom_range(12, 1);
+      sent[p] = 0;
+    end
+    set_round(int'(current_round) + 50);
+    for (int r = 0; r < rounds; r++) begin
+      int round_number;
+      round_number = int'(current_round);
+      if ($urandom_range(99, 0) < 3) begin
+        set_round($urandom_range(65535, 0));
+        round_number = int'(current_round);
+      end
+      order.shuffle();
+      for (int k = 0; k < 12; k++) begin
+        int patch;
+        int refuse;
+        int pick;
+        index_list_t events;
+        patch  = order[k];
+        refuse = ($urandom_range(99, 0) < refuse_percent) ? $urandom_range(2, 1) : 0;
+        if ($urandom_range(99, 0) < 5) code_of[patch] = $urandom_range(12, 1);
+        events = next_events(code_of[patch], last_events[patch], 60, $urandom_range(3, 0) * 10);
+        pick   = $urandom_range(9, 0);
+        if (pick < 6 && sent[patch] != 0) begin
+          send_pair(patch, round_number, code_of[patch], last_events[patch], events, $urandom_range(
+                    6, 0) - 1, refuse);
+        end else begin
+          send_plain(patch, round_number, code_of[patch], events, $urandom_range(6, 0), refuse);
+        end
+        last_events[patch] = events;
+        last_round[patch] = round_number;
+        sent[patch] = 1;
+      end
+      next_round();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    int rounds;
+    int refuse_percent;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 300;
+    if (!$value$plusargs("refuse=%d", refuse_percent)) refuse_percent = 5;
+    void'($urandom(seed));
+
+    answer_next = 1'b1;
+    reserved_open = 0;
+    seq_next = 0;
+    seg_valid = 1'b0;
+    seg = '0;
+    current_round = 16'd100;
+    clear_force = 1'b0;
+    ref_clear_all();
+    for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
+      map[p].enable = (p != 13);
+      map[p].bitmap = (p % 4 == 1);
+      map[p].slot   = KSC_SLOT_W'(15 - p);
+      map[p].port   = KSC_PORT_W'(p % 8);
+    end
+    version = '0;
+    version.old_valid = 1'b1;
+
+    u_clock.release_reset(4);
+    @(posedge clk);
+    @(posedge clk);
+    ref_clear_all();
+
+    directed();
+    random_rounds(rounds, refuse_percent);
+    settle();
+
+    tb_check(expected.size() == 0, $sformatf("%0d expected cells never came", expected.size()));
+    tb_check(expect_reserve.size() == 0, "expected reservations never came");
+    tb_check(expect_release.size() == 0, "expected releases never came");
+    tb_check(expect_report.size() == 0, $sformatf(
+             "%0d expected reports never came", expect_report.size()));
+    tb_check(answers.size() == 0, $sformatf("%0d reservation attempts never came", answers.size()));
+    tb_check(reserved_open == 0, $sformatf("%0d reserved cells left open", reserved_open));
+    tb_check(pairs_seen == expect_pairs, $sformatf(
+             "%0d PAIR pulses, expected %0d", pairs_seen, expect_pairs));
+    tb_check(references_seen == expect_references, $sformatf(
+             "%0d REFERENCE pulses, expected %0d", references_seen, expect_references));
+    tb_check(disabled_seen == expect_disabled, $sformatf(
+             "%0d disabled pulses, expected %0d", disabled_seen, expect_disabled));
+    tb_check(aged_seen == expect_aged, $sformatf(
+             "%0d aged pulses, expected %0d", aged_seen, expect_aged));
+    tb_check(overflow_seen == expect_overflow, $sformatf(
+             "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
+    tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
+
+    $display("PAIR decoded %0d, erased %0d, from the older slot %0d, cells %0d", pair_decoded,
+             pair_erased, older_slot_decodes, cells_seen);
+    tb_finish();
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (20_000_000) @(posedge clk);
+    tb_error("time-out");
+    tb_finish();
+  end
+
+endmodule
