@@ -1,10 +1,11 @@
 // Defect coder. Pass one sizes all seven codings of a round and PAIR while its
 // event words go into a 32-word store, with the previous round's words and the
 // repeat mask in two rings addressed like it, and pass two reads the words
-// back and emits the chosen coding as payload words. Rounds move between the passes through
-// a queue of descriptors, so pass two of one round overlaps pass one of the
-// next ones. Payload words wait in a gate until their segment's last word is
-// in, so every segment leaves on consecutive cycles while the framer is ready.
+// back and emits the chosen coding as payload words. Rounds move between the
+// passes through a queue of descriptors, so pass two of one round overlaps
+// pass one of the next ones. Payload words wait in a gate until their
+// segment's last word is in, so every segment leaves on consecutive cycles
+// while the framer is ready.
 `include "ksc_assert.svh"
 
 module ksc_tx_coder
@@ -340,8 +341,8 @@ module ksc_tx_coder
   `KSC_ASSERT(GateFullHasEnd, gate_full_q |-> gate_ends_q != '0)
   `KSC_ASSERT(SegmentContiguous, out_open_q |-> seg_valid_o)
 
-  // Ring slots: pass two reads a word or a mask word only after pass one
-  // wrote it for the round it belongs to, and before the round frees it
+  // Pass two reads a ring slot only after pass one wrote it for the round it
+  // belongs to, and before that round frees it
 `ifndef SYNTHESIS
   logic [KSC_STORE_WORDS-1:0] word_written_q;
   logic [KSC_STORE_WORDS-1:0] mask_written_q;
