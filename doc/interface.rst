@@ -417,7 +417,7 @@ The coder sizes PAIR beside the seven independent codings. The inner coding is t
      - ALWAYS
      - it is not longer than the RAW bytes of the distance
 
-A round may pair only if round r − 1 of the patch reached the coder as a DATA round with tag r − 1, no history reset or distance change falls on round r (a PAIR segment never has the reset bit set), and the transmitter's key rules allow it. Uniform noise without pairs therefore never selects PAIR under AUTO.
+A round may pair only if round r − 1 of the patch reached the coder as a DATA round with tag r − 1, no history reset or distance change falls on round r (a PAIR segment never has the reset bit set), and the transmitter's key rules allow it. Under AUTO, uniform noise without pairs selects PAIR only in the rare rounds where events of two consecutive rounds coincide by chance.
 
 .. list-table:: Worked examples, d = 5, D(r − 1) = {2, 7, 11, 20}
    :header-rows: 1
