@@ -1866,13 +1866,16 @@ module tb_rxlink;
         expect_count[LCNT_NAK_SENT] -= owed.size();
       end
     end
-    sorted_seen = seen_report;
-    sorted_want = expect_report;
-    sorted_seen.sort();
-    sorted_want.sort();
-    if (sorted_seen != sorted_want) begin
-      $error("NAK_REPORTs %p, expected %p", seen_report, expect_report);
-      error_count++;
+    begin
+      int unsigned sorted_want[$];
+      sorted_seen = seen_report;
+      sorted_want = expect_report;
+      sorted_seen.sort();
+      sorted_want.sort();
+      if (sorted_seen != sorted_want) begin
+        $error("NAK_REPORTs %p, expected %p", seen_report, expect_report);
+        error_count++;
+      end
     end
     for (int i = 0; i < KSC_LINK_COUNTERS; i++) begin
       if (i == LCNT_HEADER_BAD) continue;
