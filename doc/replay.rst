@@ -86,7 +86,7 @@ A CRC failure never moves E and sends no NAK of its own, because a header with a
 
 Each number is NAKed once. A NAK that finds the return-lane queue full is dropped and counted like a lost one. A received entry never returns to pending. A lost NAK or a lost retransmission ends as an erasure at release.
 
-A NAK is sent only while its entry is missing or pending. The checker keeps one NAK request per window entry and sends them one at a time, so the NAKs of a long gap take a while to go out, and in the meantime an arrival can make their entries received. A NAK still waiting for a number that has arrived is withdrawn, and so is every waiting NAK when the window is cleared. For example, take a transmitter restart whose marker has arrived. A good CONTROL carrying a number 11 ahead of the old E marks 11 numbers missing, and three NAKs have gone out when, four cycles later, the first original of the new run clears the window and withdraws the other eight. Nothing is lost by this. The withdrawn numbers belong either to the old run, which the restarted transmitter can no longer replay (its index is empty, and it ignores a NAK of a number it has not sent), or to the new run ahead of its first segment to arrive, which the restart rule gives up anyway. Every entry is received after the clear, so a retransmission that such a NAK brought back would be discarded as a duplicate, as the three that did go out may be. The other two clears, a good original and a CONTROL behind E, follow an outage of 64 or more numbers or a lost restart marker, so a waiting NAK then names an entry that the transmitter has retired or never sent. A withdrawn NAK is not sent as a NAK_REPORT either. Under pair coding a segment lost this way can cost the next round of its patch a REFERENCE erasure, the bound that a lost NAK has too (*Key rounds*). The case runs as ``rxlink_disabled_two_lane_seed34``.
+A NAK is sent only while its entry is missing or pending. The checker keeps one NAK request per window entry and sends them one at a time, so the NAKs of a long gap take a while to go out, and in the meantime an arrival can make their entries received. A NAK still waiting for a number that has arrived is withdrawn, and so is every waiting NAK when the window is cleared. For example, take a transmitter restart whose marker has arrived. A good CONTROL carrying a number 11 ahead of the old E marks 11 numbers missing, and three NAKs have gone out when, four cycles later, the first original of the new run clears the window and withdraws the other eight. Nothing is lost by this. The withdrawn numbers belong either to the old run, which the restarted transmitter can no longer replay (its index is empty, and it ignores a NAK of a number it has not sent), or to the new run ahead of its first segment to arrive, which the restart rule gives up anyway. Every entry is received after the clear, so a retransmission that such a NAK brought back would be discarded as a duplicate, as the three that did go out may be. The other two clears, a good original and a CONTROL behind E, follow an outage of 64 or more numbers or a lost restart marker, so a waiting NAK then names an entry that the transmitter has retired or never sent. A withdrawn NAK is not sent as a NAK_REPORT either. Under pair coding a segment lost this way can cost the next round of its patch a REFERENCE erasure, the bound that a lost NAK has too (*Key rounds*). The case is the Verilator run of ``rxlink_disabled_two_lane_seed34``, which withdraws those eight NAKs. The simulator draws another stream from the same seed, in which no NAK is withdrawn.
 
 For example, take E = 10 with segment 10 ending late, so its copy is booked. Segment 10 arrives and is delivered, so E = 11. Segment 11 is lost and 12 arrives intact, so 11 becomes missing and is NAKed, 12 is delivered and E = 13. The copy of 10 arrives next and is discarded because entry 10 is received. The retransmission of 11 then arrives and is delivered.
 
