@@ -440,6 +440,7 @@ def main():
     if not fragments:
         print(f"FAIL {label}:setup (no dv/**/*.tests files)")
         failed += 1
+    listed = [test.name for test in tests]
     if arguments.only:
         globs = arguments.only.split()
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, glob) for glob in globs)]
@@ -449,8 +450,10 @@ def main():
     if arguments.leave_out:
         globs = arguments.leave_out.split()
         left = [test.name for test in tests if any(fnmatch.fnmatch(test.name, glob) for glob in globs)]
-        if not left:
-            print(f"FAIL {label}:setup (no test matches --leave-out {arguments.leave_out})")
+        # A glob that names no listed test is a slip; one that --only has already removed is not
+        unknown = [glob for glob in globs if not any(fnmatch.fnmatch(name, glob) for name in listed)]
+        if unknown:
+            print(f"FAIL {label}:setup (no test matches --leave-out {' '.join(unknown)})")
             failed += 1
         tests = [test for test in tests if test.name not in left]
         print(f"NOTE {label}: left out by request: {' '.join(left)}")
