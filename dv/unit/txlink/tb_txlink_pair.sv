@@ -405,14 +405,19 @@ module tb_txlink_pair;
     end
   end
 
-  task automatic run_rounds(input int unsigned count);
+  function automatic bit originals_ended();
+    foreach (outstanding[p]) if (outstanding[p] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic run_rounds(input int unsigned count, input int unsigned spacing = Period);
     repeat (count) begin
       longint unsigned start;
       start = cycle;
       decided_seen = '0;
       dropped = '0;
       send_round();
-      while (cycle < start + Period) @(posedge clk);
+      while (cycle < start + spacing) @(posedge clk);
     end
   endtask
 
@@ -674,30 +679,41 @@ module tb_txlink_pair;
       expect_round('1, "after the key rounds that follow DROP notices");
     end
 
-    // NAK queue full: with a long SEND_DEADLINE, NAKs of the last three
-    // segments of patches 0 to 11 fill the queue, so patches 12 to 15 key as well
+    // NAK queue full: NAKs of the last three segments of patches 0 to 11 fill
+    // the queue, so patches 12 to 15 key as well
     begin
       int unsigned full_before;
-      byte unsigned burst[$];
-      mid_round();
-      send_write(8'h62, 8'h01, 32'd4000);
-      run_rounds(3);
+      longint unsigned first_strobe;
+      first_strobe = cycle;
+      run_rounds(2, Period / 2);
       full_before = nak_full_count;
-      for (int n = 0; n < 36; n++) begin
-        byte unsigned message[$];
-        int unsigned p;
-        p = n % 12;
-        message = '{8'h01, 8'(seq_history[p][n/12])};
-        message.push_back(ref_crc8(message));
-        burst = {burst, message};
-      end
-      foreach (burst[i]) return_queue.push_back(burst[i]);
-      while (return_queue.size() != 0) @(posedge clk);
-      repeat (20) @(posedge clk);
+      fork
+        run_rounds(1);
+        begin
+          byte unsigned burst[$];
+          // The three rounds are half a period apart, so that all 36 segments
+          // are still inside SEND_DEADLINE when the burst ends. A NAK of an
+          // expired segment is ignored without being queued, and a
+          // retransmission takes about five cycles on the lanes against three
+          // for a NAK, so the queue fills only late in the burst.
+          @(posedge clk iff decided_seen == '1);
+          while (!originals_ended()) @(posedge clk);
+          for (int n = 0; n < 36; n++) begin
+            byte unsigned message[$];
+            message = '{8'h01, 8'(seq_history[n%12][n/12])};
+            message.push_back(ref_crc8(message));
+            burst = {burst, message};
+          end
+          foreach (burst[i]) return_queue.push_back(burst[i]);
+          while (return_queue.size() != 0) @(posedge clk);
+          tb_check(cycle < first_strobe + KSC_SEND_DEADLINE_MAX, $sformatf(
+                   "NAK burst ended %0d cycles after its oldest round", cycle - first_strobe));
+          repeat (20) @(posedge clk);
+          set_key_all();
+        end
+      join
       $display("NAK queue full for %0d NAKs of the burst", nak_full_count - full_before);
       tb_check(nak_full_count != full_before, "the NAK burst never found the queue full");
-      send_write(8'h63, 8'h01, 32'(KSC_SEND_DEADLINE_DEFAULT));
-      set_key_all();
       run_rounds(1);
       expect_round('0, "after a NAK that found the queue full");
       run_rounds(1);
