@@ -152,6 +152,7 @@ module ksc_rx_recon
   logic capture;
   logic capture_ready;
   logic reference_settled;
+  logic patch_settled;
   logic pair_start;
   logic pair_word_ready;
   logic pair_out_valid;
@@ -309,6 +310,8 @@ module ksc_rx_recon
       ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
   assign decode_coding = raw_q ? 3'(CODING_RAW) : desc_q.coding;
 
+  logic [DecodeWidth-1:0][KSC_STAB_W-1:0] decode_raw_index;
+
   ksc_rx_recon_decode #(
       .IndexPerCycle(DecodeWidth)
   ) u_decode (
@@ -323,7 +326,7 @@ module ksc_rx_recon
       .word_bytes_i (source_bytes),
       .word_last_i  (source_last),
       .index_valid_o(decode_valid),
-      .index_o      (decode_index),
+      .index_o      (decode_raw_index),
       .done_o       (decode_done)
   );
 
@@ -469,6 +472,7 @@ module ksc_rx_recon
       .capture_word_i       (raw_word),
       .capture_ready_o      (capture_ready),
       .settled_o            (reference_settled),
+      .patch_settled_o      (patch_settled),
       .lookup_patch_i       (desc_q.patch),
       .lookup_slot_i        (reference_slot),
       .lookup_tag_o         (lookup_tag),
@@ -490,6 +494,7 @@ module ksc_rx_recon
       .match_o     (pair_match),
       .bound_o     (pair_bound),
       .start_i     (pair_start),
+      .every_word_i(bitmap_q && enabled_q && !silent_q && !(state_q == RECON_OVERFLOW)),
       .word_valid_i(seg_valid_i && (state_q == RECON_PAIR_IN)),
       .word_ready_o(pair_word_ready),
       .word_i      (seg_i.data),
@@ -502,6 +507,10 @@ module ksc_rx_recon
       .out_ready_i (from_pair_q && source_ready),
       .out_word_o  (pair_out_word),
       .out_last_o  (pair_out_last),
+      .feed_start_i(decode_start),
+      .feed_take_i (from_pair_q && take_word && (decode_start || state_q == RECON_FEED)),
+      .raw_index_i (decode_raw_index),
+      .index_o     (decode_index),
       .count_o     (pair_count),
       .busy_o      (pair_busy)
   );
@@ -554,7 +563,7 @@ module ksc_rx_recon
           end
         end
         RECON_PAIR_WAIT: begin
-          if (reference_settled) begin
+          if (patch_settled) begin
             state_q <= RECON_PAIR_SIZE;
             tag_q   <= lookup_tag;
           end
@@ -712,12 +721,13 @@ module ksc_rx_recon
 
   // Pair coding
   `KSC_ASSERT(PairMatchesTag, pair_start |-> pair_match)
-  `KSC_ASSERT(PairReadsSettled, pair_read |-> reference_settled)
+  `KSC_ASSERT(PairReadsSettled, pair_read |-> patch_settled)
   `KSC_ASSERT(PairAlone, pair_start |-> !pair_busy)
   `KSC_COVER(PairDecoded, pair_start)
   `KSC_COVER(PairSilent, pair_start && !enabled_q)
   `KSC_COVER(ReferenceErasure, reference_event && enabled_q)
-  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !reference_settled)
+  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !patch_settled)
+  `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && patch_settled && !reference_settled)
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
   `KSC_COVER(SilentDecode, decode_start && silent_q)
 

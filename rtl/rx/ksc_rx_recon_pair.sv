@@ -9,34 +9,40 @@
 module ksc_rx_recon_pair
   import ksc_pkg::*;
   import ksc_rx_recon_pkg::*;
-(
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic               [            2:0] inner_i,
-    input  logic               [  KSC_LEN_W-1:0] length_i,
-    input  logic               [ KSC_DIST_W-1:0] distance_i,
-    input  logic               [KSC_ROUND_W-1:0] round_i,
-    input  ksc_recon_ref_tag_t                   tag_i,
-    output logic                                 match_o,
-    output logic               [KSC_COUNT_W-1:0] bound_o,
-    input  logic                                 start_i,
-    input  logic                                 word_valid_i,
-    output logic                                 word_ready_o,
-    input  logic               [ KSC_WORD_W-1:0] word_i,
-    input  logic               [            3:0] word_bytes_i,
-    input  logic                                 word_last_i,
-    output logic                                 read_o,
-    output logic               [ KSC_BEAT_W-1:0] read_word_o,
-    input  logic               [ KSC_WORD_W-1:0] read_data_i,
-    output logic                                 out_valid_o,
-    input  logic                                 out_ready_i,
-    output logic               [ KSC_WORD_W-1:0] out_word_o,
-    output logic                                 out_last_o,
-    output logic               [KSC_COUNT_W-1:0] count_o,
-    output logic                                 busy_o
+#(
+    parameter int unsigned Lanes = 4
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic               [            2:0]                 inner_i,
+    input  logic               [  KSC_LEN_W-1:0]                 length_i,
+    input  logic               [ KSC_DIST_W-1:0]                 distance_i,
+    input  logic               [KSC_ROUND_W-1:0]                 round_i,
+    input  ksc_recon_ref_tag_t                                   tag_i,
+    output logic                                                 match_o,
+    output logic               [KSC_COUNT_W-1:0]                 bound_o,
+    input  logic                                                 start_i,
+    input  logic                                                 every_word_i,
+    input  logic                                                 word_valid_i,
+    output logic                                                 word_ready_o,
+    input  logic               [ KSC_WORD_W-1:0]                 word_i,
+    input  logic               [            3:0]                 word_bytes_i,
+    input  logic                                                 word_last_i,
+    output logic                                                 read_o,
+    output logic               [ KSC_BEAT_W-1:0]                 read_word_o,
+    input  logic               [ KSC_WORD_W-1:0]                 read_data_i,
+    output logic                                                 out_valid_o,
+    input  logic                                                 out_ready_i,
+    output logic               [ KSC_WORD_W-1:0]                 out_word_o,
+    output logic                                                 out_last_o,
+    input  logic                                                 feed_start_i,
+    input  logic                                                 feed_take_i,
+    input  logic               [      Lanes-1:0][KSC_STAB_W-1:0] raw_index_i,
+    output logic               [      Lanes-1:0][KSC_STAB_W-1:0] index_o,
+    output logic               [KSC_COUNT_W-1:0]                 count_o,
+    output logic                                                 busy_o
 );
 
-  localparam int unsigned Lanes = 4;
   localparam int unsigned Words = KSC_MAX_BEATS;
   localparam int unsigned BitmapW = Words * KSC_WORD_W;
   localparam int unsigned BitW = $clog2(BitmapW + KSC_WORD_W + 8);
@@ -133,7 +139,6 @@ module ksc_rx_recon_pair
   logic [BitmapW-1:0] payload_q;
   logic [BitmapW-1:0] events_q;
   logic [KSC_BEAT_W-1:0] in_word_q;
-  logic [KSC_BEAT_W-1:0] out_word_q;
   logic [KSC_BEAT_W-1:0] beats_q;
   logic [2:0] inner_q;
   logic [KSC_DIST_W-1:0] distance_q;
@@ -292,12 +297,42 @@ module ksc_rx_recon_pair
   // Output
   // ---------------------------------------------------------------------------
 
+  // Records need only the words with an event, and a round without any
+  // still gives one word. Bitmap cells take every word.
   logic out_take;
+  logic every_q;
+  logic [Words-1:0] sent_q;
+  logic [Words-1:0] out_candidates;
+  logic [Words-1:0] out_left;
+  logic [Words-1:0] out_pick;
+  logic [KSC_BEAT_W-1:0] out_number;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      out_candidates[w] = every_q ? (KSC_BEAT_W'(w) < beats_q) :
+          (events_q[w*KSC_WORD_W+:KSC_WORD_W] != '0);
+    end
+    if (out_candidates == '0) begin
+      out_candidates[0] = 1'b1;
+    end
+  end
+
+  assign out_left = out_candidates & ~sent_q;
+  assign out_pick = out_left & (~out_left + 1'b1);
+
+  always_comb begin
+    out_number = '0;
+    for (int w = 0; w < Words; w++) begin
+      if (out_pick[w]) begin
+        out_number = out_number | KSC_BEAT_W'(w);
+      end
+    end
+  end
 
   assign word_ready_o = (state_q == PAIR_COLLECT);
   assign out_valid_o = (state_q == PAIR_OUT);
-  assign out_word_o = events_q[out_word_q*KSC_WORD_W+:KSC_WORD_W];
-  assign out_last_o = (out_word_q + 1'b1 == beats_q);
+  assign out_word_o = events_q[out_number*KSC_WORD_W+:KSC_WORD_W];
+  assign out_last_o = (out_left & (out_left - 1'b1)) == '0;
   assign out_take = out_valid_o && out_ready_i;
   assign count_o = count_q;
   assign busy_o = (state_q != PAIR_IDLE);
@@ -308,8 +343,9 @@ module ksc_rx_recon_pair
       payload_q <= '0;
       events_q <= '0;
       in_word_q <= '0;
-      out_word_q <= '0;
       beats_q <= '0;
+      every_q <= 1'b0;
+      sent_q <= '0;
       inner_q <= '0;
       distance_q <= '0;
       inner_bits_q <= '0;
@@ -347,8 +383,9 @@ module ksc_rx_recon_pair
             payload_q <= '0;
             events_q <= '0;
             in_word_q <= '0;
-            out_word_q <= '0;
             beats_q <= ksc_beats(distance_i);
+            every_q <= every_word_i;
+            sent_q <= '0;
             inner_q <= inner_i;
             distance_q <= distance_i;
             inner_bits_q <= inner_bits;
@@ -390,7 +427,7 @@ module ksc_rx_recon_pair
         end
         PAIR_OUT: begin
           if (out_take) begin
-            out_word_q <= out_word_q + 1'b1;
+            sent_q  <= sent_q | out_pick;
             count_q <= count_q + KSC_COUNT_W'(word_events(out_word_o));
             if (out_last_o) begin
               state_q <= PAIR_IDLE;
@@ -399,6 +436,42 @@ module ksc_rx_recon_pair
         end
         default: state_q <= PAIR_IDLE;
       endcase
+    end
+  end
+
+  // The RAW decoder numbers the words it was given, so its indices of a
+  // merged PAIR segment get back the word number each word came with
+  logic feed_pair_q;
+  logic [KSC_BEAT_W-1:0] fed_q;
+  logic [Words-1:0][KSC_BEAT_W-1:0] fed_number_q;
+  logic [KSC_BEAT_W-1:0] fed_at;
+
+  assign fed_at = feed_start_i ? '0 : fed_q;
+
+  always_comb begin
+    index_o = raw_index_i;
+    if (feed_pair_q) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        index_o[lane][KSC_STAB_W-1-:KSC_BEAT_W] =
+            fed_number_q[raw_index_i[lane][KSC_STAB_W-1-:KSC_BEAT_W]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_pair_q <= 1'b0;
+      fed_q <= '0;
+      fed_number_q <= '0;
+    end else begin
+      if (feed_start_i) begin
+        feed_pair_q <= feed_take_i;
+        fed_q <= '0;
+      end
+      if (feed_take_i) begin
+        fed_number_q[fed_at] <= out_number;
+        fed_q <= fed_at + 1'b1;
+      end
     end
   end
 
@@ -411,6 +484,7 @@ module ksc_rx_recon_pair
   `KSC_ASSERT(InnerWordsFit, inner_valid |-> (inner_index_q < inner_words))
   `KSC_ASSERT(RanksWithinMask, deposit_valid_q |-> (32'(offset_q) <= 32'(mask_length_q)))
   `KSC_ASSERT(OutAfterMerge, out_valid_o |-> (walk_done && inner_done_q))
+  `KSC_ASSERT(OutWordInRound, out_valid_o |-> (out_number < beats_q))
   `KSC_COVER(MergeBoth, state_q == PAIR_MERGE && deposit_valid_q && (new_valid != '0))
   `KSC_COVER(NoReferenceWords, start_i && tag_i.mask == '0)
 

@@ -29,6 +29,7 @@ module ksc_rx_recon_ref
     input  logic               [      KSC_WORD_W-1:0]                 capture_word_i,
     output logic                                                      capture_ready_o,
     output logic                                                      settled_o,
+    output logic                                                      patch_settled_o,
     input  logic               [     KSC_PATCH_W-1:0]                 lookup_patch_i,
     input  logic               [KSC_ROUND_SLOT_W-1:0]                 lookup_slot_i,
     output ksc_recon_ref_tag_t                                        lookup_tag_o,
@@ -172,6 +173,16 @@ module ksc_rx_recon_ref
 
   assign capture_ready_o = (state_q[next_q] == BUFFER_IDLE) || (drain_done && (drain_q == next_q));
   assign settled_o = (state_q[0] == BUFFER_IDLE) && (state_q[1] == BUFFER_IDLE);
+
+  // Nothing on its way into the store for the patch looked up
+  always_comb begin
+    patch_settled_o = 1'b1;
+    for (int b = 0; b < Buffers; b++) begin
+      if (state_q[b] != BUFFER_IDLE && patch_q[b] == lookup_patch_i) begin
+        patch_settled_o = 1'b0;
+      end
+    end
+  end
 
   for (genvar b = 0; b < Buffers; b++) begin : gen_buffer
     logic take;

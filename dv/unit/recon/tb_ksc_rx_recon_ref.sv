@@ -807,6 +807,48 @@ module tb_ksc_rx_recon_ref;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Pace: 16 PAIR segments back to back, printed against a plain burst
+  // ---------------------------------------------------------------------------
+
+  longint cycle_count;
+
+  always @(posedge clk) cycle_count++;
+
+  task automatic pace_burst(int code, int fresh_permille);
+    index_list_t first[16];
+    index_list_t second[16];
+    longint start;
+    longint plain_cycles;
+    longint pair_cycles;
+    int bytes_total;
+    int events_total;
+    set_round(int'(current_round) + 100);
+    for (int p = 0; p < 16; p++) begin
+      first[p]  = next_events(code, first[p], 0, fresh_permille);
+      second[p] = next_events(code, first[p], 50, fresh_permille / 2);
+      events_total += second[p].size();
+    end
+    settle();
+    start = cycle_count;
+    for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
+    wait (expected.size() == 0);
+    plain_cycles = cycle_count - start;
+    next_round();
+    start = cycle_count;
+    for (int p = 0; p < 16; p++) begin
+      byte unsigned bytes[$];
+      void'(encode_pair(code, first[p], second[p], -1, bytes));
+      bytes_total += bytes.size();
+      send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
+    end
+    wait (expected.size() == 0);
+    pair_cycles = cycle_count - start;
+    $display(
+        "pace d = %0d: 16 RICE3 segments %0d cycles, 16 PAIR segments %0d cycles (%0d events, %0d payload bytes)",
+        2 * code + 1, plain_cycles, pair_cycles, events_total, bytes_total);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random rounds
   // ---------------------------------------------------------------------------
 
@@ -890,6 +932,11 @@ module tb_ksc_rx_recon_ref;
     ref_clear_all();
 
     directed();
+    if ($test$plusargs("pace")) begin
+      pace_burst(12, 10);
+      pace_burst(12, 40);
+      pace_burst(5, 10);
+    end
     random_rounds(rounds, refuse_percent);
     settle();
 
