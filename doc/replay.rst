@@ -136,7 +136,7 @@ NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss t
 
 The receiver reports every loss that it will not retry. A CRC-32 failure with a good header check whose NAK is held back by the retry budget, and every number marked missing or pending that the rules above do not NAK, is sent as a NAK_REPORT instead, and a PAIR segment that finds no reference at reconstruction asks for a NAK_REPORT of its own number. A NAK_REPORT takes the return lane after the NAKs that are waiting and before WRITE messages. It is sent once, and the transmitter never retransmits for it.
 
-The checker's NAK_REPORTs wait in the window beside its NAKs, one per entry, so none is lost for lack of room. Like a NAK, one that is still waiting when its number arrives (a proactive copy, for example) is not sent, and one that is still waiting when the window is cleared is withdrawn. Reconstruction's requests wait in a queue of 16 per link, one for every patch of a round. A request that arrives while 16 are waiting is dropped. The receive build has no counter for such drops, because the link counter block is full. The REFERENCE erasure that asked for the report is still counted, and the loss stays within the bound below.
+The checker's NAK_REPORTs wait in the window beside its NAKs, one per entry, so none is lost for lack of room. Like a NAK, one that is still waiting when its number arrives (a proactive copy, for example) is not sent, and one that is still waiting when the window is cleared is withdrawn. Reconstruction's requests wait in a queue of 16 per link, one for every patch of a round. A request that arrives while 16 are waiting is dropped. The receive build has no counter for such drops, because the link counter block is full. The REFERENCE erasure behind a dropped request is still counted, unless its map entry is disabled and nothing is released, and the loss stays within the bound below.
 
 For example, take RETRY_BUDGET = 512. Segment 7 of round r arrives with a bad CRC-32, and segment 8 arrives intact 300 cycles before T(r) − C. Segment 8 opens the gap at 7, which becomes pending. The retry can't fit, so 7 is sent as the NAK_REPORT ``04 07 41`` and no NAK of 7 is sent. Had segment 8 arrived 600 cycles before T(r) − C, 7 would have been NAKed as before.
 
