@@ -24,6 +24,12 @@ select: cutpoint w:u_size.total_valid_q w:u_size.total_round_q w:u_size.total_sp
 select: prep -top ksc_formal_select
 size_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
 size_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
+size_d3: hierarchy -top ksc_formal_size
+size_d5: hierarchy -top ksc_formal_size
+size_d3: proc
+size_d5: proc
+size_d3: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
+size_d5: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
 size_d3: prep -top ksc_formal_size
 size_d5: prep -top ksc_formal_size
 memory_map -rom-only

@@ -7,13 +7,15 @@ d5_auto d5
 d5_raw d5
 d5_sparse d5
 d5_rice d5
+pair_d3
+pair_d5 d5
 
 [options]
 mode bmc
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
@@ -21,7 +23,15 @@ d5_auto: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=0 --top ksc_fo
 d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
 d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=2 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
 d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=3 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
-prep -top ksc_formal_roundtrip
+pair_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
+pair_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
+d3: prep -top ksc_formal_roundtrip
+d5_auto: prep -top ksc_formal_roundtrip
+d5_raw: prep -top ksc_formal_roundtrip
+d5_sparse: prep -top ksc_formal_roundtrip
+d5_rice: prep -top ksc_formal_roundtrip
+pair_d3: prep -top ksc_formal_pair_roundtrip
+pair_d5: prep -top ksc_formal_pair_roundtrip
 
 [files]
 rtl/common/ksc_assert.svh
@@ -30,3 +40,6 @@ dv/formal/recon/ksc_formal_choose.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/recon/ksc_formal_decode.sv
 dv/formal/recon/ksc_formal_roundtrip.sv
+dv/formal/recon/ksc_formal_pair_encode.sv
+dv/formal/recon/ksc_formal_pair_decode.sv
+dv/formal/recon/ksc_formal_pair_roundtrip.sv

@@ -14,8 +14,11 @@
 // proved as assertions on the stages that feed the extraction (coder-size
 // and coder-emit).
 //
-// The harness runs its own copy of the three pipeline stages on the inputs
-// and computes each stage's expected contents from it. Invariants for the
+// The harness runs its own copy of the three pipeline stages on the inputs.
+// A lane's defect is checked by what the specification says of it: lane j
+// of slice s is found exactly when the word has more than 8 s + j defects,
+// and its index is 64 b + p for a set bit p with 8 s + j set bits below it,
+// which names one bit. Invariants for the
 // induction: the rank stage holds the inputs and the byte prefix counts of
 // its word (RankMatches), the select stage holds the expected indices
 // (PickMatches), and the carried base is the one after our own last defect
@@ -91,46 +94,40 @@ module ksc_formal_extract
     logic [SIDE_W-1:0]      side;
   } item_t;
 
-  // Defect j of the slice is the set bit of rank 8 slice + j
-  function automatic logic [D-1:0] ref_found(input logic [KSC_WORD_W-1:0] events,
-                                             input logic [KSC_SLICE_W-1:0] slice);
-    logic [D-1:0] found;
-    logic [6:0] count;
-    found = '0;
-    count = '0;
+  // Set bits of a word below bit `position`
+  function automatic logic [6:0] rank_of(input logic [KSC_WORD_W-1:0] events,
+                                         input logic [5:0] position);
+    logic [6:0] total;
+    total = '0;
     for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
-      if (events[b]) begin
-        for (int unsigned j = 0; j < D; j++) begin
-          if (count == 7'(D * slice + j)) begin
-            found[j] = 1'b1;
-          end
-        end
-        count = count + 1'b1;
+      if (6'(b) < position) begin
+        total = total + 7'(events[b]);
       end
     end
-    return found;
+    return total;
   endfunction
 
-  function automatic logic [D-1:0][KSC_STAB_W-1:0] ref_index(
-      input logic [KSC_WORD_W-1:0] events, input logic [KSC_SLICE_W-1:0] slice,
-      input logic [KSC_BEAT_W-1:0] beat);
-    logic [D-1:0][KSC_STAB_W-1:0] index;
-    logic [6:0] count;
-    count = '0;
-    for (int unsigned j = 0; j < D; j++) begin
-      index[j] = KSC_STAB_W'(beat) * KSC_STAB_W'(KSC_WORD_W);
-    end
+  function automatic logic [6:0] ones64(input logic [KSC_WORD_W-1:0] events);
+    logic [6:0] total;
+    total = '0;
     for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
-      if (events[b]) begin
-        for (int unsigned j = 0; j < D; j++) begin
-          if (count == 7'(D * slice + j)) begin
-            index[j] = KSC_STAB_W'(beat) * KSC_STAB_W'(KSC_WORD_W) + KSC_STAB_W'(b);
-          end
-        end
-        count = count + 1'b1;
-      end
+      total = total + 7'(events[b]);
     end
-    return index;
+    return total;
+  endfunction
+
+  // Defect j of slice s of a word of beat b, as the RTL names it: found when
+  // the word has more than 8 s + j defects, and then its index is 64 b + p
+  // for the set bit p with 8 s + j set bits below it
+  function automatic logic lane_exact(input logic [KSC_WORD_W-1:0] events,
+                                      input logic [KSC_SLICE_W-1:0] slice,
+                                      input logic [KSC_BEAT_W-1:0] beat, input int unsigned j,
+                                      input logic found, input logic [KSC_STAB_W-1:0] index);
+    logic [6:0] target;
+    target = 7'(D * slice + j);
+    return (found == (ones64(events) > target)) && (!found ||
+        ((index[KSC_STAB_W-1:6] == beat) && events[index[5:0]] &&
+        (rank_of(events, index[5:0]) == target)));
   endfunction
 
   // Our copy of the pipeline, one item per stage
@@ -150,29 +147,24 @@ module ksc_formal_extract
           side: in_side_i
       };
 
-  logic [D-1:0] pick_found;
-  logic [D-1:0][KSC_STAB_W-1:0] pick_index;
+  // The base of the slice at the select stage: 0 at a restart, else the
+  // index after the round's last defect so far. The select stage's indices
+  // are the specification's by PickMatches, so the base after the slice is
+  // taken from them.
   logic [KSC_STAB_W-1:0] pick_base;
   logic [KSC_STAB_W-1:0] after_d;
-  logic [D-1:0][KSC_STAB_W-1:0] pick_gap;
+  logic [KSC_STAB_W-1:0] gap_base_q;
 
-  assign pick_found = ref_found(pick_q.events, pick_q.slice);
-  assign pick_index = ref_index(pick_q.events, pick_q.slice, pick_q.beat);
-  assign pick_base  = pick_q.restart ? '0 : after_q;
+  assign pick_base = pick_q.restart ? '0 : after_q;
 
   always_comb begin
     after_d = pick_base;
     for (int unsigned j = 0; j < D; j++) begin
-      pick_gap[j] = pick_index[j] - ((j == 0) ? pick_base : pick_index[j-1] + 1'b1);
-      if (pick_found[j]) begin
-        after_d = pick_index[j] + 1'b1;
+      if (u_extract.pick_found_q[j]) begin
+        after_d = u_extract.pick_index_q[j] + 1'b1;
       end
     end
   end
-
-  logic [D-1:0][KSC_STAB_W-1:0] gap_index_q;
-  logic [D-1:0][KSC_STAB_W-1:0] gap_gap_q;
-  logic [D-1:0] gap_found_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,9 +172,7 @@ module ksc_formal_extract
       pick_q <= '0;
       gap_q <= '0;
       after_q <= '0;
-      gap_index_q <= '0;
-      gap_gap_q <= '0;
-      gap_found_q <= '0;
+      gap_base_q <= '0;
     end else if (enable_i) begin
       rank_q.valid <= in_item.valid;
       if (in_item.valid) begin
@@ -196,9 +186,7 @@ module ksc_formal_extract
       if (pick_q.valid) begin
         gap_q <= pick_q;
         after_q <= after_d;
-        gap_index_q <= pick_index;
-        gap_gap_q <= pick_gap;
-        gap_found_q <= pick_found;
+        gap_base_q <= pick_base;
       end
     end
   end
@@ -224,12 +212,14 @@ module ksc_formal_extract
   always_comb begin
     slice_exact = (out_valid == gap_q.valid);
     if (gap_q.valid) begin
-      slice_exact = slice_exact && (out_found == gap_found_q) &&
-          (out_count == ones(gap_found_q)) && (out_events == gap_q.events) &&
-          (out_side == gap_q.side);
+      slice_exact = slice_exact && (out_count == ones(out_found)) &&
+          (out_events == gap_q.events) && (out_side == gap_q.side);
       for (int unsigned j = 0; j < D; j++) begin
-        if (gap_found_q[j] && ((out_index[j] != gap_index_q[j]) || (out_gap[j] != gap_gap_q[j])))
-        begin
+        if (!lane_exact(gap_q.events, gap_q.slice, gap_q.beat, j, out_found[j], out_index[j])) begin
+          slice_exact = 1'b0;
+        end
+        if (out_found[j] && (out_gap[j] != out_index[j] -
+            ((j == 0) ? gap_base_q : out_index[j-1] + 1'b1))) begin
           slice_exact = 1'b0;
         end
       end
@@ -258,12 +248,12 @@ module ksc_formal_extract
   always_comb begin
     pick_matches = (u_extract.pick_valid_q == pick_q.valid);
     if (pick_q.valid) begin
-      pick_matches = pick_matches && (u_extract.pick_found_q == pick_found) &&
-          (u_extract.pick_count_q == ones(pick_found)) &&
+      pick_matches = pick_matches && (u_extract.pick_count_q == ones(u_extract.pick_found_q)) &&
           (u_extract.pick_events_q == pick_q.events) &&
           (u_extract.pick_restart_q == pick_q.restart) && (u_extract.pick_side_q == pick_q.side);
       for (int unsigned j = 0; j < D; j++) begin
-        if (pick_found[j] && (u_extract.pick_index_q[j] != pick_index[j])) begin
+        if (!lane_exact(pick_q.events, pick_q.slice, pick_q.beat, j, u_extract.pick_found_q[j],
+                        u_extract.pick_index_q[j])) begin
           pick_matches = 1'b0;
         end
       end

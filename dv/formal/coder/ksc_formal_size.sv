@@ -138,6 +138,9 @@ module ksc_formal_size
   ksc_formal_encode #(
       .DIST_CODE(DIST_CODE)
   ) u_spec (
+      .force_i       (1'b0),
+      .force_coding_i('0),
+      .stream_o      (),
       .events_i (queue_q[rptr_q]),
       .mode_i   (COMP_AUTO),
       .coding_o (unused_coding),

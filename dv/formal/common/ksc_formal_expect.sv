@@ -27,6 +27,9 @@ module ksc_formal_expect
   ksc_formal_encode #(
       .DIST_CODE(DIST_CODE)
   ) u_encode (
+      .force_i       (1'b0),
+      .force_coding_i('0),
+      .stream_o      (),
       .events_i (events_i),
       .mode_i   (mode_i),
       .coding_o (coding),

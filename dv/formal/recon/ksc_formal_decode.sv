@@ -1,7 +1,8 @@
 // Events of one DATA payload as the interface specification decodes it
 // (doc/interface.rst, "Payload codings"), written from the specification and
-// not from the receiver's RTL. The payload is the stream of `length` bytes,
-// stream bit k in bit k; bits at or above 8 * length are never read.
+// not from the receiver's RTL. The payload is the stream of bits_i bits
+// (8 x length for a segment's payload), stream bit k in bit k; bits at or
+// above bits_i are never read.
 //
 // RAW: event i is stream bit i, for i below n.
 // SPARSE: fields of ceil(log2 n) bits are read while a whole field remains
@@ -23,7 +24,9 @@ module ksc_formal_decode
     parameter int unsigned MAX_BITS = 64
 ) (
     input  logic [           2:0] coding_i,
-    input  logic [ KSC_LEN_W-1:0] length_i,
+    // Stream bits to read: 8 x length for a payload, fewer for the inner
+    // stream of PAIR
+    input  logic [           9:0] bits_i,
     input  logic [  MAX_BITS-1:0] payload_i,
     output logic [KSC_WORD_W-1:0] events_o,
     // Indices read (a stop rule never adds one)
@@ -39,7 +42,7 @@ module ksc_formal_decode
 
   logic [PosW-1:0] stream_bits;
 
-  assign stream_bits = (PosW'(length_i) << 3);
+  assign stream_bits = (bits_i > 10'(MAX_BITS)) ? PosW'(MAX_BITS) : PosW'(bits_i);
 
   always_comb begin
     logic stopped;

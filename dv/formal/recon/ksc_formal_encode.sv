@@ -20,9 +20,16 @@ module ksc_formal_encode
 ) (
     input  logic           [KSC_WORD_W-1:0] events_i,
     input  ksc_comp_mode_e                  mode_i,
+    // A coding to send instead of the choice (PAIR codes its new events in a
+    // forced inner coding)
+    input  logic                            force_i,
+    input  logic           [           2:0] force_coding_i,
     output logic           [           2:0] coding_o,
     output logic           [ KSC_LEN_W-1:0] length_o,
     output logic           [KSC_WORD_W-1:0] payload_o,
+    // The coding's stream before it is cut to its length: padded with ones
+    // for RICE and with zeros otherwise, up to the RAW bytes
+    output logic           [KSC_WORD_W-1:0] stream_o,
     // Stream bits before padding, and payload bytes, of every coding
     output logic           [KSC_NUM_CODINGS-1:0][11:0] bits_o,
     output logic           [KSC_NUM_CODINGS-1:0][11:0] bytes_o
@@ -95,6 +102,8 @@ module ksc_formal_encode
   end
 
   // The coding sent, by the specification's choice
+  logic [2:0] chosen;
+  logic [BitsW-1:0] chosen_length;
   logic [BitsW-1:0] length;
 
   ksc_formal_choose #(
@@ -102,9 +111,12 @@ module ksc_formal_encode
   ) u_choose (
       .bytes_i (bytes),
       .mode_i  (mode_i),
-      .coding_o(coding_o),
-      .length_o(length)
+      .coding_o(chosen),
+      .length_o(chosen_length)
   );
+
+  assign coding_o = force_i ? force_coding_i : chosen;
+  assign length = force_i ? bytes[force_coding_i] : chosen_length;
 
   assign length_o = KSC_LEN_W'(length);
   assign bits_o = bits;
@@ -170,6 +182,7 @@ module ksc_formal_encode
     end else begin
       stream = rice_stream;
     end
+    stream_o = KSC_WORD_W'(stream);
     stream = stream & in_length;
   end
 

@@ -42,6 +42,9 @@ module ksc_formal_roundtrip
   ksc_formal_encode #(
       .DIST_CODE(DIST_CODE)
   ) u_encode (
+      .force_i       (1'b0),
+      .force_coding_i('0),
+      .stream_o      (),
       .events_i (events),
       .mode_i   (comp_mode_i),
       .coding_o (coding),
@@ -56,7 +59,7 @@ module ksc_formal_roundtrip
       .MAX_BITS (RawBits)
   ) u_decode (
       .coding_i (coding),
-      .length_i (length),
+      .bits_i   (10'({length, 3'b000})),
       .payload_i(payload[RawBits-1:0]),
       .events_o (decoded),
       .count_o  (unused_count)

@@ -27,7 +27,10 @@ module ksc_formal_rx_decode
   import ksc_pkg::*;
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
-    parameter int unsigned MAX_CYCLES = 10
+    parameter int unsigned MAX_CYCLES = 10,
+    // Codings that segments carry, so that a check may be split by coding
+    parameter int unsigned CODING_LOW = 0,
+    parameter int unsigned CODING_HIGH = 6
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -69,6 +72,7 @@ module ksc_formal_rx_decode
   assign idle_or_done = !u_decode.busy_q || done;
   assign start = start_i && idle_or_done;
   assign start_legal = !start || (word_valid_i && word_last_i && (coding_i <= CODING_RICE6) &&
+      (coding_i >= 3'(CODING_LOW)) && (coding_i <= 3'(CODING_HIGH)) &&
       ((coding_i == CODING_RAW) ? (word_bytes_i == 4'(RawBytes)) :
       (word_bytes_i <= 4'(RawBytes))));
 
@@ -112,7 +116,7 @@ module ksc_formal_rx_decode
       .MAX_BITS (RawBits)
   ) u_spec (
       .coding_i (coding_i),
-      .length_i (KSC_LEN_W'(word_bytes_i)),
+      .bits_i   (10'({word_bytes_i, 3'b000})),
       .payload_i(word_i[RawBits-1:0] & byte_mask[RawBits-1:0]),
       .events_o (expected),
       .count_o  (expected_count)

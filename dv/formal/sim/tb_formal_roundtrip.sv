@@ -35,7 +35,7 @@ module tb_formal_roundtrip;
   int unsigned sets;
   int unsigned codings[8];
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n) begin
       sets <= sets + 1;
       codings[u_harness.coding] <= codings[u_harness.coding] + 1;

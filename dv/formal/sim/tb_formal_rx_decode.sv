@@ -49,6 +49,9 @@ module tb_formal_rx_decode;
   ksc_formal_encode #(
       .DIST_CODE(DIST_CODE)
   ) u_encode (
+      .force_i       (1'b0),
+      .force_coding_i('0),
+      .stream_o      (),
       .events_i (events),
       .mode_i   (mode),
       .coding_o (enc_coding),
@@ -66,17 +69,26 @@ module tb_formal_rx_decode;
   int unsigned segments;
   int unsigned indices;
   int unsigned longest;
+  int unsigned longest_of[8];
+  logic [2:0] coding_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       segments <= 0;
       indices <= 0;
       longest <= 0;
+      foreach (longest_of[i]) longest_of[i] <= 0;
     end else begin
+      if (u_harness.start) begin
+        coding_q <= coding;
+      end
       if (u_harness.active_q && u_harness.done) begin
         segments <= segments + 1;
         if (u_harness.cycles_q + 1 > longest) begin
           longest <= u_harness.cycles_q + 1;
+        end
+        if (u_harness.cycles_q + 1 > longest_of[coding_q]) begin
+          longest_of[coding_q] <= u_harness.cycles_q + 1;
         end
       end
       indices <= indices + $countones(u_harness.index_valid);
@@ -118,6 +130,9 @@ module tb_formal_rx_decode;
     end
     $display("distance %0d: %0d segments, %0d indices, at most %0d cycles from start to done",
              Distance, segments, indices, longest);
+    $display("at most, by coding: RAW %0d, SPARSE %0d, RICE2 to RICE6 %0d %0d %0d %0d %0d",
+             longest_of[0], longest_of[1], longest_of[2], longest_of[3], longest_of[4],
+             longest_of[5], longest_of[6]);
     if (segments >= MinSegments) begin
       $display("TEST PASSED");
     end else begin
