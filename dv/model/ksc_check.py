@@ -8,6 +8,7 @@ import numpy as np
 
 import ksc_format as kf
 import ksc_link
+import ksc_pair
 import ksc_scenario as ks
 import ksc_tx
 
@@ -255,6 +256,7 @@ class Checker:
 
     def run_tx(self):
         writes = self.tx_writes()
+        self.writes = writes
         self.epochs = {}
         self.expected = {}
         self.tx_stats = {}
@@ -277,6 +279,8 @@ class Checker:
         self.naks = {}
         self.nak_list = {}
         self.clean_naks = {}
+        self.messages = {}
+        self.link_copies = {}
         for link in range(self.links):
             tx_words, _ = dense(self.lane_tx[link], self.size, 0xFFFF)
             rx_words, rx_valid = dense(self.lane_rx[link], self.size, 0xFFFF, True, 3)
@@ -291,6 +295,8 @@ class Checker:
             self.match_copies(link, parser.copies)
             self.mark_clean(link, parser.copies, rx_words, rx_valid)
             self.check_naks(link, parser.copies)
+            self.link_copies[link] = parser.copies
+            ksc_pair.KeyRules(self, link).check(self.writes[link])
 
     def check_naks(self, link, copies):
         """A NAK may name only a number whose latest original did not arrive clean before it."""
@@ -318,9 +324,11 @@ class Checker:
         ends = [a for a, _b in self.rx_resets] + [self.size]
         naks = 0
         self.nak_list[link] = []
+        self.messages[link] = []
         for first, last in zip(bounds, ends):
             for cycle, msg in ksc_link.parse_return(link, words, first, last, self.errors):
                 self.stats[f"return_{msg[0]:02x}"] += 1
+                self.messages[link].append((cycle, msg))
                 if msg[0] == kf.MSG_NAK:
                     naks += 1
                     self.nak_list[link].append((cycle, msg[1]))
@@ -425,7 +433,11 @@ class Checker:
                         self.error(f"link {link}: DROP at cycle {copy.start} ({h}) does not match {seg}")
                     seg.dropped = True
                     self.stats["drops_sent"] += 1
+                elif seg.kind == kf.KIND_DATA and h.coding == kf.CODING_PAIR:
+                    ksc_pair.match_pair(self, link, seg, copy)
                 else:
+                    if seg.kind == kf.KIND_DATA:
+                        seg.sent_pair = False
                     want = seg.header()
                     got_key = h.key()
                     want_key = want.key()
@@ -440,6 +452,9 @@ class Checker:
                 originals[h.seq] = (seg, copy)
                 seg.copies.append(copy)
                 seg.sent_end = copy.end
+                if h.kind == kf.KIND_DATA:
+                    self.stats["data_originals"] += 1
+                    self.stats["data_payload"] += len(copy.payload)
             if position < len(expected):
                 missing = expected[position:]
                 if not cut_by_reset:
@@ -496,6 +511,8 @@ class Checker:
         state = fresh()
         in_reset_until = -1
         self.rounds = []
+        self.round_tags = []
+        self.shifted = any(e["type"] == "round_write" for e in self.sc["events"])
         self.ctrl_changes = []
         self.rx_reset_cycles = [a for a, _ in self.rx_resets]
 
@@ -537,6 +554,8 @@ class Checker:
                 if state["commit"] is not None:
                     apply_commit()
                 r = state["cur"]
+                self.round_tags.append((self.sc["first_round"] + self.strobes.index(cycle)) & 0xFFFF
+                                       if self.shifted else r)
                 version = None
                 if state["new"] is not None and kf.round_after(r, state["switch"]):
                     version = state["new"]
@@ -560,6 +579,16 @@ class Checker:
             elif addr == ks.REG_COMMIT:
                 state["commit"] = data & 0xFFFF
                 apply_commit()
+
+    def versions_by_tag(self):
+        """Map version of each round, keyed by the transmitter's round tag. After a ROUND write that
+        moves the counter, the receiver's round numbers differ from the tags by the shift."""
+        if not self.shifted:
+            return {r: version for r, _ts, version in self.rounds}
+        return {tag: version for tag, (_r, _ts, version) in zip(self.round_tags, self.rounds)}
+
+    def pair_originals(self, link):
+        return [seg for (seg_link, _p, _t), seg in self.expected.items() if seg_link == link and seg.sent_pair]
 
     def ctrl_at(self, cycle):
         value = 0
@@ -594,7 +623,7 @@ class Checker:
         """Q of the receive path bound for every segment: the time that the earlier segments of its
         link still hold reconstruction when its head arrives. Each segment's first clean copy is
         taken as the one that reached reconstruction."""
-        versions = {r: version for r, _ts, version in self.rounds}
+        versions = self.versions_by_tag()
         self.queue_wait = {}
         for link in range(self.links):
             arrivals = []
@@ -644,7 +673,7 @@ class Checker:
     # Aged segments
     def round_at(self, cycle):
         index = bisect.bisect_right(self.round_starts, cycle) - 1
-        return None if index < 0 else self.rounds[index][0]
+        return None if index < 0 else self.round_tags[index]
 
     def age_span(self, seg, copy, wait):
         """Ages of the copy's round from its last byte at the pins to the latest cycle its head can
@@ -659,7 +688,7 @@ class Checker:
         """Sorts every copy that passed its checks by the age of its round when reconstruction
         takes its head, and gives each link the range that LCNT_WINDOW may count."""
         self.round_starts = [cycle for _r, cycle, _v in self.rounds]
-        versions = {r: version for r, _ts, version in self.rounds}
+        versions = self.versions_by_tag()
         for link in range(self.links):
             self.window_expected[link] = [0, 0]
         for (link, patch, tag), seg in self.expected.items():
@@ -770,6 +799,8 @@ class Checker:
         if seg.kind == kf.KIND_DATA:
             # Exact for RAW and bitmap mode, and a lower bound on the length's bound otherwise
             cells = kf.beats(seg.code) + 1 if bitmap else max(1, -(-len(seg.defects) // 4))
+            paired = ksc_pair.reservation(seg, bitmap)
+            cells = cells if paired is None else paired
             if cells > self.sc["voq_cap"] and allowed & {kf.REC_DATA, kf.REC_DATA_RESET}:
                 self.stats["over_cap"] += 1
                 allowed = (allowed - {kf.REC_DATA, kf.REC_DATA_RESET}) | {kf.REC_OVERFLOW, kf.REC_MISSING}
@@ -802,7 +833,7 @@ class Checker:
                     self.error(f"port {port}: two release words for round {b[3]}")
                 release_at[b[3]] = b
             expected_rounds = []
-            for r, ts, version in self.rounds:
+            for (r, ts, version), tag in zip(self.rounds, self.round_tags):
                 if version is None:
                     continue
                 vmap, P, L = version
@@ -815,11 +846,11 @@ class Checker:
                 T = ts + L
                 if T >= self.size or any(ts <= c < T for c in self.rx_reset_cycles) or not self.ctrl_at(T):
                     continue
-                expected_rounds.append((r, ts, T, P, entries))
+                expected_rounds.append((r, ts, T, P, entries, tag))
                 period_of[(port, r)] = P
             seen = set()
             order = [b[1] for b in beats]
-            for index, (r, ts, T, P, entries) in enumerate(expected_rounds):
+            for index, (r, ts, T, P, entries, tag) in enumerate(expected_rounds):
                 self.stats["releases_expected"] += 1
                 word = release_at.get(r)
                 stalled = self.stall_hit(port, T - P, T + P)
@@ -846,7 +877,7 @@ class Checker:
                 late_beats = [b for b in beats[start:stop] if b[2] == kf.BEAT_LATE]
                 for b in late_beats:
                     self.check_late(port, b)
-                self.check_round(port, r, ts, T, P, entries, records, data_beats, stalled)
+                self.check_round(port, r, ts, T, P, entries, records, data_beats, stalled, tag)
             for r in release_at:
                 if r not in seen:
                     self.error(f"port {port}: unexpected release word for round {r} at cycle {release_at[r][1]}")
@@ -871,7 +902,7 @@ class Checker:
             self.error(f"port {port}: late beat at {beat[1]} for a patch round whose segment reached "
                        f"reconstruction 3 or more rounds old, which must be dropped without a cell: {key}")
 
-    def check_round(self, port, r, ts, T, P, entries, records, data_beats, stalled):
+    def check_round(self, port, r, ts, T, P, entries, records, data_beats, stalled, tag=None):
         budget = P - 1
         used = 0
         data_slots = []
@@ -882,9 +913,10 @@ class Checker:
                     self.error(f"port {port} round {r}: slot {slot} is unused but shows {kf.REC_NAMES[rec] if rec < 11 else rec}")
                 continue
             link, patch, bitmap = entries[slot]
-            seg = self.expected.get((link, patch, r))
+            seg = self.expected.get((link, patch, r if tag is None else tag))
             self.in_window = False
             allowed, reason = self.allowed_records(link, seg, T, ts, bitmap)
+            allowed, reason = ksc_pair.adjust_records(self, seg, allowed, reason)
             allowed, reason = self.admission(port, seg, bitmap, allowed, reason)
             # A segment dropped for its age makes no cell, so it can't start a LATE round
             if (link, patch, r) in self.aged_out and "disturbed" not in reason:
@@ -1006,6 +1038,7 @@ class Checker:
                            f"arrived by {end})")
             self.check_disabled(link, values, lost)
             self.check_window(link, values)
+            # NAK_SENT counts NAK messages only, not NAK_REPORTs
             naks = values.get(ks.reg_link_counter(link, 5))
             if naks is not None and naks != self.naks.get(link, 0):
                 self.error(f"link {link}: NAK_SENT counter {naks}, the return lane carried {self.naks.get(link, 0)} NAKs")
@@ -1016,6 +1049,7 @@ class Checker:
             elif restart not in (len(self.tx_resets[link]), len(self.tx_resets[link]) + 1):
                 self.error(f"link {link}: RESTART counter {restart}, the run had {len(self.tx_resets[link])} "
                            f"transmitter resets")
+        ksc_pair.check_counters(self, values)
 
     def check_window(self, link, values):
         counted = values.get(ks.reg_link_counter(link, 8))
@@ -1037,7 +1071,7 @@ class Checker:
                    and not p["rx_enable"]}
         if not patches:
             return
-        versions = {r: version for r, _ts, version in self.rounds}
+        versions = self.versions_by_tag()
         low = high = 0
         for (seg_link, patch, tag), seg in self.expected.items():
             version = versions.get(tag)
@@ -1070,7 +1104,8 @@ class Checker:
         lines += [f"blocks parsed         {s['blocks']}",
                   f"segments clean / hit  {self.clean_copies} / {self.hit_copies}",
                   f"replays sent          {s['replays_sent']}",
-                  f"return messages       NAK {s['return_01']}, WRITE {s['return_02']}, LANE {s['return_03']}",
+                  f"return messages       NAK {s['return_01']}, WRITE {s['return_02']}, LANE {s['return_03']}"
+                  + (f", NAK_REPORT {s['return_04']}" if s["return_04"] else ""),
                   f"drops sent            {s['drops_sent']}",
                   f"control segments      {s['control_segments']}",
                   f"late beats            {s['late_beats']}",
@@ -1131,6 +1166,8 @@ class Checker:
         if s["beats_skipped"]:
             lines.append(f"beats skipped         {s['beats_skipped']}")
         lines += self.aged_lines()
+        lines += ksc_pair.summary_lines(self)
+        lines += ksc_pair.case_checks(self)
         return lines
 
     def aged_lines(self):
@@ -1176,7 +1213,9 @@ class Checker:
         self.run_rx_timeline()
         self.queue_waits()
         self.classify_aged()
+        self.references = ksc_pair.References(self)
         self.check_ports()
+        ksc_pair.check_reports(self)
         if self.sc["checks"]["aged_segments"]:
             self.check_aged_cells()
         self.check_counters()

@@ -7,20 +7,28 @@ import numpy as np
 
 # Segment kinds, codings and causes
 KIND_DATA, KIND_ERASURE, KIND_DROP, KIND_CONTROL = 0, 1, 2, 3
-CODING_RAW, CODING_SPARSE = 0, 1
+CODING_RAW, CODING_SPARSE, CODING_PAIR = 0, 1, 7
 RICE_KS = (2, 3, 4, 5, 6)
-CODING_NAMES = {CODING_RAW: "RAW", CODING_SPARSE: "SPARSE", 2: "RICE2", 3: "RICE3", 4: "RICE4", 5: "RICE5", 6: "RICE6"}
+CODING_NAMES = {CODING_RAW: "RAW", CODING_SPARSE: "SPARSE", 2: "RICE2", 3: "RICE3", 4: "RICE4", 5: "RICE5", 6: "RICE6",
+                CODING_PAIR: "PAIR"}
+INNER_NONE = 0
+INNER_BITS = 3
+INNER_NAMES = {INNER_NONE: "NONE", CODING_SPARSE: "SPARSE", 2: "RICE2", 3: "RICE3", 4: "RICE4", 5: "RICE5",
+               6: "RICE6"}
 CAUSE_READOUT, CAUSE_INCOMPLETE, CAUSE_HISTORY = 0, 1, 2
 CONTROL_STATUS, CONTROL_WRITE_ACK = 0, 1
 
 MODE_AUTO, MODE_RAW, MODE_SPARSE, MODE_RICE = 0, 1, 2, 3
 MODE_NAMES = {"auto": MODE_AUTO, "raw": MODE_RAW, "sparse": MODE_SPARSE, "rice": MODE_RICE}
+PAIR_OFF, PAIR_AUTO, PAIR_ALWAYS = 0, 1, 2
+PAIR_NAMES = {"off": PAIR_OFF, "auto": PAIR_AUTO, "always": PAIR_ALWAYS}
 
 # Release records
 REC_UNUSED, REC_DATA, REC_DATA_RESET, REC_MISSING, REC_CORRUPTED = 0, 1, 2, 3, 4
 REC_DROPPED, REC_READOUT, REC_INCOMPLETE, REC_OVERFLOW, REC_LATE, REC_HISTORY = 5, 6, 7, 8, 9, 10
+REC_REFERENCE = 11
 REC_NAMES = ["UNUSED", "DATA", "DATA_RESET", "MISSING", "CORRUPTED", "DROPPED", "READOUT",
-             "INCOMPLETE", "OVERFLOW", "LATE", "HISTORY"]
+             "INCOMPLETE", "OVERFLOW", "LATE", "HISTORY", "REFERENCE"]
 CAUSE_RECORD = {CAUSE_READOUT: REC_READOUT, CAUSE_INCOMPLETE: REC_INCOMPLETE,
                 CAUSE_HISTORY: REC_HISTORY}
 
@@ -58,8 +66,8 @@ STATUS_CYCLES = 2
 # segment waits for (the decoder and record mapper part of the 10 cycles to the first cell)
 BITMAP_DRAIN_CYCLES = 8
 
-MSG_NAK, MSG_WRITE, MSG_LANE = 0x01, 0x02, 0x03
-MSG_BYTES = {MSG_NAK: 3, MSG_WRITE: 8, MSG_LANE: 3}
+MSG_NAK, MSG_WRITE, MSG_LANE, MSG_NAK_REPORT = 0x01, 0x02, 0x03, 0x04
+MSG_BYTES = {MSG_NAK: 3, MSG_WRITE: 8, MSG_LANE: 3, MSG_NAK_REPORT: 3}
 
 
 # Patch geometry
@@ -188,9 +196,9 @@ def header_fields_valid(h):
         return h.coding == 0 and h.length == 0
     if h.coding == CODING_RAW:
         return h.length == raw_bytes(h.distance)
-    if h.coding <= 6:
-        return h.length <= raw_bytes(h.distance)
-    return False
+    if h.coding == CODING_PAIR:
+        return 1 <= h.length <= raw_bytes(h.distance)
+    return h.length <= raw_bytes(h.distance)
 
 
 def segment_bytes(header, payload):
@@ -327,6 +335,107 @@ def decode_payload(code, coding, payload):
     if coding == CODING_SPARSE:
         return decode_sparse(code, payload)
     return decode_rice(coding, payload)
+
+
+# Pair coding
+def inner_bits(code, inner, events):
+    if inner == INNER_NONE:
+        return 0
+    if inner == CODING_SPARSE:
+        return len(events) * index_width(code)
+    return rice_bits(inner, events)
+
+
+def pair_inner(code, new):
+    """Inner coding of the new events: the fewest bits, ties to the lowest inner code."""
+    if not new:
+        return INNER_NONE
+    return min(range(1, 7), key=lambda inner: (inner_bits(code, inner, new), inner))
+
+
+def pair_split(previous, current):
+    """Repeat mask (one bit per element of D(r - 1) in ascending order) and the new events."""
+    now = set(current)
+    mask = [1 if index in now else 0 for index in sorted(previous)]
+    new = sorted(now - set(previous))
+    return mask, new
+
+
+def pair_bits(code, previous, current):
+    mask, new = pair_split(previous, current)
+    return INNER_BITS + len(mask) + inner_bits(code, pair_inner(code, new), new)
+
+
+def pair_size(code, previous, current):
+    return -(-pair_bits(code, previous, current) // 8)
+
+
+def encode_pair(code, previous, current):
+    mask, new = pair_split(previous, current)
+    inner = pair_inner(code, new)
+    value = inner
+    position = INNER_BITS
+    for bit in mask:
+        value |= bit << position
+        position += 1
+    if inner == INNER_NONE:
+        return _pack(value, position, 0)
+    body = encode_payload(code, inner, new)
+    bits = inner_bits(code, inner, new)
+    value |= (int.from_bytes(bytes(body), "little") & ((1 << bits) - 1)) << position
+    # SPARSE pads with zeros and RICE with ones, as in an independent payload
+    return _pack(value, position + bits, 0 if inner == CODING_SPARSE else 1)
+
+
+def decode_pair(code, previous, payload):
+    """Events of a PAIR round from the receiver's copy of D(r - 1), or None when the mask does not
+    fit the payload. Inner code 7 reads as NONE."""
+    bits = stream_bits(payload)
+    m = len(previous)
+    if INNER_BITS + m > len(bits):
+        return None
+    inner = bits[0] | (bits[1] << 1) | (bits[2] << 2)
+    repeats = [index for j, index in enumerate(sorted(previous)) if bits[INNER_BITS + j]]
+    rest = bits[INNER_BITS + m:]
+    new = []
+    if inner not in (INNER_NONE, CODING_PAIR) and rest:
+        tail = [sum(rest[8 * b + i] << i for i in range(8) if 8 * b + i < len(rest))
+                for b in range(-(-len(rest) // 8))]
+        # The tail is read bit by bit, so a last byte shorter than 8 bits is padded for the reader
+        # with the coding's own pad value, which ends the stream the same way
+        if len(rest) % 8:
+            pad = 0 if inner == CODING_SPARSE else 1
+            fill = ((1 << (8 - len(rest) % 8)) - 1) << (len(rest) % 8) if pad else 0
+            tail[-1] |= fill
+        n = stabilizers(code)
+        if inner == CODING_SPARSE:
+            width = index_width(code)
+            found = []
+            for position in range(0, len(rest) - width + 1, width):
+                value = sum(rest[position + i] << i for i in range(width))
+                if found and value <= found[-1]:
+                    break
+                found.append(value)
+        else:
+            found = decode_rice(inner, tail)
+        for index in found:
+            if index >= n:
+                break
+            new.append(index)
+    return sorted(set(repeats) | set(new))
+
+
+def pair_reservation(code, reference_count, inner, length):
+    """Cells that a PAIR segment reserves in record mode."""
+    if inner in (INNER_NONE, CODING_PAIR):
+        shortest = None
+    elif inner == CODING_SPARSE:
+        shortest = index_width(code)
+    else:
+        shortest = inner + 1
+    added = 0 if shortest is None else max(0, 8 * length - INNER_BITS - reference_count) // shortest
+    cells = max(1, -(-(reference_count + added) // 4))
+    return min(cells, -(-stabilizers(code) // 4))
 
 
 # Markers and return-lane messages

@@ -17,6 +17,10 @@ LINK_COUNTERS, PORT_COUNTERS = 14, 6
 
 # Transmit registers
 TX_CTRL, TX_SEND_DEADLINE, TX_RETRY_HORIZON, TX_COMMIT, TX_PATCH_BASE = 0x00, 0x01, 0x02, 0x04, 0x10
+TX_KEY_INTERVAL, TX_NAK_WAIT = 0x05, 0x06
+KEY_INTERVAL_RESET, NAK_WAIT_RESET = 8, 1024
+# Link counters PAIR and REFERENCE, read only in scenarios that use pair coding
+PAIR_LINK_COUNTERS = 16
 
 
 def reg_map(link, patch):
@@ -55,6 +59,12 @@ LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 CHECK_DEFAULTS.update({"all_delivered": False, "coding": None, "voq_full_ports": [], "rx_delay_bound": False})
 CHECK_DEFAULTS.update({"aged_segments": False})
 TOP_DEFAULTS.update({"write_cycles": None})
+TOP_DEFAULTS.update({"pair": "off", "key_interval": None, "nak_wait": None, "measurement_share": 0.0,
+                     "data_share": 0.0, "aim_nak": None})
+PATCH_DEFAULTS.update({"pair": None})
+CHECK_DEFAULTS.update({"pair_when_certain": True, "pair_min": None, "pair_none_min": None,
+                       "reference_releases": None, "messages": None, "back_to_back": None,
+                       "drops_min": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
     "segment_flip": {"link", "patch", "byte", "mask", "copy"},
@@ -67,9 +77,11 @@ EVENT_KEYS = {
     "readout": {"link", "patch"},
     "incomplete": {"link", "patch", "shape"},
     "config": {"switch_after", "patches", "period", "latency"},
+    "round_write": {"shift"},
+    "message_flip": {"link", "patch", "message", "byte", "after"},
 }
 CONFIG_PATCH_KEYS = {"link", "patch", "distance", "mode", "port", "slot", "bitmap", "enable",
-                     "rx_enable", "history_reset"}
+                     "rx_enable", "history_reset", "pair"}
 # Events that act on one patch round, or on every patch of the link in that round with "all"
 ROUND_EVENTS = ("missing", "readout", "incomplete")
 
@@ -185,8 +197,12 @@ def normalize(raw):
             p["density"] = sc["density"]
         if p["rx_enable"] is None:
             p["rx_enable"] = p["enable"]
+        if p["pair"] is None:
+            p["pair"] = sc["pair"]
         if p["mode"] not in kf.MODE_NAMES:
             raise ScenarioError(f"patch entry: mode {p['mode']}")
+        if p["pair"] not in kf.PAIR_NAMES:
+            raise ScenarioError(f"patch entry: pair mode {p['pair']}")
         kf.distance_code(p["distance"])
         if not (0 <= p["link"] < sc["links"] and 0 <= p["patch"] < 16 and 0 <= p["port"] < sc["ports"]
                 and 0 <= p["slot"] < 16):
@@ -216,7 +232,23 @@ def normalize(raw):
             raise ScenarioError(f"{kind} event: patch must be 0 to 15 or \"all\"")
         events.append(dict(event))
     sc["events"] = events
+    shares = sc["measurement_share"] + sc["data_share"]
+    if sc["measurement_share"] < 0 or sc["data_share"] < 0 or shares > 1:
+        raise ScenarioError("measurement_share and data_share must be 0 to 1 together")
+    if sc["key_interval"] is not None and not 1 <= sc["key_interval"] <= 15:
+        raise ScenarioError("key_interval must be 1 to 15")
+    for event in events:
+        if event["type"] == "round_write" and event.get("shift", 16) % 16:
+            raise ScenarioError("round_write: the shift must be a multiple of 16")
     return sc
+
+
+def uses_pair(sc):
+    """True when any patch may pair or a pair-coding register or event is given."""
+    changes = [c for e in sc["events"] if e["type"] == "config" for c in e.get("patches", [])]
+    return (any(p["pair"] != "off" for p in sc["patches"]) or any(c.get("pair", "off") != "off" for c in changes)
+            or sc["key_interval"] is not None or sc["nak_wait"] is not None
+            or any(e["type"] in ("round_write", "message_flip") for e in sc["events"]))
 
 
 def tag_of(sc, k):
@@ -286,7 +318,8 @@ def tx_patch_value(entry):
     if not entry["enable"]:
         return 0
     return (1 | (kf.distance_code(entry["distance"]) << 1) | (kf.MODE_NAMES[entry["mode"]] << 5)
-            | ((1 if entry.get("history_reset") else 0) << 7))
+            | ((1 if entry.get("history_reset") else 0) << 7)
+            | (kf.PAIR_NAMES[entry.get("pair") or "off"] << 8))
 
 
 def map_value(entry):
@@ -325,6 +358,10 @@ def tx_setup(sc, apb, at, link, table, commit_round):
     apb.add(at, "W", REG_IRQ_STATUS, 0x7F)
     apb.tx_write(at, link, TX_SEND_DEADLINE, sc["send_deadline"])
     apb.tx_write(at, link, TX_RETRY_HORIZON, sc["retry_horizon"])
+    if sc["key_interval"] is not None:
+        apb.tx_write(at, link, TX_KEY_INTERVAL, sc["key_interval"])
+    if sc["nak_wait"] is not None:
+        apb.tx_write(at, link, TX_NAK_WAIT, sc["nak_wait"])
     for (entry_link, patch), entry in sorted(table.items()):
         if entry_link == link:
             apb.tx_write(at, link, TX_PATCH_BASE + patch, tx_patch_value(entry))
@@ -333,7 +370,8 @@ def tx_setup(sc, apb, at, link, table, commit_round):
 
 
 def tx_write_count(sc, table, link):
-    return 4 + sum(1 for (l, _p) in table if l == link)
+    registers = sum(1 for key in ("key_interval", "nak_wait") if sc[key] is not None)
+    return 4 + registers + sum(1 for (l, _p) in table if l == link)
 
 
 def write_cycles(sc, link):
@@ -355,6 +393,48 @@ def _shape_for(rng, code, position, count, requested):
     if requested is not None:
         return "no_last"
     return shapes[rng.integers(len(shapes))]
+
+
+def neighbour(rng, code, index):
+    """A stabilizer of the same type next to index in its row or column."""
+    n = kf.stabilizers(code)
+    half = n // 2
+    width = code + 1
+    base = 0 if index < half else half
+    j = index - base
+    row, column = divmod(j, width)
+    rows = half // width
+    options = []
+    if column + 1 < width:
+        options.append(j + 1)
+    if column > 0:
+        options.append(j - 1)
+    if row + 1 < rows:
+        options.append(j + width)
+    if row > 0:
+        options.append(j - width)
+    return base + options[int(rng.integers(len(options)))]
+
+
+def pair_noise(rng, sc, code, density, carried, key):
+    """Detection events of one patch round at the given density, of which the measurement share
+    comes from measurement errors (the same stabilizer in this round and the next) and the data
+    share from data errors (two neighbouring stabilizers of one type in this round)."""
+    n = kf.stabilizers(code)
+    measurement = sc["measurement_share"] * density
+    data = sc["data_share"] * density
+    events = (rng.random(n) < density - measurement - data).astype(np.uint8)
+    previous = carried.get(key)
+    if previous is not None and len(previous) == n:
+        events ^= previous
+    # Each error gives two events, so half as many errors as events
+    flips = (rng.random(n) < measurement / 2).astype(np.uint8)
+    events ^= flips
+    carried[key] = flips
+    for index in rng.choice(n, size=rng.binomial(n, data / 2), replace=True):
+        events[int(index)] ^= 1
+        events[neighbour(rng, code, int(index))] ^= 1
+    return events
 
 
 def generate(sc, outdir):
@@ -443,6 +523,9 @@ def generate(sc, outdir):
             _, table, period, latency = config_at(steps, at + 4)
             apb.add(at, "W", REG_ROUND, tag_of(sc, at))
             rx_setup(sc, apb, at + 1, table, period, latency, at + 1, tag_of(sc, at + 4), None)
+        elif kind == "round_write":
+            # Written after strobe k, so strobe k + 1 takes the shifted number of its own round
+            apb.add(k + 1, "W", REG_ROUND, (tag_of(sc, k + 1) + event.get("shift", 16)) & 0xFFFF)
         elif kind == "stall":
             start = base + event.get("offset", 0)
             channel_events.append((start, 7, event["port"], 0, 0, 0))
@@ -469,8 +552,8 @@ def generate(sc, outdir):
             apb.add(k, "R", REG_COMMIT, 0, 1 << 17)
 
     # Targeted events wait for a probe run (see ksc_target.py)
-    unresolved = any(e["type"] in ("segment_flip", "segment_lane_loss") for e in sc["events"]) \
-        or sc["aim"] is not None
+    unresolved = any(e["type"] in ("segment_flip", "segment_lane_loss", "message_flip") for e in sc["events"]) \
+        or sc["aim"] is not None or sc["aim_nak"] is not None
 
     # Random channel errors inside the traffic window
     window = (sc["first_strobe"], last_strobe + P)
@@ -500,6 +583,7 @@ def generate(sc, outdir):
             results[key] = np.zeros(640, dtype=np.uint8)
         burst_left[key] = 0
     bursts = sc["bursts"]
+    carried = {}
     for k in range(rounds):
         tag = tag_of(sc, k)
         _, table, _, _ = config_at(steps, k)
@@ -520,7 +604,10 @@ def generate(sc, outdir):
                     if burst_left.get(key, 0) > 0:
                         density = bursts["density"]
                         burst_left[key] -= 1
-                events = (rng.random(n) < density).astype(np.uint8)
+                if sc["measurement_share"] or sc["data_share"]:
+                    events = pair_noise(rng, sc, code, density, carried, key)
+                else:
+                    events = (rng.random(n) < density).astype(np.uint8)
                 state = results.setdefault(key, np.zeros(640, dtype=np.uint8))
                 state[:n] ^= events
                 fate = directed.get((k, link, patch))
@@ -566,7 +653,7 @@ def generate(sc, outdir):
     # Final reads
     final = rounds + 1
     for link in range(links):
-        for index in range(LINK_COUNTERS):
+        for index in range(PAIR_LINK_COUNTERS if uses_pair(sc) else LINK_COUNTERS):
             apb.add(final, "C", reg_link_counter(link, index))
     for port in range(sc["ports"]):
         for index in range(PORT_COUNTERS):

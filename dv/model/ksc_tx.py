@@ -33,10 +33,19 @@ class Segment:
         self.deadline_ref = None
         self.build_cycle = None
         self.epoch = None
+        # PAIR alternative of a DATA round that may pair, and the round it is coded against
+        self.pair_payload = None
+        self.pair_mode = kf.PAIR_OFF
+        self.base = None
+        self.sent_pair = None
 
     def header(self, replay=0):
         return kf.Header(self.kind, self.coding, replay, self.reset, self.patch, self.code,
                          self.tag & 0xF, self.seq, len(self.payload))
+
+    def pair_header(self, replay=0):
+        return kf.Header(self.kind, kf.CODING_PAIR, replay, 0, self.patch, self.code,
+                         self.tag & 0xF, self.seq, len(self.pair_payload))
 
     def record(self):
         if self.kind == kf.KIND_DATA:
@@ -49,13 +58,14 @@ class Segment:
 
 
 class PatchConfig:
-    __slots__ = ("enable", "code", "mode", "history_reset")
+    __slots__ = ("enable", "code", "mode", "history_reset", "pair_mode")
 
     def __init__(self, value=0):
         self.enable = value & 1
         self.code = (value >> 1) & 0xF
         self.mode = (value >> 5) & 3
         self.history_reset = (value >> 7) & 1
+        self.pair_mode = (value >> 8) & 3
 
 
 class TxState:
@@ -72,6 +82,7 @@ class TxState:
         self.open = None
         self.discard = None
         self.seq = 0
+        self.last_built = [None] * 16
 
     def config(self, tag, patch):
         if self.switch is not None and kf.round_after(tag, self.switch):
@@ -82,7 +93,7 @@ class TxState:
         if addr == 0x00:
             self.ctrl = data & 1
         elif 0x10 <= addr < 0x20:
-            self.staged[addr - 0x10] = data & 0xFF
+            self.staged[addr - 0x10] = data & 0x3FF
         elif addr == 0x04:
             switch = data & 0xFFFF
             staged = [PatchConfig(v) for v in self.staged]
@@ -94,6 +105,27 @@ class TxState:
             self.old = self.new
             self.new = staged
             self.switch = switch
+
+
+def pair_alternative(seg, previous, pair_mode):
+    """Gives a DATA round its PAIR payload where the ingest-level rules let it pair: pair mode not
+    OFF, round r - 1 built as DATA with tag r - 1 and the same distance, no reset bit, and under
+    AUTO strictly shorter than the independent coding (under ALWAYS not longer than RAW). The key
+    rules that depend on timing are left to the checker."""
+    seg.pair_mode = pair_mode if pair_mode in (kf.PAIR_AUTO, kf.PAIR_ALWAYS) else kf.PAIR_OFF
+    if previous is None or previous.kind != kf.KIND_DATA or previous.code != seg.code:
+        return
+    if previous.tag != ((seg.tag - 1) & 0xFFFF):
+        return
+    seg.base = previous
+    if seg.pair_mode == kf.PAIR_OFF or seg.reset:
+        return
+    size = kf.pair_size(seg.code, previous.defects, seg.defects)
+    if seg.pair_mode == kf.PAIR_AUTO and size >= len(seg.payload):
+        return
+    if seg.pair_mode == kf.PAIR_ALWAYS and size > kf.raw_bytes(seg.code):
+        return
+    seg.pair_payload = bytes(kf.encode_pair(seg.code, previous.defects, seg.defects))
 
 
 class Epoch:
@@ -185,6 +217,9 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
         state.previous_tag[patch] = rnd.tag
         payload = kf.encode_payload(rnd.code, coding, defects) if kind == kf.KIND_DATA else []
         seg = Segment(link, state.seq, kind, coding, reset, patch, rnd.code, rnd.tag, defects, payload)
+        if kind == kf.KIND_DATA:
+            pair_alternative(seg, state.last_built[patch], state.config(rnd.tag, patch).pair_mode)
+        state.last_built[patch] = seg
         seg.first_cycle = rnd.first_cycle
         seg.last_cycle = rnd.last_cycle
         seg.deadline_ref = rnd.deadline_ref

@@ -40,7 +40,9 @@ def read_stimulus(outdir):
     return config, apb, beats, channel
 
 
-def run(sc, outdir, mask=3):
+def run(sc, outdir, mask=3, pairing=None):
+    """pairing: None, or {"nak_wait": cycles, "key_interval": rounds} to pair every round that the
+    key rules allow, with "ignore_interval" set to plant a fault."""
     config, apb, beat_plan, channel = read_stimulus(outdir)
     links = config[("links", 0)]
     ports = config[("ports", 0)]
@@ -127,8 +129,18 @@ def run(sc, outdir, mask=3):
             stream = np.full(len(slot_cycle), 0xFF, dtype=np.int64)
             position = 0
             spans = []
+            ended = {}
+            run_length = {}
             for seg in epoch.segments:
                 body = kf.segment_bytes(seg.header(), seg.payload)
+                seg.loop_pair = False
+                if pairing and seg.pair_payload is not None and seg.base is not None:
+                    ready = ended.get(id(seg.base), None)
+                    interval = run_length.get(seg.patch, 0) < pairing["key_interval"] or pairing.get("ignore_interval")
+                    if ready is not None and ready + pairing["nak_wait"] <= seg.build_cycle and interval:
+                        body = kf.segment_bytes(seg.pair_header(), seg.pair_payload)
+                        seg.loop_pair = True
+                run_length[seg.patch] = run_length.get(seg.patch, 0) + 1 if seg.loop_pair else 0
                 ready = seg.build_cycle + 5
                 position = max(position, int(np.searchsorted(slot_cycle, ready)))
                 if position + len(body) > len(stream):
@@ -138,6 +150,7 @@ def run(sc, outdir, mask=3):
                 position += len(body)
                 expected_segments[(link, seg.patch, seg.tag)] = (
                     seg, slot_cycle[position - len(body):position], slot_lane[position - len(body):position])
+                ended[id(seg)] = int(slot_cycle[position - 1])
             span_index = 0
             for b in range(blocks):
                 base = start + 256 * b
@@ -211,8 +224,11 @@ def run(sc, outdir, mask=3):
                     sent_bytes = (files[link][cycles] >> (8 * lanes)) & 0xFF
                     got_bytes = (rx_words[cycles + d] >> (8 * lanes)) & 0xFF
                     clean = bool(np.all(sent_bytes == got_bytes))
+                    base = expected_segments.get((link, patch, (r - 1) & 0xFFFF))
                     if not clean:
                         rec = kf.REC_CORRUPTED
+                    elif getattr(seg, "loop_pair", False) and (base is None or base[0] is not seg.base):
+                        rec = kf.REC_REFERENCE
                     elif end + d > T - kf.CUTOFF - 40:
                         rec = kf.REC_LATE
                     else:
@@ -237,6 +253,15 @@ def run(sc, outdir, mask=3):
             for kind, last, w in beats_out:
                 port_rows[o].append((cursor, cursor, kind, r, last, w))
                 cursor += 1
+
+    # PAIR and REFERENCE counters, from the rounds paired above
+    paired = {link: 0 for link in range(links)}
+    for seg, _cycles, _lanes in expected_segments.values():
+        if getattr(seg, "loop_pair", False):
+            paired[seg.link] += 1
+    for index, (c, op, addr, wdata, value, err) in enumerate(apb_dump):
+        if op == "C" and 0x800 <= addr < 0xC00 and (addr - 0x800) % 64 == 56:
+            apb_dump[index] = (c, op, addr, wdata, paired[(addr - 0x800) // 64], err)
 
     # Files
     def write(name, rows, fmt):

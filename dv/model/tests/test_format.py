@@ -140,7 +140,8 @@ def test_header_validity():
     for bad in (kf.Header(kf.KIND_ERASURE, 3, 0, 0, 4, 12, 3, 1, 0),
                 kf.Header(kf.KIND_DROP, 0, 0, 0, 4, 13, 3, 1, 0),
                 kf.Header(kf.KIND_DATA, kf.CODING_RAW, 0, 0, 4, 1, 3, 1, 2),
-                kf.Header(kf.KIND_DATA, 7, 0, 0, 4, 1, 3, 1, 1),
+                kf.Header(kf.KIND_DATA, 7, 0, 0, 4, 1, 3, 1, 2),
+                kf.Header(kf.KIND_DATA, 7, 0, 0, 4, 1, 3, 1, 0),
                 kf.Header(kf.KIND_CONTROL, kf.CONTROL_STATUS, 0, 0, 0, 0, 0, 9, 4)):
         assert not kf.unpack_header(bad.pack())[2]
     data = good.pack()

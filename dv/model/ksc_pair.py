@@ -1,0 +1,466 @@
+"""Pair coding in the checker: PAIR segments on the lanes, the transmitter's key rules and the
+receiver's reference store."""
+
+from collections import defaultdict
+
+import ksc_format as kf
+import ksc_scenario as ks
+
+# Cycles from a return-lane message's last byte at the transmitter's pins, or from a DROP notice's
+# first byte, until the key-needed flag is surely set. The model does not see the transmitter's
+# pipeline, so a cause inside this span may or may not act on a decision.
+PROCESS_SLACK = 16
+# A NAK entry keeps its patch at least until 64 newer numbers have been assigned
+ENTRY_LIVE = 64
+# Receive side: cycles of doubt around a ROUND write, whose invalidation falls between the write
+# and the next strobe, and around the reference write and read inside reconstruction
+INVALIDATE_SLACK = 8
+# More NAKs than this arriving within NAK_QUEUE_SPAN cycles may have found the queue full
+NAK_QUEUE_BURST = 6
+NAK_QUEUE_SPAN = 256
+WRITE_SPAN = 20000
+YES, NO, MAYBE = "yes", "no", "maybe"
+
+
+# Lanes
+def match_pair(checker, link, seg, copy):
+    """A PAIR original: only where the ingest-level rules let the round pair, equal to the model's
+    PAIR payload, and decoded with the model's D(r - 1) to the model's events."""
+    h = copy.header
+    seg.sent_pair = True
+    checker.stats["pair_sent"] += 1
+    if seg.pair_payload is None:
+        if seg.pair_mode == kf.PAIR_OFF:
+            why = "pair mode OFF"
+        elif seg.reset:
+            why = "reset bit"
+        elif seg.base is None:
+            why = "round r - 1 was not built as DATA with tag r - 1 at the same distance"
+        else:
+            why = (f"PAIR {kf.pair_size(seg.code, seg.base.defects, seg.defects)} bytes against "
+                   f"{len(seg.payload)} independent and {kf.raw_bytes(seg.code)} RAW, pair mode {seg.pair_mode}")
+        checker.error(f"link {link}: PAIR segment at cycle {copy.start} for patch {seg.patch} tag {seg.tag}, "
+                      f"where the round may not pair ({why})")
+        return
+    want = seg.pair_header()
+    if h.key() != want.key():
+        checker.error(f"link {link}: PAIR segment at cycle {copy.start} is {h}, the model expects {want}")
+    decoded = kf.decode_pair(seg.code, seg.base.defects, copy.payload)
+    if decoded is None or decoded != list(seg.defects):
+        checker.error(f"link {link}: PAIR segment at cycle {copy.start} (patch {seg.patch} tag {seg.tag}) "
+                      f"decodes against the model's D(r - 1) to {decoded}, the model's events are "
+                      f"{list(seg.defects)}")
+    elif copy.payload != seg.pair_payload:
+        checker.error(f"link {link}: PAIR payload at cycle {copy.start} is {bytes(copy.payload).hex()}, the "
+                      f"model codes {bytes(seg.pair_payload).hex()} (same events, another inner coding or padding)")
+    if copy.payload and kf.stream_bits(copy.payload[:1])[:3] == [0, 0, 0]:
+        checker.stats["pair_none"] += 1
+
+
+# Return lane as the transmitter sees it
+def message_arrivals(checker, link, messages):
+    """(arrival cycle at the transmitter, type, sequence or mask, intact) of every return-lane
+    message of the link. A message is intact when no flip or loss touched its bytes."""
+    out = []
+    flips = [c for c, _m in checker.flips.get((link, 1, 0), [])]
+    losses = [(a, b) for a, b, _m in checker.losses.get((link, 1, 0), [])]
+    for cycle, msg in messages:
+        size = len(msg)
+        end = cycle + size - 1
+        intact = not any(cycle <= f <= end for f in flips) and not any(a <= end and cycle < b for a, b in losses)
+        arrival = end + checker.ret_delay[link]
+        out.append((arrival, msg[0], msg[1], intact))
+    return out
+
+
+def register_span(writes, addr, default, epoch_start, start, end):
+    """Lowest and highest value of a transmit register that may be in force between start and
+    end. The model knows only when a write's acknowledgement poll ended, so a write may have
+    taken effect up to WRITE_SPAN cycles before."""
+    value = default
+    values = []
+    for cycle, waddr, data in sorted(writes):
+        if waddr != addr or cycle < epoch_start:
+            continue
+        if cycle <= start:
+            value = data
+        elif cycle - WRITE_SPAN <= end:
+            values.append(data)
+    values.append(value)
+    return min(values), max(values)
+
+
+class KeyRules:
+    """The transmitter's key-needed flag and pair-ready state of every patch of one link, from
+    what the lanes and the return lane show."""
+
+    def __init__(self, checker, link):
+        self.checker = checker
+        self.link = link
+        sc = checker.sc
+        self.relock = (sc["lane_cfg"]["good"] + 3) * kf.BLOCK_WORDS + 64
+        self.unlock = (sc["lane_cfg"]["bad"] + 1) * kf.BLOCK_WORDS
+
+    def causes(self, epoch, segments, arrivals):
+        """Causes of the key-needed flag inside one transmitter epoch: (early, late, patch or None
+        for every patch, certain, what). early is the first cycle it can act, late the cycle by
+        which it surely has."""
+        checker = self.checker
+        link = self.link
+        out = [(epoch.start, epoch.start, None, True, "reset")]
+        end = epoch.end if epoch.end is not None else checker.size
+        by_seq = defaultdict(list)
+        built = [seg for seg in segments if seg.build_cycle is not None]
+        for position, seg in enumerate(built):
+            by_seq[seg.seq].append((seg.build_cycle, position, seg))
+        for seg in segments:
+            if seg.dropped:
+                drop = next((c for c in seg.copies if c.header is not None and c.header.kind == kf.KIND_DROP), None)
+                if drop is not None:
+                    out.append((drop.start - PROCESS_SLACK, drop.start + PROCESS_SLACK, seg.patch, True, "DROP"))
+        naks = []
+        for arrival, kind, value, intact in arrivals:
+            if not epoch.start <= arrival < end or not intact:
+                continue
+            if kind in (kf.MSG_NAK, kf.MSG_NAK_REPORT):
+                naks.append(arrival)
+                owners = [item for item in by_seq.get(value, []) if item[0] <= arrival]
+                if not owners:
+                    continue
+                _cycle, position, seg = owners[-1]
+                newer = sum(1 for other in built[position + 1:] if other.build_cycle <= arrival)
+                name = "NAK" if kind == kf.MSG_NAK else "NAK_REPORT"
+                out.append((arrival, arrival + PROCESS_SLACK, seg.patch, newer < ENTRY_LIVE, name))
+            elif kind == kf.MSG_LANE:
+                out.append((arrival, arrival + PROCESS_SLACK, None, True, "LANE"))
+        naks.sort()
+        for index, arrival in enumerate(naks):
+            window = [a for a in naks[index:] if a - arrival <= NAK_QUEUE_SPAN]
+            if len(window) > NAK_QUEUE_BURST:
+                out.append((arrival, window[-1] + PROCESS_SLACK, None, False, "NAK queue"))
+        # Return lane not locked
+        delay = checker.ret_delay[link]
+        spans = [(a + delay, b + delay, b - a) for a, b, _m in checker.losses.get((link, 1, 0), [])]
+        spans += [(a + delay, b + delay, 0) for a, b in checker.rx_resets]
+        for start, stop, length in spans:
+            out.append((start, stop + self.relock, None, False, "return lane"))
+            if length > self.unlock + kf.BLOCK_WORDS:
+                out.append((start + self.unlock + kf.BLOCK_WORDS, stop, None, True, "return lane lost"))
+        out.append((epoch.start, epoch.start + self.relock, None, False, "return lane after reset"))
+        return out
+
+    def check(self, writes):
+        checker = self.checker
+        link = self.link
+        arrivals = message_arrivals(checker, link, checker.messages.get(link, []))
+        strict = checker.sc["checks"]["pair_when_certain"]
+        for epoch in checker.epochs[link]:
+            segments = epoch.segments
+            causes = self.causes(epoch, segments, arrivals)
+            history = defaultdict(list)
+            for seg in segments:
+                original = next((c for c in seg.copies if c.header is not None and not c.truncated
+                                 and not c.header.replay), None)
+                if original is None:
+                    continue
+                patch = seg.patch
+                low, high = seg.last_cycle, original.start
+                sent_pair = bool(seg.sent_pair)
+                past = history[patch]
+                entry = (seg, low, high, sent_pair, original)
+                if seg.kind != kf.KIND_DATA or seg.dropped:
+                    past.append(entry)
+                    continue
+                key_low, key_high = register_span(writes, ks.TX_KEY_INTERVAL, ks.KEY_INTERVAL_RESET,
+                                                  epoch.start, low, high)
+                wait_low, wait_high = register_span(writes, ks.TX_NAK_WAIT, ks.NAK_WAIT_RESET,
+                                                    epoch.start, low, high)
+                run_sure = run_possible = 0
+                for other, _l, _h, paired, _o in reversed(past):
+                    if other.kind == kf.KIND_DATA and not other.dropped and paired:
+                        run_sure += 1
+                        run_possible += 1
+                    elif other.dropped and other.kind == kf.KIND_DATA:
+                        run_possible += 1
+                        break
+                    else:
+                        break
+                keys = [(l, h) for other, l, h, paired, _o in past
+                        if other.kind == kf.KIND_DATA and not other.dropped and not paired]
+                base_end = None
+                if seg.base is not None and not seg.base.dropped:
+                    base_original = next((c for c in seg.base.copies if c.header is not None
+                                          and not c.truncated and not c.header.replay), None)
+                    base_end = base_original.end if base_original is not None else None
+                mine = [c for c in causes if c[2] is None or c[2] == patch]
+                if sent_pair:
+                    checker.stats["pair_checked"] += 1
+                    for early, late, _p, certain, what in mine:
+                        if not certain or late > low:
+                            continue
+                        if not any(k_high >= early for _k, k_high in keys):
+                            checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR although a {what} "
+                                          f"set the key-needed flag by cycle {late} (decision at {low} to "
+                                          f"{high}) and no key round of the patch was coded after it")
+                            break
+                    if run_sure >= key_high:
+                        checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR after {run_sure} PAIR "
+                                      f"rounds in a row, KEY_INTERVAL {key_high}")
+                    if base_end is None:
+                        checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR although round r - 1's "
+                                      f"original never went out, so the patch can't be pair-ready")
+                    elif base_end + wait_low - PROCESS_SLACK > high:
+                        checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR although round r - 1's "
+                                      f"original ended at {base_end} and NAK_WAIT is {wait_low}, so the patch "
+                                      f"was not pair-ready when its segment started at {high}")
+                elif seg.pair_payload is not None:
+                    blocked = any(early <= high and not any(k_low > late for k_low, _k in keys)
+                                  for early, late, _p, _c, _w in mine)
+                    # Whether a round coded with pair mode OFF lets the next one pair is left open
+                    blocked = blocked or seg.base is None or seg.base.pair_mode == kf.PAIR_OFF
+                    ready = base_end is not None and base_end + wait_high + PROCESS_SLACK <= low
+                    if not blocked and ready and run_possible < key_low:
+                        checker.stats["pair_missed"] += 1
+                        if strict:
+                            checker.error(f"link {link} patch {patch} tag {seg.tag}: coded as a key round "
+                                          f"although every rule let it pair (decision at {low} to {high}, "
+                                          f"round r - 1 ended at {base_end}, NAK_WAIT {wait_high}, "
+                                          f"{run_possible} PAIR rounds before it)")
+                    else:
+                        checker.stats["pair_allowed_key"] += 1
+                past.append(entry)
+
+
+# Reference store
+class References:
+    """Whether the receiver holds D(r - 1) when a PAIR segment reaches reconstruction, as yes, no
+    or maybe within the receive-timing bounds."""
+
+    def __init__(self, checker):
+        self.checker = checker
+        self.memo = {}
+        writes = [cycle for cycle, op, addr, _w, _r, err in checker.apb if op == "W" and not err
+                  and addr == ks.REG_ROUND]
+        strobes = checker.strobes
+        self.clears = []
+        for cycle in writes:
+            following = next((s for s in strobes if s > cycle), cycle)
+            self.clears.append((cycle, following))
+        for start, end in checker.rx_resets:
+            self.clears.append((start, end + 2))
+
+    def first_clean(self, seg):
+        times = [c.rx_end for c in seg.copies if c.clean]
+        return min(times) if times else None
+
+    def age_state(self, seg):
+        name = self.checker.aged_classes.get((seg.link, seg.patch, seg.tag))
+        if name in ("age 3", "age 3 or 4", "age 4 or more"):
+            return NO
+        if name == "age 2 or 3":
+            return MAYBE
+        return YES
+
+    def writes(self, seg):
+        """Does the segment's first clean copy write its events into the reference store?"""
+        if seg.kind != kf.KIND_DATA or seg.dropped or self.first_clean(seg) is None:
+            return NO
+        state = self.age_state(seg)
+        if seg.sent_pair:
+            state = combine(state, self.holds(seg))
+        arrival = self.first_clean(seg)
+        if not self.checker.ctrl_at(arrival):
+            state = combine(state, MAYBE)
+        return state
+
+    def holds(self, seg):
+        """Does the receiver hold round r - 1 when the PAIR segment seg reaches reconstruction?"""
+        key = id(seg)
+        if key in self.memo:
+            return self.memo[key]
+        self.memo[key] = MAYBE
+        state = self._holds(seg)
+        self.memo[key] = state
+        return state
+
+    def _holds(self, seg):
+        checker = self.checker
+        base = seg.base
+        arrival = self.first_clean(seg)
+        if base is None or arrival is None:
+            return NO
+        written = self.first_clean(base)
+        if written is None or base.dropped or written > arrival:
+            return NO
+        state = self.writes(base)
+        if state == NO:
+            return NO
+        window = checker.window(seg.link, base, False)
+        read_early = arrival + kf.RX_HEAD_CYCLES
+        read_late = arrival + checker.window(seg.link, seg, False)
+        write_late = written + window
+        for first, last in self.clears:
+            if written + window < first - INVALIDATE_SLACK and last + INVALIDATE_SLACK < read_early:
+                return NO
+            if first <= read_late + INVALIDATE_SLACK and last + INVALIDATE_SLACK >= written:
+                state = combine(state, MAYBE)
+        if checker.disturbed(seg.link, base.copies[0].start if base.copies else written, write_late):
+            state = combine(state, MAYBE)
+        return state
+
+
+def combine(a, b):
+    if NO in (a, b):
+        return NO
+    if MAYBE in (a, b):
+        return MAYBE
+    return YES
+
+
+def adjust_records(checker, seg, allowed, reason):
+    """A PAIR round whose reference is missing is released as REFERENCE in place of DATA."""
+    if seg is None or not seg.sent_pair:
+        return allowed, reason
+    state = checker.references.holds(seg)
+    checker.stats[f"pair_reference_{state}"] += 1
+    if state == YES:
+        return allowed, reason
+    if kf.REC_DATA in allowed:
+        if state == NO:
+            allowed = (allowed - {kf.REC_DATA}) | {kf.REC_REFERENCE}
+            reason += ", PAIR without its reference"
+        else:
+            allowed = allowed | {kf.REC_REFERENCE}
+            reason += ", PAIR whose reference may be missing"
+    return allowed, reason
+
+
+def reservation(seg, bitmap):
+    """Cells a DATA segment reserves: a PAIR segment in record mode by its own rule."""
+    if bitmap or not seg.sent_pair:
+        return None
+    inner = kf.stream_bits(seg.pair_payload[:1])
+    inner = inner[0] | (inner[1] << 1) | (inner[2] << 2)
+    return kf.pair_reservation(seg.code, len(seg.base.defects), inner, len(seg.pair_payload))
+
+
+# Reports, counters and figures
+def check_reports(checker):
+    """Every PAIR segment surely released as REFERENCE asks for a NAK_REPORT of its number."""
+    for link in range(checker.links):
+        reports = [(cycle, msg[1]) for cycle, msg in checker.messages.get(link, []) if msg[0] == kf.MSG_NAK_REPORT]
+        for seg in checker.pair_originals(link):
+            if checker.references.holds(seg) != NO:
+                continue
+            arrival = checker.references.first_clean(seg)
+            if arrival is None or checker.disturbed(link, arrival, arrival + 4 * checker.period):
+                continue
+            if not any(arrival < cycle <= arrival + 4 * checker.period and seq == seg.seq for cycle, seq in reports):
+                checker.error(f"link {link}: no NAK_REPORT of sequence {seg.seq} after its PAIR segment (patch "
+                              f"{seg.patch} tag {seg.tag}) reached the receiver without its reference at {arrival}")
+
+
+def check_counters(checker, values):
+    """PAIR and REFERENCE link counters against the model's range, on links without a receiver
+    reset or a segment-buffer loss."""
+    if not ks.uses_pair(checker.sc):
+        return
+    for link in range(checker.links):
+        pair = values.get(ks.reg_link_counter(link, 14))
+        reference = values.get(ks.reg_link_counter(link, 15))
+        if pair is None or reference is None:
+            checker.error(f"link {link}: PAIR or REFERENCE counter was not read")
+            continue
+        checker.stats["pair_counted"] += pair
+        checker.stats["reference_counted"] += reference
+        if values.get(ks.reg_link_counter(link, 12)):
+            continue
+        low = {"pair": 0, "reference": 0}
+        high = {"pair": 0, "reference": 0}
+        for seg in checker.pair_originals(link):
+            if checker.references.first_clean(seg) is None:
+                continue
+            age = checker.references.age_state(seg)
+            if age == NO:
+                continue
+            state = checker.references.holds(seg)
+            disturbed = checker.disturbed(link, seg.copies[0].start, checker.references.first_clean(seg))
+            sure = age == YES and not disturbed
+            name = "pair" if state == YES else "reference" if state == NO else None
+            if name is None:
+                high["pair"] += 1
+                high["reference"] += 1
+                continue
+            high[name] += 1
+            if sure:
+                low[name] += 1
+        for name, value in (("pair", pair), ("reference", reference)):
+            if not low[name] <= value <= high[name]:
+                checker.error(f"link {link}: {name.upper()} counter {value}, the model expects "
+                              + (f"{low[name]}" if low[name] == high[name] else f"{low[name]} to {high[name]}"))
+
+
+def summary_lines(checker):
+    s = checker.stats
+    data = s["data_originals"]
+    lines = []
+    if not data:
+        return lines
+    share = s["pair_sent"] / data
+    lines.append(f"pair coding           {s['pair_sent']} of {data} DATA originals PAIR ({100 * share:.1f}%), "
+                 f"{s['pair_none']} with NONE; mean payload {s['data_payload'] / data:.2f} bytes per DATA "
+                 f"original on the lanes")
+    if ks.uses_pair(checker.sc):
+        lines.append(f"  rounds that could pair sent as key rounds: {s['pair_allowed_key']} allowed by a "
+                     f"possible cause, {s['pair_missed']} with every rule met; references at reconstruction "
+                     f"yes {s['pair_reference_yes']}, no {s['pair_reference_no']}, "
+                     f"maybe {s['pair_reference_maybe']}; counted PAIR {s['pair_counted']}, "
+                     f"REFERENCE {s['reference_counted']}")
+    return lines
+
+
+def case_checks(checker):
+    checks = checker.sc["checks"]
+    s = checker.stats
+    lines = []
+    if checks["pair_min"] is not None and s["pair_sent"] < checks["pair_min"]:
+        checker.error(f"{s['pair_sent']} PAIR originals sent, the case needs at least {checks['pair_min']}")
+    if checks["pair_none_min"] is not None and s["pair_none"] < checks["pair_none_min"]:
+        checker.error(f"{s['pair_none']} PAIR originals with inner coding NONE, the case needs at least "
+                      f"{checks['pair_none_min']}")
+    if checks["drops_min"] is not None and s["drops_sent"] < checks["drops_min"]:
+        checker.error(f"{s['drops_sent']} DROP notices sent, the case needs at least {checks['drops_min']}")
+    if checks["reference_releases"] is not None:
+        low, high = checks["reference_releases"]
+        count = checker.cause_counts.get("REFERENCE", 0)
+        lines.append(f"REFERENCE releases    {count} (the case wants {low} to {high})")
+        if not low <= count <= high:
+            checker.error(f"{count} REFERENCE releases, the case wants {low} to {high}")
+    if checks["messages"] is not None:
+        names = {"nak": kf.MSG_NAK, "nak_report": kf.MSG_NAK_REPORT, "lane": kf.MSG_LANE}
+        for name, (low, high) in checks["messages"].items():
+            count = s[f"return_{names[name]:02x}"]
+            if not low <= count <= high:
+                checker.error(f"{count} {name.upper()} messages on the return lanes, the case wants {low} to {high}")
+    if checks["back_to_back"] is not None:
+        link, patch, index = checks["back_to_back"]
+        tag = ks.tag_of_round(checker, index)
+        seg = checker.expected.get((link, patch, tag))
+        before = checker.expected.get((link, patch, (tag - 1) & 0xFFFF))
+        order = [c for c in checker.link_copies.get(link, []) if c.header is not None
+                 and c.header.kind != kf.KIND_CONTROL]
+        found = False
+        for first, second in zip(order, order[1:]):
+            if (first.header.replay and before is not None and first.header.seq == before.seq
+                    and not second.header.replay and seg is not None and second.header.seq == seg.seq):
+                found = True
+                lines.append(f"back to back          retransmission of tag {before.tag} ends at {first.end}, "
+                             f"the original of tag {tag} ({'PAIR' if seg.sent_pair else 'key round'}) "
+                             f"starts at {second.start}")
+        if not found:
+            checker.error(f"the retransmission of link {link} patch {patch} round {index - 1} is not followed "
+                          f"at once by the original of round {index}, so the case misses its corner")
+        elif not seg.sent_pair:
+            checker.error(f"round {index} of link {link} patch {patch} went out as a key round, so the case "
+                          f"misses its corner")
+    return lines
