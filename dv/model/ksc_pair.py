@@ -442,6 +442,24 @@ def case_checks(checker):
             count = s[f"return_{names[name]:02x}"]
             if not low <= count <= high:
                 checker.error(f"{count} {name.upper()} messages on the return lanes, the case wants {low} to {high}")
+    if checks["replay_after_next"] is not None:
+        link, patch = checks["replay_after_next"]
+        found = []
+        for (seg_link, seg_patch, tag), seg in checker.expected.items():
+            if (seg_link, seg_patch) != (link, patch) or not seg.sent_pair:
+                continue
+            following = checker.expected.get((link, patch, (tag + 1) & 0xFFFF))
+            first = next((c for c in (following.copies if following else []) if c.clean), None)
+            for replay in (c for c in seg.copies if c.clean and c.header.replay):
+                if first is not None and replay.rx_end > first.rx_end:
+                    found.append((tag, replay.rx_end, first.rx_end))
+        for tag, replay_end, next_end in found:
+            record = checker.release_records.get((link, patch, tag), ("not released",))[0]
+            lines.append(f"late retransmission   tag {tag} arrives by {replay_end}, after tag {tag + 1}'s "
+                         f"original ({next_end}), released {record}")
+        if not found:
+            checker.error(f"no retransmission of a PAIR round of link {link} patch {patch} arrived after the "
+                          f"next round's original, so the case misses its corner")
     if checks["back_to_back"] is not None:
         link, patch, index = checks["back_to_back"]
         tag = ks.tag_of_round(checker, index)

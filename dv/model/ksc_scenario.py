@@ -64,10 +64,10 @@ TOP_DEFAULTS.update({"pair": "off", "key_interval": None, "nak_wait": None, "mea
 PATCH_DEFAULTS.update({"pair": None})
 CHECK_DEFAULTS.update({"pair_when_certain": True, "pair_min": None, "pair_none_min": None,
                        "reference_releases": None, "messages": None, "back_to_back": None,
-                       "drops_min": None})
+                       "drops_min": None, "replay_after_next": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
-    "segment_flip": {"link", "patch", "byte", "mask", "copy"},
+    "segment_flip": {"link", "patch", "byte", "mask", "copy", "find_pair"},
     "segment_lane_loss": {"link", "patch", "byte", "copy", "lane", "length", "mode"},
     "lane_loss": {"link", "dir", "lane", "length", "mode", "offset"},
     "tx_reset": {"link", "length", "offset", "reconfigure_after"},
