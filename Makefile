@@ -42,7 +42,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model accept sweep latency seeds clean
+.PHONY: all lint test elab model accept sweep latency pairstats seeds clean
 
 all: lint test elab
 
@@ -82,25 +82,38 @@ accept:
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
 	python3 dv/tb/sweep.py accept --build $(BUILD)/accept/$(SIM) --jobs $(ACCEPT_JOBS) \
-	  $(if $(TESTS),--only '$(TESTS)')
+	  $(if $(TESTS),--only '$(TESTS)') $(PAIR_ARGS)
 
 # Full-width density sweep and latency run, outside CI; the sweep runs nproc points at once
 SWEEP_JOBS ?= $(shell nproc)
 SWEEP_ROUNDS ?= 2000
 SWEEP_ARGS ?=
+# PAIR=auto reruns sweep, latency and accept with pair coding on and PAIR_SHARE of the events
+# from measurement errors
+PAIR ?=
+PAIR_SHARE ?= 0.5
+PAIR_ARGS = $(if $(PAIR),--pair $(PAIR) --share $(PAIR_SHARE))
 
 sweep:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
 	python3 dv/tb/sweep.py density --build $(BUILD)/sweep/$(SIM) --jobs $(SWEEP_JOBS) \
-	  --rounds $(SWEEP_ROUNDS) $(SWEEP_ARGS)
+	  --rounds $(SWEEP_ROUNDS) $(SWEEP_ARGS) $(PAIR_ARGS)
 
 latency:
 	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
 	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
 	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
-	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM) --rounds $(SWEEP_ROUNDS)
+	python3 dv/tb/sweep.py latency --build $(BUILD)/sweep/$(SIM) --rounds $(SWEEP_ROUNDS) $(PAIR_ARGS)
+
+# Payload, PAIR share and highest density with pair coding off and AUTO, outside CI
+pairstats:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RESTART_NOTE='$(TEST_$(SIM)_RESTART_NOTE)' \
+	python3 dv/tb/sweep.py pairstats --build $(BUILD)/pairstats/$(SIM) --jobs $(SWEEP_JOBS) \
+	  --rounds $(SWEEP_ROUNDS) --share $(PAIR_SHARE) $(SWEEP_ARGS)
 
 # Every test again on SEEDS seeds after its own, outside CI; SEED_ARGS passes --first or --leave-out
 SEEDS ?= 10

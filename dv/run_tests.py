@@ -33,6 +33,8 @@ COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 SIZE_PARAMETERS = {"-GNUM_LINKS=": "num_links", "-GNUM_PORTS=": "num_ports"}
 # Events whose forwarded writes during traffic are spaced by the scenario's write allowance
 SPACED_EVENTS = ("config", "tx_reset")
+# Pair mode and measurement-error share given to every top-level scenario by --pair and --share
+PAIR_VARIANT = {}
 
 
 class Test:
@@ -247,6 +249,23 @@ def write_allowance(root, scenario):
     return 2 * trip + 100
 
 
+def pair_variant(root, scenario):
+    """Sets the pair mode of every patch that has none of its own, the measurement-error share, and
+    NAK_WAIT = 2D + 128 for the longest channel delay of the scenario."""
+    model = str(root / "dv" / "model")
+    if model not in sys.path:
+        sys.path.insert(0, model)
+    import ksc_scenario  # pylint: disable=import-outside-toplevel
+    scenario["pair"] = PAIR_VARIANT["pair"]
+    scenario["measurement_share"] = PAIR_VARIANT["share"]
+    if PAIR_VARIANT["pair"] != "off" and scenario.get("nak_wait") is None:
+        channels = ksc_scenario.normalize(json.loads(json.dumps(scenario)))["channels"]
+        scenario["nak_wait"] = 2 * max(channel["fwd_delay"] for channel in channels) + 128
+    scenario["description"] = (scenario.get("description", "") +
+                               f" (pair mode {PAIR_VARIANT['pair'].upper()}, {PAIR_VARIANT['share']:.0%} of "
+                               f"the events from measurement errors)").strip()
+
+
 def sized_scenario(test, root, folder):
     """The scenario, with the receive build's size taken from the test's -G arguments when it has them,
     its length from the test's rounds= when it has one, and the set-up allowance of write_allowance.
@@ -263,8 +282,10 @@ def sized_scenario(test, root, folder):
     except ValueError as error:
         return path, f"scenario can't be read: {error}"
     allowance = write_allowance(root, scenario)
-    if not sizes and test.rounds is None and allowance is None:
+    if not sizes and test.rounds is None and allowance is None and not PAIR_VARIANT:
         return path, None
+    if PAIR_VARIANT:
+        pair_variant(root, scenario)
     scenario.update(sizes)
     if allowance is not None:
         scenario["write_cycles"] = allowance
@@ -445,9 +466,15 @@ def main():
     parser.add_argument("--case-args", default="",
                         help="compile arguments added to every top-level test, such as its size")
     parser.add_argument("--list", help="read the tests from this one file instead of dv/**/*.tests")
+    parser.add_argument("--pair", default="", choices=("", "off", "auto", "always"),
+                        help="pair mode of every top-level scenario's patches that set none")
+    parser.add_argument("--share", type=float, default=0.5,
+                        help="share of the events from measurement errors with --pair")
     parser.add_argument("--label", default="test",
                         help="word before the colon of every result line, such as coverage:test")
     arguments = parser.parse_args()
+    if arguments.pair:
+        PAIR_VARIANT.update(pair=arguments.pair, share=arguments.share)
     label = arguments.label
 
     root = Path(__file__).resolve().parent.parent

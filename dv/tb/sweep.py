@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Density sweep, latency run and acceptance runs at full width (8 links, 8 ports), outside CI.
 
-Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1]
-       sweep.py latency --build DIR [--rounds N]
-       sweep.py accept --build DIR [--jobs N] [--only GLOBS]
+Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1] [--pair MODE] [--share F]
+       sweep.py latency --build DIR [--rounds N] [--pair MODE] [--share F]
+       sweep.py accept --build DIR [--jobs N] [--only GLOBS] [--pair MODE] [--share F]
+       sweep.py pairstats --build DIR [--jobs N] [--rounds N] [--share F]
        sweep.py write-cases
 
 The simulator command comes from TEST_RUN_CMD (and TEST_BUILD_CMD) as for the test runner, so run
@@ -47,29 +48,49 @@ PACE = {"density": 0.2, "patches": 9, "period": 1000, "latency": 700, "rounds": 
 # Release records that the sweep table counts
 TABLE_RECORDS = ("LATE", "DROPPED", "MISSING")
 
+# Pair coding of the full-width points: the mode and the measurement-error share of the noise, with
+# NAK_WAIT = 2D + 128 for the full-width channel delay of 40 cycles
+PAIR_DELAY = 40
+PAIR_SHARE = 0.5
+PAIRSTATS_DENSITIES = (0.01, 0.02, 0.04)
+VARIANT = {}
+
+
+def with_variant(scenario):
+    """The scenario with the pair mode and noise that --pair and --share ask for."""
+    if not VARIANT:
+        return scenario
+    scenario.update(VARIANT)
+    if VARIANT.get("pair", "off") != "off":
+        scenario["nak_wait"] = 2 * PAIR_DELAY + 128
+    scenario["name"] += f"_pair_{VARIANT.get('pair', 'off')}"
+    if "measurement_share" in VARIANT:
+        scenario["name"] += f"_m{round(100 * VARIANT['measurement_share']):02d}"
+    return scenario
+
 
 def density_case(lanes, density, rounds):
     percent = round(density * 1000)
-    return ksc_perf.full_width(
+    return with_variant(ksc_perf.full_width(
         f"density_8link_{lanes}lane_{percent:03d}", 2000 + 100 * lanes + percent, rounds, lanes, density,
         checks={"strict_timing": True, "all_delivered": True},
         description=f"Density point at full width: 16 patches at distance 25 on each of 8 links, "
-                    f"{lanes} lane(s), density {density:.3f}")
+                    f"{lanes} lane(s), density {density:.3f}"))
 
 
 def pace_case(rounds=PACE["rounds"]):
-    return ksc_perf.full_width(
+    return with_variant(ksc_perf.full_width(
         "density_8link_rice2_pace", 2900, rounds, 2, PACE["density"], patches=PACE["patches"], mode="rice",
         period=PACE["period"], latency=PACE["latency"],
         checks={"strict_timing": True, "all_delivered": True, "coding": "RICE2"},
-        description="Forced RICE at a density where every payload is RICE2, two lanes full on every link")
+        description="Forced RICE at a density where every payload is RICE2, two lanes full on every link"))
 
 
 def latency_case(rounds=2000):
-    return ksc_perf.full_width(
+    return with_variant(ksc_perf.full_width(
         "latency_8link_2lane_010", 3100, rounds, 2, 0.01,
         checks={"strict_timing": True, "all_delivered": True, "latency_target": 96},
-        description="Latency at 1% on two lanes, 16 patches at distance 25 per link spread over the 8 ports")
+        description="Latency at 1% on two lanes, 16 patches at distance 25 per link spread over the 8 ports"))
 
 
 def cores():
@@ -183,7 +204,7 @@ def percent(density):
 def point_figures(lines):
     """Worst cycles from a last beat in to its segment's end on the lanes, and the LATE, DROPPED and
     MISSING record counts, from the model summary; None where the summary does not give them."""
-    figures = {"worst": None, "records": None}
+    figures = {"worst": None, "records": None, "payload": None, "paired": None}
     if not any(line.strip().startswith("DATA delivered") for line in lines):
         return figures
     figures["records"] = dict.fromkeys(TABLE_RECORDS, 0)
@@ -194,6 +215,10 @@ def point_figures(lines):
         found = re.search(r"worst last beat in to segment end on the lanes (\d+) cycles", line)
         if found:
             figures["worst"] = int(found.group(1))
+        found = re.search(r"pair coding\s+(\d+) of (\d+) DATA originals PAIR .*mean payload ([\d.]+) bytes", line)
+        if found:
+            figures["paired"] = int(found.group(1)) / max(1, int(found.group(2)))
+            figures["payload"] = float(found.group(3))
     return figures
 
 
@@ -292,7 +317,45 @@ def sweep(arguments):
                 print(f"  {line.strip()}")
         print(f"{'PASS' if passed else 'FAIL'} sweep:rice2_pace ({reason})")
         failed += not passed
+    arguments.results = results
+    arguments.reached = reached
     return 1 if failed else 0
+
+
+def pairstats(arguments):
+    """The density sweep under noise with half the events from measurement errors, with pair coding
+    off and AUTO: payload bytes per patch round and the PAIR share at 1%, 2% and 4% on two lanes
+    (read from the segments on the lanes), and the highest density on each lane count."""
+    arguments.pace = False
+    figures = {}
+    status = 0
+    for mode in ("off", "auto"):
+        VARIANT.clear()
+        VARIANT.update(pair=mode, measurement_share=arguments.share)
+        print(f"pairstats: pair mode {mode.upper()}, {100 * arguments.share:.0f}% of the events from "
+              f"measurement errors", flush=True)
+        status |= sweep(arguments)
+        figures[mode] = (dict(arguments.results), dict(arguments.reached))
+    print()
+    print("density  lanes  pair   verdict  payload bytes per patch round  rounds PAIR-coded")
+    missing = 0
+    for density in PAIRSTATS_DENSITIES:
+        for mode in ("off", "auto"):
+            point = figures[mode][0].get((2, density))
+            if point is None or point[2]["payload"] is None:
+                print(f"{percent(density):>7}  {2:>5}  {mode:<5}  -        no figure (point not run or no summary)")
+                missing += 1
+                continue
+            passed, _reason, values = point
+            print(f"{percent(density):>7}  {2:>5}  {mode:<5}  {'PASS' if passed else 'FAIL':<7}  "
+                  f"{values['payload']:>29.2f}  {100 * values['paired']:>16.1f}%")
+    for lanes in [int(x) for x in arguments.lanes.split(",")]:
+        for mode in ("off", "auto"):
+            print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: "
+                  f"{percent(figures[mode][1].get(lanes, 0.0))}")
+    verdict = "PASS" if not missing else "FAIL"
+    print(f"{verdict} pairstats (figures for {3 * 2 - missing} of 6 payload points)")
+    return status | (1 if missing else 0)
 
 
 def latency(arguments):
@@ -367,6 +430,8 @@ def accept(arguments):
     build.mkdir(parents=True, exist_ok=True)
     runner = [sys.executable, str(RUNNER), "--list", ACCEPT_LIST, "--build", str(build),
               "--jobs", str(arguments.jobs)]
+    if arguments.pair:
+        runner += ["--pair", arguments.pair, "--share", str(arguments.share)]
     if arguments.only:
         runner += ["--only", arguments.only]
     print(f"accept: {arguments.jobs} runs at a time", flush=True)
@@ -422,15 +487,21 @@ def write_cases(_arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("mode", choices=("density", "latency", "accept", "write-cases"))
+    parser.add_argument("mode", choices=("density", "latency", "accept", "pairstats", "write-cases"))
     parser.add_argument("--build", default="build/sweep")
     parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--rounds", type=int, default=2000)
     parser.add_argument("--lanes", default="2,1")
     parser.add_argument("--only", default="")
     parser.add_argument("--no-pace", dest="pace", action="store_false")
+    parser.add_argument("--pair", default="", choices=("", "off", "auto", "always"),
+                        help="pair mode of every patch, with the noise of --share")
+    parser.add_argument("--share", type=float, default=PAIR_SHARE,
+                        help="share of the events from measurement errors with --pair and in pairstats")
     arguments = parser.parse_args()
     arguments.jobs = max(1, arguments.jobs)
+    if arguments.pair and arguments.mode in ("density", "latency"):
+        VARIANT.update(pair=arguments.pair, measurement_share=arguments.share)
     try:
         if arguments.mode == "density":
             return sweep(arguments)
@@ -438,6 +509,8 @@ def main():
             return latency(arguments)
         if arguments.mode == "accept":
             return accept(arguments)
+        if arguments.mode == "pairstats":
+            return pairstats(arguments)
         return write_cases(arguments)
     except RuntimeError as error:
         print(f"FAIL {arguments.mode}:setup ({error})")
