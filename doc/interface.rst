@@ -486,7 +486,7 @@ The return lane carries one byte per cycle from the receiver to the transmitter 
      - 3
      - ``04``, sequence, check
 
-A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. ``LCNT_NAK_SENT`` counts NAK messages only, so a NAK_REPORT is not counted there. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
 
 Transmit registers
 ------------------
@@ -681,7 +681,7 @@ Reconstruction reserves the segment's cells in its link's cell store and under t
 
 Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated, and a write of ``ROUND`` invalidates every slot. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
 
-A PAIR segment of round r is decoded only if slot (r − 1) mod 4 of its patch is valid and its tag names round r − 1 at the segment's distance, and the mask fits the payload (3 + m ≤ 8 x length). Otherwise the patch round is released as REFERENCE (``LCNT_REFERENCE``, ``IRQ_REFERENCE``) through a final cell, writes no reference, and reconstruction asks for a NAK_REPORT of the segment's sequence number. A decoded PAIR segment counts in ``LCNT_PAIR`` and is delivered like any other DATA segment, as records or bitmap words. Two segments of one patch can reach reconstruction back to back (a retransmission of round r − 1 right before the original of round r), and the second sees the reference that the first wrote.
+A PAIR segment of round r is decoded only if slot (r − 1) mod 4 of its patch is valid and its tag names round r − 1 at the segment's distance, and the mask fits the payload (3 + m ≤ 8 x length). Otherwise the patch round is released as REFERENCE (``LCNT_REFERENCE``, ``IRQ_REFERENCE``) through a final cell, writes no reference, and reconstruction asks for a NAK_REPORT of the segment's sequence number. This holds for a disabled map entry too, which releases nothing but still counts the segment and asks for the report, so that the patch's next round is a key round when the entry is enabled again. A decoded PAIR segment counts in ``LCNT_PAIR`` and is delivered like any other DATA segment, as records or bitmap words. Two segments of one patch can reach reconstruction back to back (a retransmission of round r − 1 right before the original of round r), and the second sees the reference that the first wrote.
 
 A PAIR segment in record mode reserves max(1, ceil((m + floor((8 x length − 3 − m) / c)) / 4)) cells, capped at ceil(n / 4), where m is the event count in the reference tag and c the inner coding's shortest code: the index width for SPARSE and k + 1 for RICE k. With NONE the new-event term is 0. A bitmap port reserves its fixed bitmap cells as for every coding.
 

@@ -130,7 +130,7 @@ The transmitter keeps two bits of state per patch. The *key-needed* flag makes t
 - the return lane is not locked (every patch, for as long as it lasts);
 - a LANE message, or a NAK that finds the NAK queue full (every patch, because the transmitter can no longer tell which rounds the receiver holds).
 
-It is cleared when a key round of the patch is coded. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1. A retransmission or a proactive copy changes neither bit.
+It is cleared when a key round of the patch is coded, except by a round coded with pair mode OFF, which leaves it set, so the first round after pair mode is switched on is a key round. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1. A retransmission or a proactive copy changes neither bit.
 
 NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss that shows only at the next header or STATUS segment, the NAK's wait on the return lane, and the channel delay D each way. We set NAK_WAIT = 2D + 128. When the round trip is longer than the spacing of a patch's rounds, pairing simply stops, which is the price of a bounded loss.
 

@@ -203,6 +203,9 @@ class KeyRules:
                                           f"set the key-needed flag by cycle {late} (decision at {low} to "
                                           f"{high}) and no key round of the patch was coded after it")
                             break
+                    if seg.base is not None and seg.base.pair_mode == kf.PAIR_OFF:
+                        checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR against a round coded "
+                                      f"with pair mode OFF, which leaves the key-needed flag set")
                     if run_sure >= key_high:
                         checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR after {run_sure} PAIR "
                                       f"rounds in a row, KEY_INTERVAL {key_high}")
@@ -216,7 +219,6 @@ class KeyRules:
                 elif seg.pair_payload is not None:
                     blocked = any(early <= high and not any(k_low > late for k_low, _k in keys)
                                   for early, late, _p, _c, _w in mine)
-                    # Whether a round coded with pair mode OFF lets the next one pair is left open
                     blocked = blocked or seg.base is None or seg.base.pair_mode == kf.PAIR_OFF
                     ready = base_end is not None and base_end + wait_high + PROCESS_SLACK <= low
                     if not blocked and ready and run_possible < key_low:
