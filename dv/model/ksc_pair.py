@@ -339,7 +339,7 @@ def adjust_records(checker, seg, allowed, reason):
 
 def reservation(seg, bitmap):
     """Cells a DATA segment reserves: a PAIR segment in record mode by its own rule."""
-    if bitmap or not seg.sent_pair:
+    if bitmap or not seg.sent_pair or seg.pair_payload is None:
         return None
     inner = kf.stream_bits(seg.pair_payload[:1])
     inner = inner[0] | (inner[1] << 1) | (inner[2] << 2)
