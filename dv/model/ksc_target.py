@@ -49,13 +49,14 @@ def find_copy(checker, scenario, link, round_index, patch, which):
 def find_pair_round(checker, scenario, event):
     """The first round at or after the event's round whose round + find_pair original went out as
     PAIR in the probe run."""
-    offset = event["find_pair"]
-    for index in range(event["round"], scenario["rounds"] - offset):
-        seg = checker.expected.get((event["link"], event["patch"], ks.tag_of(scenario, index + offset)))
-        if seg is not None and seg.sent_pair:
+    offsets = event["find_pair"] if isinstance(event["find_pair"], list) else [event["find_pair"]]
+    for index in range(event["round"], scenario["rounds"] - max(offsets)):
+        segs = [checker.expected.get((event["link"], event["patch"], ks.tag_of(scenario, index + offset)))
+                for offset in offsets]
+        if all(seg is not None and seg.sent_pair for seg in segs):
             return index
-    raise ks.ScenarioError(f"target: no PAIR round of link {event['link']} patch {event['patch']} from round "
-                           f"{event['round'] + offset} in the probe run")
+    raise ks.ScenarioError(f"target: no round of link {event['link']} patch {event['patch']} from round "
+                           f"{event['round']} on with PAIR at offsets {offsets} in the probe run")
 
 
 def resolve_messages(checker, scenario, derived, notes):

@@ -100,7 +100,7 @@ def reference_cases():
              lanes=1, ports=2, measurement_share=1.0, nak_wait=100, write_cycles=1200,
              events=[{"type": "segment_flip", "round": 20, "link": 0, "patch": 15, "byte": 6, "mask": 8,
                       "find_pair": 1}],
-             aim_nak={"link": 0, "patch": 15, "round": 21, "lead": 6},
+             aim_nak={"link": 0, "patch": 15, "round": 21, "lead": 30},
              checks={"back_to_back": [0, 15, 21], "reference_releases": [0, 0]}),
         case("pair_nak_lost", 314, 60, "A NAK lost on the return lane: the hit round is CORRUPTED, the next "
              "round is released as REFERENCE, its NAK_REPORT makes the round after a key round", four,
@@ -113,7 +113,7 @@ def reference_cases():
              "a report arrives, within KEY_INTERVAL rounds", four, density=0.02, lanes=2, ports=2,
              pair="always", measurement_share=1.0, key_interval=4,
              events=[{"type": "segment_flip", "round": 20, "link": 0, "patch": 1, "byte": 9, "mask": 16,
-                      "find_pair": 1},
+                      "find_pair": [1, 2]},
                      {"type": "message_flip", "round": 20, "link": 0, "patch": 1, "message": "nak"},
                      {"type": "message_flip", "round": 20, "after": 1, "link": 0, "patch": 1,
                       "message": "nak_report"}],
