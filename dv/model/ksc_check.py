@@ -237,6 +237,7 @@ class Checker:
     def tx_writes(self):
         writes = defaultdict(list)
         pending = {}
+        polled = {}
         data = {}
         for index, (cycle, op, addr, wdata, rdata, err) in enumerate(self.apb):
             if 0x400 <= addr < 0x480:
@@ -249,6 +250,11 @@ class Checker:
                 elif op == "P" and offset == 8 and link in pending:
                     _issued, taddr, tdata = pending.pop(link)
                     writes[link].append((cycle, taddr, tdata))
+                    polled[link] = True
+                # A write that the transmitter refused (FWD_STATUS bit 3) was not applied
+                elif op == "R" and offset == 8 and polled.pop(link, False) and rdata & 0x8:
+                    refused = writes[link].pop()
+                    self.notes.append(f"link {link}: forwarded write to {refused[1]:02x} was refused")
         for link, (cycle, taddr, tdata) in pending.items():
             writes[link].append((cycle + 20000, taddr, tdata))
             self.notes.append(f"link {link}: forwarded write to {taddr:02x} was never polled")
