@@ -250,6 +250,11 @@ class References:
             self.clears.append((cycle, following))
         for start, end in checker.rx_resets:
             self.clears.append((start, end + 2))
+        # A link that lost segments to a full segment buffer may have lost a reference among them
+        self.buffer_loss = set()
+        for _cycle, op, addr, _w, rdata, err in checker.apb:
+            if op == "C" and not err and 0x800 <= addr < 0xC00 and (addr - 0x800) % 64 == 48 and rdata:
+                self.buffer_loss.add((addr - 0x800) // 64)
 
     def first_clean(self, seg):
         times = [c.rx_end for c in seg.copies if c.clean]
@@ -307,6 +312,8 @@ class References:
             if first <= read_late + INVALIDATE_SLACK and last + INVALIDATE_SLACK >= written:
                 state = combine(state, MAYBE)
         if checker.disturbed(seg.link, base.copies[0].start if base.copies else written, write_late):
+            state = combine(state, MAYBE)
+        if seg.link in self.buffer_loss:
             state = combine(state, MAYBE)
         return state
 
