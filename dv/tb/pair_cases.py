@@ -67,8 +67,9 @@ def load_cases():
              patch_list([3, 5, 7, 9, 11, 3, 5, 7, 9, 11], bitmap=(5, 6, 7, 8, 9)), density=0.05, lanes=2,
              ports=2, pair="always", measurement_share=1.0, checks={"pair_none_min": 100}),
         case("pair_voq_cap_stall", 307, 200, "PAIR rounds with many repeats on a port whose VOQ sits at a "
-             "cap of 12 cells behind a stalled decoder, while the other port keeps its cycles",
-             patch_list([25, 25, 25, 25, 25, 25], ports=2), density=0.05, lanes=2, ports=2, pair="always",
+             "cap of 12 cells behind a stalled decoder, while the other port, whose d = 9 rounds stay under the cap, "
+             "keeps its cycles",
+             patch_list([25, 9, 25, 9, 25, 9], ports=2), density=0.05, lanes=2, ports=2, pair="always",
              measurement_share=1.0, voq_cap=12,
              events=[{"type": "stall", "round": 80, "port": 0, "offset": 100, "length": 1100}],
              checks={"voq_full_ports": [0], "pair_min": 300}),
