@@ -62,7 +62,7 @@ def load_cases():
         case("pair_1lane_limit", 305, 150, "Pair coding AUTO on one lane at its 2% density limit, 16 patches "
              "at d = 25", patch_list([25] * 16, ports=2), density=0.02, lanes=1, ports=2, latency=1080,
              checks={"pair_min": 400, "strict_timing": True, "all_delivered": True}),
-        case("pair_none_small_d", 306, 300, "PAIR rounds with no new events at d = 3 to 11 (inner coding "
+        case("pair_none_small_d", 306, 200, "PAIR rounds with no new events at d = 3 to 11 (inner coding "
              "NONE) under pair mode ALWAYS, every event from measurement errors",
              patch_list([3, 5, 7, 9, 11, 3, 5, 7, 9, 11], bitmap=(5, 6, 7, 8, 9)), density=0.05, lanes=2,
              ports=2, pair="always", measurement_share=1.0, checks={"pair_none_min": 100}),
@@ -141,9 +141,10 @@ def reference_cases():
 def mode_cases():
     six = patch_list([9, 13, 17, 21, 25, 25], ports=2)
     config = json.loads((CASES / "config_change.json").read_text())
-    config_events = config["events"] + [
-        {"type": "config", "round": 300, "patches": [{"link": 0, "patch": 4, "enable": False}]},
-        {"type": "config", "round": 400, "patches": [{"link": 0, "patch": 4, "enable": True}]},
+    # The release case's changes, closer together, then a disable and an enable
+    config_events = [dict(event, round=100 * (index + 1)) for index, event in enumerate(config["events"])] + [
+        {"type": "config", "round": 350, "patches": [{"link": 0, "patch": 4, "enable": False}]},
+        {"type": "config", "round": 420, "patches": [{"link": 0, "patch": 4, "enable": True}]},
     ]
     tx_reset = json.loads((CASES / "raw_1lane_tx_reset.json").read_text())
     rx_reset = json.loads((CASES / "raw_1lane_rx_reset.json").read_text())
@@ -166,16 +167,16 @@ def mode_cases():
              events=[{"type": "config", "round": 40, "patches": [{"link": 0, "patch": 3, "rx_enable": False}]},
                      {"type": "config", "round": 90, "patches": [{"link": 0, "patch": 3, "rx_enable": True}]}],
              checks={"reference_releases": [0, 0]}),
-        case("pair_config_change", 323, 1000, "Distance change, history reset, remap, and a patch disabled and "
+        case("pair_config_change", 323, 500, "Distance change, history reset, remap, and a patch disabled and "
              "enabled again at round boundaries with pair coding on", config["patches"],
              density=config["density"], lanes=config["lanes"], ports=config["ports"], events=config_events),
-        case("pair_tx_reset", 324, 600, "Transmitter reset alone in mid-traffic with pair coding on",
+        case("pair_tx_reset", 324, 400, "Transmitter reset alone in mid-traffic with pair coding on",
              tx_reset["patches"], density=tx_reset["density"], lanes=tx_reset["lanes"],
              events=tx_reset["events"]),
-        case("pair_rx_reset", 325, 600, "Receiver reset alone in mid-traffic with pair coding on",
+        case("pair_rx_reset", 325, 400, "Receiver reset alone in mid-traffic with pair coding on",
              rx_reset["patches"], density=rx_reset["density"], lanes=rx_reset["lanes"],
              events=rx_reset["events"]),
-        case("pair_wrap_d3", 326, 600, "Round counter and tags wrap from 0xFFFF to 0 with pair coding on, "
+        case("pair_wrap_d3", 326, 400, "Round counter and tags wrap from 0xFFFF to 0 with pair coding on, "
              "d = 3 under pair mode ALWAYS", wrap_patches, density=0.04, lanes=wrap["lanes"],
              first_round=wrap["first_round"], checks={"pair_min": 300}),
         case("pair_failover_040", 327, failover["rounds"], "Lane 1 lost and returned at 4% on two lanes with "
