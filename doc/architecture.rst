@@ -38,11 +38,19 @@ Transmit build
 
 The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word.
 
+For pair coding the ingest also hands the coder the previous round's events of the same beat. They come from a second 160 x 64 RAM, the event history, which is read at the beat's address in the same cycle as the measurement history. It can only be written one cycle later, once the XOR has produced the new events. A read that meets that write at the same address, which happens only when a one-beat round of a patch follows its previous round in the next cycle, takes the written word from a bypass register. A per-patch bit records that the event history holds the patch's last round as DATA. With the tag check and the reset and enable of the round it gives ``prev_data``, which is fixed at a round's first beat, and ``prev_events`` is zero whenever ``prev_data`` is clear, so unwritten RAM words never reach the coder. The pair mode of the round's configuration version goes along, with the unused value 3 read as OFF. Both history RAMs and the event stage sit in ``ksc_tx_ingest_history``.
+
 The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. A 10-word gate holds a segment's words until its last word is in and then passes them on consecutive cycles, so the framer can start a segment on the lanes as soon as its first word is stored (cut-through) without ever running dry. Erased rounds become zero-length ERASURE segments with their cause.
 
 The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. It has two parts of its own: ``ksc_tx_sched_queue`` holds the NAK queue, the copy stack and the replayed and booked flags of the index, and ``ksc_tx_sched_prefetch`` keeps one prefetched index entry for each of the NAK head, the next new segment and the copy head, and sweeps the index for passed deadlines in the read cycles those leave free. The decision, the job register, the live flags and the tracking of originals on the lanes stay in ``ksc_tx_sched``. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
 
-The **lane transmitter** (``ksc_tx_lane``) inserts the 4-byte markers at every 256-word block on both lanes, stripes bytes over two lanes or sends them all on one, fills idle cycles with ``0xFF`` and changes the lane mask only at a block start. The **return lane** (``ksc_tx_return``) aligns the return lane and parses NAK, WRITE and LANE messages. The **registers** (``ksc_tx_regs``) apply WRITE messages, keep two configuration versions with the switch round, and queue the acknowledgements.
+Beside the index RAM the framer keeps the patch of every entry in flops (128 x 4 bits), with a held bit that is set when the entry is written and cleared when its number is retired, 65 numbers later. The lookup runs on the return lane's sequence field in every cycle, so a NAK of either kind finds its patch one cycle after it arrives without a read port of the RAM, and a NAK_REPORT never enters the scheduler. A deadline that has passed does not stop the lookup, because the receiver may still lack that round. The scheduler reports the DROP notices it decides with their patch, a NAK that finds the NAK queue full, and the end of each DATA original on the lanes (or of the DROP notice sent in its place) with its patch, from the tracking of originals that already books the proactive copies.
+
+The **lane transmitter** (``ksc_tx_lane``) inserts the 4-byte markers at every 256-word block on both lanes, stripes bytes over two lanes or sends them all on one, fills idle cycles with ``0xFF`` and changes the lane mask only at a block start. The **return lane** (``ksc_tx_return``) aligns the return lane and parses NAK, NAK_REPORT, WRITE and LANE messages. A NAK_REPORT has the NAK's length and check and leaves on its own valid signal with the shared sequence field. The **registers** (``ksc_tx_regs``) apply WRITE messages, keep two configuration versions with the switch round, and queue the acknowledgements. KEY_INTERVAL refuses a write of 0 with status 3 and keeps its value, and the pair mode is staged and committed with the other patch fields.
+
+The **pair state** (``ksc_tx_pair_state``) decides which patches the coder may pair. Per patch it keeps the key-needed flag, the run of pair-coded rounds and the pair-ready state, and it drives ``pair_allowed`` from registers loaded with the next state, so a decision or a cause in one cycle already acts on a decision in the next. The flag is set at reset and by every cause of the replay protocol's key rules in the cycle it is seen. The causes that belong to a round (pair mode OFF, the reset bit, a first enabled round, a previous round that was not DATA with the previous tag, and any erasure) are taken from the round's last event word as the coder accepts it, so they make that round itself a key round, and an erased round, which has no decision, leaves the flag for the next DATA round. A NAK of either kind, a DROP notice, a full NAK queue, a LANE message and an unlocked return lane come from the framer and the return lane. A coding decision that did not pair clears the flag and the run unless a cause falls in the same cycle. A decision that paired extends the run, and the flag is set once the run reaches KEY_INTERVAL.
+
+Pair-ready is cleared at every DATA decision of the patch. We count the patch's DATA rounds that are decided but whose original has not yet ended on the lanes, because the coder and the store can hold several rounds of one patch. When that count returns to zero the time is stamped, and the patch is ready again once the free-running time has moved NAK_WAIT past the stamp. A stamp per patch against the shared time takes the place of 16 running counters, and the comparison runs every cycle, so the 16-bit time cannot wrap past it.
 
 Receive build
 -------------
@@ -51,9 +59,11 @@ Each link has its own lane receiver, segment checker, return-lane transmitter, r
 
 The **lane receiver** (``ksc_rx_lane``) runs two aligners, deskews the lanes by up to 16 words by lining up their block starts, and de-stripes by the mask in each block's markers into up to two logical bytes per cycle.
 
-The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 512-byte flop buffer with 32 descriptors while it computes the CRC-32 and counts the set bits of a RAW payload. Only a segment whose CRC-32 passed leaves the buffer. The buffer is sized for the backlog behind a dense round: a RAW round at 50% density decodes at four defects per cycle, half the lane rate, and the small segments of the next rounds queue behind it. A round of 12 patches of distance 3 to 25 left at most 39 words and 25 descriptors in use (``top_auto_2lane``), where the earlier 256 bytes and 8 descriptors dropped 9 clean segments. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends, so it needs no bypass when ends come in consecutive cycles. That happens when a header with a false length fails its CRC-32 one byte before the real segment beside it passes. If both bytes fall in one cycle, the parser holds the second end for a cycle, because the window takes one end per cycle. After a header-check failure, and beside every header it takes at its place, the parser searches byte by byte for a header just ahead of E or for the retransmission of a number the window still waits for (the window's missing and pending entries), following two candidates at once by the rule of the replay protocol's header search, and falls back to the next marker's pointer. When the lane receiver drops bytes, the parser ends a cut segment as a CRC-32 failure and waits for the next marker's pointer. Each tracker writes its payload into its own 10-word region past the buffer's reservation pointer and reserves its words only when its segment ends with a good CRC-32, so a failed segment or candidate leaves nothing to free. A segment taken from the second region carries a flag that makes the buffer skip the first, so a second candidate needs room for 10 words more than its own payload. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane.
+The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 512-byte flop buffer with 32 descriptors while it computes the CRC-32 and counts the set bits of a RAW payload. Only a segment whose CRC-32 passed leaves the buffer. The buffer is sized for the backlog behind a dense round: a RAW round at 50% density decodes at four defects per cycle, half the lane rate, and the small segments of the next rounds queue behind it. A round of 12 patches of distance 3 to 25 left at most 39 words and 25 descriptors in use (``top_auto_2lane``), where the earlier 256 bytes and 8 descriptors dropped 9 clean segments. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends, so it needs no bypass when ends come in consecutive cycles. That happens when a header with a false length fails its CRC-32 one byte before the real segment beside it passes. If both bytes fall in one cycle, the parser holds the second end for a cycle, because the window takes one end per cycle. After a header-check failure, and beside every header it takes at its place, the parser searches byte by byte for a header just ahead of E or for the retransmission of a number the window still waits for (the window's missing and pending entries), following two candidates at once by the rule of the replay protocol's header search, and falls back to the next marker's pointer. When the lane receiver drops bytes, the parser ends a cut segment as a CRC-32 failure and waits for the next marker's pointer. Each tracker writes its payload into its own 10-word region past the buffer's reservation pointer and reserves its words only when its segment ends with a good CRC-32, so a failed segment or candidate leaves nothing to free. A segment taken from the second region carries a flag that makes the buffer skip the first, so a second candidate needs room for 10 words more than its own payload. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane, with its sequence number in the descriptor so that reconstruction can ask for a NAK_REPORT of it.
 
-The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, forwarded WRITEs and, in every block while the transmitter's mask differs from the wanted one, a LANE message.
+The window keeps a second request bit per entry beside the NAK request. When a gap covers the hint of a CRC-32 failure whose retry no longer fits the budget, the entry becomes pending and its report bit is set instead of its NAK bit. One picker serves both, NAK bits first and report bits only when no NAK is waiting, oldest number first, so the NAK handshake to the return lane carries a flag that marks the NAK as a NAK_REPORT. Report bits are withdrawn and cleared by the same events as NAK bits, and with one bit per entry no report is lost for lack of room.
+
+The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, NAK_REPORTs, forwarded WRITEs and, in every block while the transmitter's mask differs from the wanted one, a LANE message. Reconstruction's report requests are one-cycle pulses with no ready, so they go into a 16-entry FIFO (``ksc_fifo``), and a pulse that finds it full is dropped and shown on ``report_drop_o``. Sixteen entries hold one request for every patch of a round, which is what a link sends when a whole round was lost while NAKs still hold the return lane. A waiting NAK from the checker goes first, then the checker's own NAK_REPORT, then the head of the FIFO, then a WRITE.
 
 **Reconstruction** (``ksc_rx_recon``) looks the patch up in the map version of the segment's round, reserves its cells in the VOQ store, and decodes RAW, SPARSE or RICE into cells of four compact records, or into bitmap cells. The last defect cell carries the patch round's final information, so a separate final cell is needed only for a round with no defect cells. A reservation that fails turns into a single OVERFLOW final cell, so reconstruction never stalls on a full store.
 
@@ -69,9 +79,9 @@ The decoder of reconstruction (``ksc_rx_recon_decode``) turns a payload into asc
 
 The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is asked, from registered free and reserved counts, and gives back the unused part of a bound after the segment's last cell. The **crossbar** (``ksc_rx_xbar``) runs the SBRG scheduler every cycle: output o prefers input (o − t) mod N, an input with a cell for its preferred output asks only for that one, outputs fall back to the oldest requester by an age matrix, and inputs accept their preferred output or round robin. Occupancy drops only for the accepted match. The request logic reads registered empty and two-or-more flags, so the occupancy adders stay out of the request, grant and accept loop. A cell enqueued in cycle t can be matched at t + 1 and leaves the switch at t + 4. Every waiting pair is served within N cycles while its port has credit.
 
-The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed.
+The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed. Records travel as 4-bit codes and only DATA and DATA_RESET are told apart, so REFERENCE (11) is stored, combined, counted as an erasure and sent in late beats like every other erasure cause.
 
-**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 168 counters (14 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds.
+**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 184 counters (16 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. Reconstruction feeds the PAIR and REFERENCE counters of its link, and any REFERENCE count raises ``IRQ_REFERENCE``. With 16 counters the link block is full, so its address decode takes every index, and the port block's decode uses the same table of indexes in use. Forwarded writes are sent by address, so KEY_INTERVAL, NAK_WAIT and the pair mode of PATCH_CFG need nothing new at the receiver, and any WRITE_ACK status other than 0 sets the refused bit. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds. It also flags the strobe whose round number came from a ROUND write, in the cycle the new number shows, and that flag clears every slot of the reference stores.
 
 Verification
 ------------

@@ -417,7 +417,7 @@ The coder sizes PAIR beside the seven independent codings. The inner coding is t
      - ALWAYS
      - it is not longer than the RAW bytes of the distance
 
-A round may pair only if round r − 1 of the patch reached the coder as a DATA round with tag r − 1, no history reset or distance change falls on round r (a PAIR segment never has the reset bit set), and the transmitter's key rules allow it. Uniform noise without pairs therefore never selects PAIR under AUTO.
+A round may pair only if round r − 1 of the patch reached the coder as a DATA round with tag r − 1, no history reset or distance change falls on round r (a PAIR segment never has the reset bit set), and the transmitter's key rules allow it. Under AUTO, uniform noise without pairs selects PAIR only in the rare rounds where events of two consecutive rounds coincide by chance.
 
 .. list-table:: Worked examples, d = 5, D(r − 1) = {2, 7, 11, 20}
    :header-rows: 1
@@ -486,7 +486,9 @@ The return lane carries one byte per cycle from the receiver to the transmitter 
      - 3
      - ``04``, sequence, check
 
-A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it. ``LCNT_NAK_SENT`` counts NAK messages only, so a NAK_REPORT is not counted there. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+A NAK_REPORT reports a loss that the receiver will not have retried (the replay protocol document, *Key rounds*). The transmitter never retransmits for it and does not count it among the ignored NAKs of its STATUS segment. A message with a bad check or an unknown type is dropped. For example, a NAK of sequence 5 is ``01 05 0E``.
+
+The receiver sends waiting messages in this order: NAKs, then NAK_REPORTs, then WRITEs. LANE follows its own rule above.
 
 Transmit registers
 ------------------
@@ -506,8 +508,8 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - 0
    * - ``0x01``
      - SEND_DEADLINE
-     - [15:0] cycles after the deadline reference
-     - 1024
+     - [15:0] cycles after the deadline reference, at most 965, the time two lanes take to send what the transmit store holds for replays (the replay protocol document, *Transmit side*). A larger value is refused (status 3) and the register keeps its value.
+     - 965
    * - ``0x02``
      - RETRY_HORIZON
      - [15:0] cycles after the deadline reference
@@ -526,7 +528,7 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - 1024
    * - ``0x10`` + p
      - PATCH_CFG p
-     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS). Staged.
+     - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS, 3 read as OFF). Staged.
      - 0
 
 Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
@@ -679,7 +681,7 @@ The segment checker forwards only segments that passed both checks. The window r
 
 Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded and counted (``LCNT_OVERFLOW``), only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent and the release shows MISSING. The count rises once per segment in both cases.
 
-Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated, and a write of ``ROUND`` invalidates every slot. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
+Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated. A write of ``ROUND`` invalidates every slot at the strobe that takes the written number, which is when the round numbers change. Until then the slots still hold rounds of the old numbering, which the rounds in flight may need. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
 
 A PAIR segment of round r is decoded only if slot (r − 1) mod 4 of its patch is valid and its tag names round r − 1 at the segment's distance, and the mask fits the payload (3 + m ≤ 8 x length). Otherwise the patch round is released as REFERENCE (``LCNT_REFERENCE``, ``IRQ_REFERENCE``) through a final cell, writes no reference, and reconstruction asks for a NAK_REPORT of the segment's sequence number. This holds for a disabled map entry too, which releases nothing but still counts the segment and asks for the report, so that the patch's next round is a key round when the entry is enabled again. A decoded PAIR segment counts in ``LCNT_PAIR`` and is delivered like any other DATA segment, as records or bitmap words. Two segments of one patch can reach reconstruction back to back (a retransmission of round r − 1 right before the original of round r), and the second sees the reference that the first wrote.
 
@@ -860,7 +862,7 @@ Counters are 32 bits, start at 0 after reset and saturate. A write of any value 
      - duplicates discarded
    * - 5
      - NAK_SENT
-     - NAKs sent
+     - NAKs sent (NAK_REPORTs are not counted)
    * - 6
      - REPLAY_OK
      - replays delivered

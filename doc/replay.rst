@@ -31,7 +31,9 @@ DATA, ERASURE and DROP segments are numbered in the order they are built, from 0
 
 A NAK for number n books exactly one retransmission, with the replay flag set, if entry n is live and sent, and either not yet replayed or replayed only by a copy that is still booked. In the second case the copy is withdrawn and the retransmission goes out in its place, at NAK priority. The entry then becomes replayed. Every other NAK is ignored and counted in the STATUS payload, and so is a NAK that finds the transmitter's queue of 8 NAKs full. A booked retransmission or copy that has not started when its entry stops being live is dropped, and a dropped retransmission is counted there as well, as an ignored NAK. So a replay is taken for the lanes only if its first byte can leave before the deadline reference plus ``SEND_DEADLINE``.
 
-The transmit store is a circular store of 2,048 bytes, and the writer waits only for segments that have not yet gone out and for the replay being read. A replay is therefore also given up when more than 1,930 bytes have been written since its segment's first byte, because the writer could overtake it while it is read. A retransmission given up this way is counted as an ignored NAK. On two busy lanes 1,930 bytes take about 965 cycles, so with a ``SEND_DEADLINE`` near its default of 1,024 the store, not the deadline, can end a segment's replays.
+The transmit store is a circular store of 2,048 bytes, and the writer waits only for segments that have not yet gone out and for the replay being read. A replay is therefore also given up when more than 1,930 bytes have been written since its segment's first byte, because the writer could overtake it while it is read. A retransmission given up this way is counted as an ignored NAK.
+
+The deadline must end a segment's replays before the store does, so ``SEND_DEADLINE`` is capped at 965 cycles, the time in which two lanes send 1,930 bytes at two bytes a cycle. The transmitter refuses a larger value with WRITE_ACK status 3 and keeps the value it had, and the register resets to the cap. The store holds only payloads, while the lanes also carry the header and CRC of every segment and the markers, so at full rate the stored bytes take longer than that to go out. With 78-byte payloads back to back on both lanes they take about 1,090 cycles. Within the cap a live entry can still be overwritten before its deadline if more than 1,930 bytes of payload are written behind it in that time. That needs the lanes to carry originals nearly all the time from its start to its deadline with more segments still waiting, or DROP notices that skip stored payload, and both mean that the transmitter is offered more than its lanes carry. No use case comes near that, since three rounds at 4% on two lanes hold about 940 payload bytes. For example, with ``SEND_DEADLINE`` = 965, both lanes full of 78-byte segments and two more waiting, a NAK that arrives 120 cycles before a segment's deadline still gets its retransmission out 34 cycles before it (``make test TESTS=txlink_store_deadline``). The same testbench run with ``SEND_DEADLINE`` = 1,150 on the RTL before the cap, which took any value, lost the retransmission.
 
 A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. A copy is taken for the lanes only once 16 bytes or fewer are queued ahead of it, which still keeps copies back to back, so a NAK that arrives while copies go out waits behind one copy at most. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
 
@@ -84,6 +86,8 @@ A CRC failure never moves E and sends no NAK of its own, because a header with a
 
 Each number is NAKed once. A NAK that finds the return-lane queue full is dropped and counted like a lost one. A received entry never returns to pending. A lost NAK or a lost retransmission ends as an erasure at release.
 
+A NAK is sent only while its entry is missing or pending. The checker keeps one NAK request per window entry and sends them one at a time, so the NAKs of a long gap take a while to go out, and in the meantime an arrival can make their entries received. A NAK still waiting for a number that has arrived is withdrawn, and so is every waiting NAK when the window is cleared. For example, take a transmitter restart whose marker has arrived. A good CONTROL carrying a number 11 ahead of the old E marks 11 numbers missing, and three NAKs have gone out when, four cycles later, the first original of the new run clears the window and withdraws the other eight. Nothing is lost by this. The withdrawn numbers belong either to the old run, which the restarted transmitter can no longer replay (its index is empty, and it ignores a NAK of a number it has not sent), or to the new run ahead of its first segment to arrive, which the restart rule gives up anyway. Every entry is received after the clear, so a retransmission that such a NAK brought back would be discarded as a duplicate, as the three that did go out may be. The other two clears, a good original and a CONTROL behind E, follow an outage of 64 or more numbers or a lost restart marker, so a waiting NAK then names an entry that the transmitter has retired or never sent. A withdrawn NAK is not sent as a NAK_REPORT either. Under pair coding a segment lost this way can cost the next round of its patch a REFERENCE erasure, the bound that a lost NAK has too (*Key rounds*). The case runs as ``rxlink_disabled_two_lane_seed34``.
+
 For example, take E = 10 with segment 10 ending late, so its copy is booked. Segment 10 arrives and is delivered, so E = 11. Segment 11 is lost and 12 arrives intact, so 11 becomes missing and is NAKed, 12 is delivered and E = 13. The copy of 10 arrives next and is discarded because entry 10 is received. The retransmission of 11 then arrives and is delivered.
 
 Header search
@@ -122,19 +126,23 @@ A PAIR segment (pair coding, *Kagu-SCL interface specification*) can be decoded 
 The transmitter keeps two bits of state per patch. The *key-needed* flag makes the next DATA round a key round. It is set at reset and by any of these:
 
 - the patch's pair mode is OFF for the round;
-- the round has the reset bit (history reset, distance change or enable of the patch);
+- the round has the reset bit (history reset or distance change), or is the patch's first round after it is enabled;
 - round r − 1 was not a DATA round with tag r − 1 (an ERASURE, or a tag break);
 - a DROP notice of any segment of the patch;
-- a NAK or NAK_REPORT naming a segment of the patch, found through the patch number kept in the replay index entry (a NAK whose entry has been overwritten sets nothing);
+- a NAK or NAK_REPORT naming a segment of the patch, found through the patch number kept in the replay index entry (a NAK of a number that has left the 64-number window counts as overwritten and sets nothing, while a passed deadline does not matter);
 - KEY_INTERVAL pair-coded rounds of the patch in a row;
 - the return lane is not locked (every patch, for as long as it lasts);
-- a LANE message, or a NAK that finds the NAK queue full (every patch, because the transmitter can no longer tell which rounds the receiver holds).
+- a LANE message, or a NAK that arrives while the NAK queue is full, whether or not it would have been queued (every patch, because the transmitter can no longer tell which rounds the receiver holds).
 
-It is cleared when a key round of the patch is coded, except by a round coded with pair mode OFF, which leaves it set, so the first round after pair mode is switched on is a key round. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1. A retransmission or a proactive copy changes neither bit.
+It is cleared when a key round of the patch is coded. The first three causes belong to the round being coded, so they make that round itself a key round, and its next round may pair again. An ERASURE has no coding decision, so the flag it sets waits for the next DATA round. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. When several DATA segments of the patch are built before the first has ended, it waits for the last of them, and a DROP notice sent in place of an original counts as that original's end. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1, and so does a cause that falls in the cycle of the decision. A retransmission or a proactive copy changes neither bit.
 
 NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss that shows only at the next header or STATUS segment, the NAK's wait on the return lane, and the channel delay D each way. We set NAK_WAIT = 2D + 128. When the round trip is longer than the spacing of a patch's rounds, pairing simply stops, which is the price of a bounded loss.
 
-The receiver reports every loss that it will not retry. A CRC-32 failure with a good header check whose NAK is held back by the retry budget, and every number marked missing or pending that the rules above do not NAK, is sent as a NAK_REPORT instead, and a PAIR segment that finds no reference at reconstruction asks for a NAK_REPORT of its own number. A NAK_REPORT takes the return lane after the NAKs that are waiting and before WRITE messages. It is sent once, and one that finds the return-lane queue full is dropped and counted like a lost NAK. The transmitter never retransmits for a NAK_REPORT.
+The receiver reports every loss that it will not retry. A CRC-32 failure with a good header check whose NAK is held back by the retry budget, and every number marked missing or pending that the rules above do not NAK, is sent as a NAK_REPORT instead, and a PAIR segment that finds no reference at reconstruction asks for a NAK_REPORT of its own number. A NAK_REPORT takes the return lane after the NAKs that are waiting and before WRITE messages. It is sent once, and the transmitter never retransmits for it.
+
+The checker's NAK_REPORTs wait in the window beside its NAKs, one per entry, so none is lost for lack of room. Like a NAK, one that is still waiting when its number arrives (a proactive copy, for example) is not sent, and one that is still waiting when the window is cleared is withdrawn. Reconstruction's requests wait in a queue of 16 per link, one for every patch of a round. A request that arrives while 16 are waiting is dropped. The receive build has no counter for such drops, because the link counter block is full. The REFERENCE erasure that asked for the report is still counted, and the loss stays within the bound below.
+
+For example, take RETRY_BUDGET = 512. Segment 7 of round r arrives with a bad CRC-32, and segment 8 arrives intact 300 cycles before T(r) − C. Segment 8 opens the gap at 7, which becomes pending. The retry can't fit, so 7 is sent as the NAK_REPORT ``04 07 41`` and no NAK of 7 is sent. Had segment 8 arrived 600 cycles before T(r) − C, 7 would have been NAKed as before.
 
 The loss is bounded as follows. A lost round r costs only round r when its NAK or NAK_REPORT arrives, since round r + 1 is then a key round. If that message is lost on the return lane, round r + 1 is released as REFERENCE and its own NAK_REPORT makes round r + 2 a key round. Only if that is lost too do more rounds follow, and KEY_INTERVAL ends the run. A retransmission of round r − 1 that arrives after the original of round r + 1 still decodes from the older slot of the receiver's reference store, which holds four rounds. Nothing is ever delivered from a wrong reference, because a slot's tag names the full round and the distance, no slot outlives four rounds, and the CRC-32 covers the payload.
 
@@ -181,11 +189,12 @@ Models
 
 Both models are Murphi files in ``dv/murphi`` and are run by ``make model`` (see *Running the models*).
 
-The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay index, a queue of built segments, deadlines that pass in build order at any moment, proactive copies, DROP notices, STATUS segments and resets with restart markers. The forward lane delivers in order and may lose a segment (which also stands for a destroyed header), corrupt its payload, or corrupt its header so that the check still passes with another number. The return lane may lose NAKs. Each message carries, for the scoreboard only, the run and build index of the segment it holds. The model checks four properties:
+The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay index, a queue of built segments, deadlines that pass in build order at any moment, proactive copies, DROP notices, STATUS segments and resets with restart markers. The forward lane delivers in order and may lose a segment (which also stands for a destroyed header), corrupt its payload, or corrupt its header so that the check still passes with another number. The receiver may send a NAK_REPORT in place of the NAK of the first number of a gap, for a loss whose retry does not fit, and the transmitter answers a report with no retransmission. The model's return queue stands for the messages that wait at the receiver as well as those on the lane, oldest first, and a clear of the window may withdraw any number of the newest ones, which the receiver has not sent yet. The return lane may lose NAKs and NAK_REPORTs. Each message carries, for the scoreboard only, the run and build index of the segment it holds. The model checks five properties:
 
 * No segment is delivered twice, counted per segment over the whole run, a DROP included.
 * A delivered payload is the one built for that number. The receiver never takes an older segment of a number after a newer one, nor a segment of an older transmitter run after a newer one.
 * A received entry never returns to pending.
+* A NAK_REPORT never causes a retransmission. Every retransmission that the transmitter sends for a NAK was booked by a NAK.
 * From every state the link can reach quiescence, with both lanes empty and every transmitter entry resolved (rumur's liveness check), and no state is stuck.
 
 .. list-table:: Sizes of the message model
@@ -200,15 +209,15 @@ The message model, ``ksc_nak.m``, holds one link. The transmitter has its replay
      - 8, 4
    * - segments per run
      - unbounded
-     - 6 from number 5 (one wrap), then one transmitter reset and 3 from 0
+     - 5 from number 5 (one wrap), then one transmitter reset and 3 from 0
    * - forward lane, return lane, built segments waiting
      - set by delay and rate
-     - 2 segments, 2 NAKs, 2 segments
-   * - lane faults and lost NAKs per run
+     - 2 segments, 2 NAKs or NAK_REPORTs, 2 segments
+   * - lane faults and lost return-lane messages per run
      - unbounded
      - 2 in all
 
-Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case. A fourth, ``NAK_TAKES_COPY``, lets a NAK take the place of a booked copy that has not been sent. It is a rule of the protocol rather than a fix. Set to false, it gives the earlier rule, under which such a NAK is ignored.
+Three constants in the model, ``NAK_NEEDS_SENT``, ``CRC_FAIL_KEEPS_NEXT`` and ``RETIRE_BEYOND_WINDOW``, select the fixes of cases 1, 2 and 3. Setting one to false makes the run fail again with that case. A fourth, ``NAK_TAKES_COPY``, lets a NAK take the place of a booked copy that has not been sent. It is a rule of the protocol rather than a fix. Set to false, it gives the earlier rule, under which such a NAK is ignored. A fifth, ``REPORT_RETRANSMITS``, set to true makes the transmitter answer a NAK_REPORT like a NAK, and the run then fails on the report property.
 
 The pipeline model, ``ksc_checker_pipe.m``, checks the window update of the segment checker as a two-stage pipeline. Stage 1 reads E, the restart flag and the entry of s. Stage 2 makes the writes of the rules above using the values that stage 1 read. A reference takes the same segments in one step, and after every write the model compares the decision (delivered or not, the NAKed range), E, the restart flag and every entry inside the window. The input is any sequence of originals, replays, CRC failures, CONTROL segments and restart markers, one per cycle or with idle cycles between them. The RTL's pipeline had not been written when this was modelled, so this model states the requirement that the RTL must meet. Stage 1 must see everything stage 2 writes in the same cycle: E, the restart flag, the single entry, the range of a gap and the clearing of the window. ``BYPASS`` selects what stage 1 sees (``BYPASS_FULL``, ``BYPASS_SAME_NUMBER`` for case 5, ``BYPASS_NONE`` for case 4). Only the full bypass passes. Segments on the link end at least 4 cycles apart, so one segment per cycle is a stricter load than the link can present.
 
@@ -225,16 +234,19 @@ The rules leave some cases open. The models fix them as follows, and the RTL mus
 * The first restart marker goes out before any segment of the new run. A second one may follow later segments.
 * Several booked retransmissions may go out in any order. The RTL may use a FIFO.
 * At power-up both ends start at the same number (5 in the first run of the message model, so that its numbers wrap).
+* A clear of the window withdraws the NAKs that the receiver has not sent yet, and a withdrawn NAK is not sent as a NAK_REPORT either.
+* A NAK_REPORT books nothing at the transmitter, whatever the state of its entry. It only sets the key-needed flag of the entry's patch, which the model leaves out.
 
 What the reduced sizes leave out
 --------------------------------
 
-The message model explores 905,237 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 248 and 31 seconds while other jobs loaded it, close to the five-minute limit of each run, and the message model took 73 seconds on a quieter machine before a NAK could take the place of a copy. To stay that small, the message model leaves out the following.
+The message model explores 1,220,356 states and the pipeline model 37,596. Through ``make model`` on a shared 8-core machine they took 218 and 26 seconds while other jobs loaded it (load average 22 to 31), inside the five-minute limit of each run. Report-only NAKs and the withdrawal of waiting NAKs made the message model larger. With 6 segments in the first run, as before them, it passed 1,660,000 states in 184 seconds and was still growing, where it had 905,237 states without them, so the first run now has 5 segments. That still wraps the numbers, and at this size each of the three fix constants set to false still ends in a segment delivered twice. To stay that small, the message model leaves out the following.
 
-* Runs longer than 6 segments, more than one transmitter reset and more than 2 faults in one run. An outage of 4 or more numbers therefore happens only across a transmitter reset.
+* Runs longer than 5 segments, more than one transmitter reset and more than 2 faults in one run. An outage of 4 or more numbers therefore happens only across a transmitter reset.
 * The builder's wait for the segment 64 numbers back. At most 2 built segments wait, which is fewer than the window, so the wait never applies.
 * Time itself. Deadlines pass in build order at any moment, so rounds, release times, the retry budget and the round window of the receiver are not modelled.
-* The CRC-failure hint. It only relabels a missing entry as pending and may hold back its NAK, which the model covers as a lost NAK.
+* The CRC-failure hint. It only relabels a missing entry as pending and may hold back its NAK, which then becomes a NAK_REPORT. The model lets a NAK_REPORT take the place of the first NAK of any gap, which covers that case and more.
+* The order and pace of the receiver's messages. A gap's messages enter the return queue in number order at once, and a clear withdraws them all, some or none. A NAK withdrawn because its own number arrived is left out, since all it spares is a duplicate. The key-needed flag and pair coding are left out too, so the model checks that a report books no retransmission, not which round becomes a key round.
 * Everything below the segment level, namely header search, relock, LANE and WRITE messages, write acknowledgements, markers other than the restart markers, and a receiver reset.
 
 The pipeline model uses numbers modulo 6 with a window of 3, which still allows gaps of two numbers and clears. It does not model the NAK queue, stalls or the lane receiver.

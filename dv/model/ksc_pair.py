@@ -10,10 +10,10 @@ import ksc_scenario as ks
 # first byte, until the key-needed flag is surely set. The model does not see the transmitter's
 # pipeline, so a cause inside this span may or may not act on a decision.
 PROCESS_SLACK = 16
-# A NAK entry keeps its patch at least until 64 newer numbers have been assigned
+# A NAK entry keeps its patch until 64 newer numbers have been assigned
 ENTRY_LIVE = 64
-# Receive side: cycles of doubt around a ROUND write, whose invalidation falls between the write
-# and the next strobe, and around the reference write and read inside reconstruction
+# Receive side: cycles of doubt around the strobe that takes a written ROUND, which invalidates every
+# reference slot, and around the reference write and read inside reconstruction
 INVALIDATE_SLACK = 8
 # More NAKs than this arriving within NAK_QUEUE_SPAN cycles may have found the queue full
 NAK_QUEUE_BURST = 6
@@ -128,9 +128,13 @@ class KeyRules:
                 if not owners:
                     continue
                 _cycle, position, seg = owners[-1]
+                # A NAK of a number that has left the 64-number window sets nothing
                 newer = sum(1 for other in built[position + 1:] if other.build_cycle <= arrival)
+                if newer >= ENTRY_LIVE:
+                    continue
                 name = "NAK" if kind == kf.MSG_NAK else "NAK_REPORT"
-                out.append((arrival, arrival + PROCESS_SLACK, seg.patch, newer < ENTRY_LIVE, name))
+                certain = newer < ENTRY_LIVE - 1
+                out.append((arrival, arrival + PROCESS_SLACK, seg.patch, certain, name))
             elif kind == kf.MSG_LANE:
                 out.append((arrival, arrival + PROCESS_SLACK, None, True, "LANE"))
         naks.sort()
@@ -203,9 +207,6 @@ class KeyRules:
                                           f"set the key-needed flag by cycle {late} (decision at {low} to "
                                           f"{high}) and no key round of the patch was coded after it")
                             break
-                    if seg.base is not None and seg.base.pair_mode == kf.PAIR_OFF:
-                        checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR against a round coded "
-                                      f"with pair mode OFF, which leaves the key-needed flag set")
                     if run_sure >= key_high:
                         checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR after {run_sure} PAIR "
                                       f"rounds in a row, KEY_INTERVAL {key_high}")
@@ -219,7 +220,7 @@ class KeyRules:
                 elif seg.pair_payload is not None:
                     blocked = any(early <= high and not any(k_low > late for k_low, _k in keys)
                                   for early, late, _p, _c, _w in mine)
-                    blocked = blocked or seg.base is None or seg.base.pair_mode == kf.PAIR_OFF
+                    blocked = blocked or seg.base is None
                     ready = base_end is not None and base_end + wait_high + PROCESS_SLACK <= low
                     if not blocked and ready and run_possible < key_low:
                         checker.stats["pair_missed"] += 1
@@ -247,7 +248,7 @@ class References:
         self.clears = []
         for cycle in writes:
             following = next((s for s in strobes if s > cycle), cycle)
-            self.clears.append((cycle, following))
+            self.clears.append((following, following))
         for start, end in checker.rx_resets:
             self.clears.append((start, end + 2))
         # A link that lost segments to a full segment buffer may have lost a reference among them

@@ -217,31 +217,39 @@ module ksc_formal_recon
     version.old_valid = 1'b1;
   end
 
+  // The round follows the segments here, with no strobes, so the reference
+  // store is held clear
   ksc_rx_recon #(
       .LINK(0)
   ) u_recon (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .seg_valid_i    (seg_valid),
-      .seg_ready_o    (seg_ready),
-      .seg_i          (checked),
-      .map_old_i      (map),
-      .map_new_i      (map),
-      .version_i      (version),
-      .round_i        (checked.desc.round),
-      .reserve_valid_o(reserve_valid),
-      .reserve_port_o (reserve_port),
-      .reserve_cells_o(reserve_cells),
-      .reserve_ok_i   (reserve_valid),
-      .release_valid_o(release_valid),
-      .release_port_o (release_port),
-      .release_cells_o(release_cells),
-      .enq_valid_o    (enq_valid),
-      .enq_port_o     (enq_port),
-      .enq_cell_o     (enq_cell),
-      .overflow_o     (overflow),
-      .disabled_o     (disabled),
-      .aged_o         (aged)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .seg_valid_i      (seg_valid),
+      .seg_ready_o      (seg_ready),
+      .seg_i            (checked),
+      .map_old_i        (map),
+      .map_new_i        (map),
+      .version_i        (version),
+      .round_i          (checked.desc.round),
+      .strobe_i         (1'b0),
+      .reference_clear_i(1'b1),
+      .reserve_valid_o  (reserve_valid),
+      .reserve_port_o   (reserve_port),
+      .reserve_cells_o  (reserve_cells),
+      .reserve_ok_i     (reserve_valid),
+      .release_valid_o  (release_valid),
+      .release_port_o   (release_port),
+      .release_cells_o  (release_cells),
+      .enq_valid_o      (enq_valid),
+      .enq_port_o       (enq_port),
+      .enq_cell_o       (enq_cell),
+      .overflow_o       (overflow),
+      .disabled_o       (disabled),
+      .aged_o           (aged),
+      .report_valid_o   (),
+      .report_seq_o     (),
+      .count_pair_o     (),
+      .count_reference_o()
   );
 
   // ---------------------------------------------------------------------------

@@ -138,6 +138,7 @@ module tb_formal_window;
 
   initial begin
     int unsigned errors;
+    tb_ksc_common_pkg::tb_seed_process(0);
     errors = 0;
     rst_n = 1'b0;
     init = 1'b1;

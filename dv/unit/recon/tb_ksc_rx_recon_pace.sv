@@ -41,29 +41,47 @@ module tb_ksc_rx_recon_pace;
   ksc_rx_recon #(
       .LINK(0)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .seg_valid_i    (seg_valid),
-      .seg_ready_o    (seg_ready),
-      .seg_i          (seg),
-      .map_old_i      (map),
-      .map_new_i      (map),
-      .version_i      (version),
-      .round_i        (seg.desc.round),
-      .reserve_valid_o(reserve_valid),
-      .reserve_port_o (reserve_port),
-      .reserve_cells_o(reserve_cells),
-      .reserve_ok_i   (reserve_ok),
-      .release_valid_o(release_valid),
-      .release_port_o (release_port),
-      .release_cells_o(release_cells),
-      .enq_valid_o    (enq_valid),
-      .enq_port_o     (enq_port),
-      .enq_cell_o     (enq_cell),
-      .overflow_o     (overflow),
-      .disabled_o     (disabled),
-      .aged_o         (aged)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .seg_valid_i      (seg_valid),
+      .seg_ready_o      (seg_ready),
+      .seg_i            (seg),
+      .map_old_i        (map),
+      .map_new_i        (map),
+      .version_i        (version),
+      .round_i          (seg.desc.round),
+      .strobe_i         (strobe),
+      .reference_clear_i(reference_clear),
+      .reserve_valid_o  (reserve_valid),
+      .reserve_port_o   (reserve_port),
+      .reserve_cells_o  (reserve_cells),
+      .reserve_ok_i     (reserve_ok),
+      .release_valid_o  (release_valid),
+      .release_port_o   (release_port),
+      .release_cells_o  (release_cells),
+      .enq_valid_o      (enq_valid),
+      .enq_port_o       (enq_port),
+      .enq_cell_o       (enq_cell),
+      .overflow_o       (overflow),
+      .disabled_o       (disabled),
+      .aged_o           (aged),
+      .report_valid_o   (),
+      .report_seq_o     (),
+      .count_pair_o     (),
+      .count_reference_o()
   );
+
+  // Round strobe when the round steps by one, a counter write when it jumps
+  logic strobe;
+  logic reference_clear;
+  logic [KSC_ROUND_W-1:0] round_seen;
+
+  always @(posedge clk) begin
+    round_seen <= seg.desc.round;
+  end
+
+  assign strobe = rst_n && (seg.desc.round == round_seen + 1'b1);
+  assign reference_clear = rst_n && (seg.desc.round != round_seen) && !strobe;
 
   tb_ksc_clock u_clock (
       .clk_o (clk),

@@ -108,6 +108,8 @@ module tb_rxlink;
     fate_e fate;
     // A replay of an original that never arrived
     bit of_lost;
+    // Follows a hit idle byte, so the header search reaches it
+    bit searched;
     // Passes both checks but finds no room in the segment buffer
     bit buffer_lost;
     // Bytes added to the length of a SendLengthLong header
@@ -195,11 +197,12 @@ module tb_rxlink;
     if (seg.fate == SendLengthAlias) begin
       // The CRC-7 polynomial on the last header byte keeps the check passing and
       // flips the lowest length bit. One byte short, the receiver frames the
-      // next header one byte early and counts a header-check failure there. One
+      // next header one byte early and counts a header-check failure there,
+      // unless the last CRC-32 byte left over is 0xFF, which reads as idle. One
       // byte long, the segment ends on the first byte of the next header, which
       // the search takes with no header-check failure.
       bytes[4] = bytes[4] ^ 8'h89;
-      if (seg.payload.size() % 2 == 1) header_hits++;
+      if (seg.payload.size() % 2 == 1 && bytes[bytes.size()-1] != 8'hFF) header_hits++;
     end
     if (seg.fate == SendLengthLong) begin
       // A header hit in several bits that still passes its check, with a
@@ -516,6 +519,7 @@ module tb_rxlink;
           idle_hits.push_back(stream.size());
           stream.push_back(8'hFF ^ 8'(1 << $urandom_range(0, 7)));
           boundary.push_back(1'b1);
+          seg.searched = 1'b1;
         end
         append_segment(seg);
         made++;
@@ -572,6 +576,7 @@ module tb_rxlink;
   int unsigned want_duplicates;
   int unsigned want_missing;
   int unsigned want_naks[$];
+  int unsigned want_reports[$];
   segment_c originals[128];
 
   // An original of number seq in the round age rounds back, sent with a fate
@@ -711,6 +716,57 @@ module tb_rxlink;
       want_duplicates = 1;
       want_missing = 2;
       want_naks = '{10, 13, 15, 21};
+      // The held NAKs of 12 and 17, and of 19, whose round is outside the
+      // window, go out as NAK_REPORTs
+      want_reports = '{12, 17, 19};
+    end else if (directed == "report_budget") begin
+      // Run with the due cycles of round slot 3 (age 0) in the past. A CRC
+      // failure whose retry fits is NAKed, one too late is reported instead.
+      send_originals(0, 4);
+      send_original(5, 1, SendPayloadHit);
+      send_original(6, 0, SendClean);
+      send_original(7, 0, SendPayloadHit);
+      send_original(8, 0, SendClean);
+      send_copy(5, SendClean, 5);
+
+      // A lost number is NAKed whatever its round, beside a late hint
+      send_original(9, 0, SendLost);
+      send_original(10, 0, SendPayloadHit);
+      send_original(11, 0, SendClean);
+      // 0 to 4, 6, 8 and 11, the records of 5, 7 and 10, and the replay of 5
+      want_deliveries = 12;
+      want_duplicates = 0;
+      want_missing = 1;
+      want_naks = '{5, 9};
+      want_reports = '{7, 10};
+    end else if (directed == "pair_headers") begin
+      // PAIR headers are valid with a length of 1 to the RAW bytes of their
+      // distance. One of length 0 and one a byte over RAW fail the field
+      // rules, so their numbers go missing.
+      send_originals(0, 3);
+      for (int unsigned n = 4; n <= 9; n++) begin
+        int unsigned length;
+        if (n == 7 || n == 9) begin
+          send_original(n, 0, SendClean);
+          continue;
+        end
+        seg = new_segment(0, n);
+        seg.coding = 7;
+        seg.reset = 1'b0;
+        length = (n == 4) ? 1 : (n == 6) ? 0 : raw_bytes_of(seg.distance) + ((n == 8) ? 1 : 0);
+        seg.payload.delete();
+        repeat (length) seg.payload.push_back(8'($urandom));
+        seg.unseen = (n == 6 || n == 8);
+        if (seg.unseen) header_hits++;
+        originals[n] = seg;
+        append_segment(seg);
+        append_idle(3);
+      end
+      // 0 to 5, 7 and 9
+      want_deliveries = 8;
+      want_duplicates = 0;
+      want_missing = 2;
+      want_naks = '{6, 8};
     end else if (directed == "restart_armed") begin
       // While the restart is armed, a replay and a STATUS are taken against
       // the old E = 10, and the first original then rebases E
@@ -855,7 +911,9 @@ module tb_rxlink;
         // payload would cost it. Such payloads are drawn again.
         do begin
           seg = sparse_original(hit + 1, 12);
-        end while (holds_false_header(seg));
+        end while (holds_false_header(
+            seg
+        ));
         append_segment(seg);
         append_idle(3);
         send_copy(hit, SendClean, hit);
@@ -894,14 +952,18 @@ module tb_rxlink;
       pad_to_block_offset(40);
       do begin
         seg = sparse_original(10, 20);
-      end while (holds_false_header(seg));
+      end while (holds_false_header(
+          seg
+      ));
       seg.fate = SendLengthLong;
       seg.length_extra = 20;
       append_segment(seg);
       do begin
         seg = sparse_original(11, 12);
         put_false_header(seg, 2, 13, 78, 1'b0);
-      end while (false_headers_in(seg) != 1);
+      end while (false_headers_in(
+          seg
+      ) != 1);
       seg.unseen = 1'b1;
       append_segment(seg);
       append_idle(3);
@@ -1128,6 +1190,9 @@ module tb_rxlink;
 
   expect_c expect_seg[$];
   int unsigned expect_nak[$];
+  int unsigned expect_report[$];
+  // NAKs that a clear of the window may have withdrawn before they went out
+  int unsigned withdrawable_nak[$];
   logic [7:0] expect_ack[$];
   logic [63:0] expect_txstat[$];
   int unsigned expect_count[KSC_LINK_COUNTERS];
@@ -1167,6 +1232,7 @@ module tb_rxlink;
     foreach (seg.payload[i]) ones += $countones(seg.payload[i]);
     item.desc.raw_count = 10'(ones);
     item.desc.status = corrupted ? REC_CORRUPTED : status_of(seg);
+    item.desc.seq = 7'(seg.shown_seq);
     if (!corrupted) item.payload = seg.payload;
     expect_seg.push_back(item);
     if (seg.replay && !corrupted) expect_count[LCNT_REPLAY_OK]++;
@@ -1175,6 +1241,9 @@ module tb_rxlink;
   // The arrival table of the replay rules, one event at a time
   model_entry_e entry[128];
   int unsigned expected;
+  int unsigned model_event;
+  int unsigned gap_nak[$];
+  int unsigned gap_event[$];
   bit hint_valid;
   int unsigned hint_seq;
   int unsigned hint_age;
@@ -1191,15 +1260,24 @@ module tb_rxlink;
   endfunction
 
   // E up to number, exclusive, become missing and are NAKed, except the
-  // hinted number, which becomes pending and is NAKed only if its retry fits
+  // hinted number, which becomes pending and is NAKed only if its retry fits,
+  // and otherwise reported
   task automatic open_gap(input int unsigned number);
     while (expected != number) begin
       if (hint_valid && expected == hint_seq) begin
         entry[expected] = ModelPending;
-        if (hint_retry_fits()) expect_nak.push_back(expected);
+        if (hint_retry_fits()) begin
+          expect_nak.push_back(expected);
+          gap_nak.push_back(expected);
+          gap_event.push_back(model_event);
+        end else begin
+          expect_report.push_back(expected);
+        end
       end else begin
         entry[expected] = ModelMissing;
         expect_nak.push_back(expected);
+        gap_nak.push_back(expected);
+        gap_event.push_back(model_event);
         expect_count[LCNT_MISSING]++;
       end
       expected = (expected + 1) % 128;
@@ -1216,7 +1294,17 @@ module tb_rxlink;
     if (hint_valid && !ahead_of_expected(hint_seq)) hint_valid = 1'b0;
   endtask
 
+  // A clear withdraws the NAKs that still wait to go out. They leave one
+  // every few cycles, so we take the NAKs of gaps opened by the last
+  // WithdrawEvents arrivals before the clear as possibly withdrawn.
+  localparam int unsigned WithdrawEvents = 8;
+
   task automatic clear_to(input int unsigned new_expected);
+    foreach (gap_nak[i]) begin
+      if (model_event - gap_event[i] < WithdrawEvents) withdrawable_nak.push_back(gap_nak[i]);
+    end
+    gap_nak.delete();
+    gap_event.delete();
     foreach (entry[i]) entry[i] = ModelReceived;
     expected   = new_expected;
     hint_valid = 1'b0;
@@ -1235,6 +1323,7 @@ module tb_rxlink;
     foreach (event_kind[e]) begin
       segment_c seg;
       int unsigned number;
+      model_event = e;
       if (event_kind[e] == EventRestart) begin
         restart_pending = 1'b1;
         expect_count[LCNT_RESTART]++;
@@ -1260,6 +1349,13 @@ module tb_rxlink;
           entry[number] = ModelPending;
           model_deliver(seg, 1'b1);
         end
+        continue;
+      end
+
+      // The search takes a replay behind E only when its entry is missing or pending. A
+      // replay whose original a restart cleared is skipped there and counted nowhere.
+      if (seg.searched && enabled && !restart_pending && !ahead_of_expected(seg.seq) &&
+          entry[seg.seq] == ModelReceived) begin
         continue;
       end
 
@@ -1498,6 +1594,7 @@ module tb_rxlink;
   logic return_nak_ready;
   logic [7:0] ret_data;
   logic unused_fwd_ready;
+  logic unused_report_drop;
   logic enable_now;
   ksc_rx_cfg_t cfg;
   ksc_rx_bytes_t rx_bytes;
@@ -1512,6 +1609,7 @@ module tb_rxlink;
   logic nak_valid;
   logic nak_ready;
   logic [6:0] nak_seq;
+  logic nak_report;
   logic ack_valid;
   logic [7:0] ack_tag;
   logic [7:0] ack_status;
@@ -1559,6 +1657,7 @@ module tb_rxlink;
       .nak_valid_o   (nak_valid),
       .nak_ready_i   (nak_ready),
       .nak_seq_o     (nak_seq),
+      .nak_report_o  (nak_report),
       .ack_valid_o   (ack_valid),
       .ack_tag_o     (ack_tag),
       .ack_status_o  (ack_status),
@@ -1581,9 +1680,12 @@ module tb_rxlink;
 
   assign reader_held = sent_bytes >= reader_hold_from && sent_bytes < reader_hold_to;
 
-  always @(posedge clk) begin
-    seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
-    random_nak_ready <= ($urandom_range(0, 99) < 90);
+  initial begin
+    tb_seed_process(1);
+    forever @(posedge clk) begin
+      seg_ready <= ($urandom_range(0, 99) < ready_percent) && !reader_held;
+      random_nak_ready <= ($urandom_range(0, 99) < 90);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1606,12 +1708,14 @@ module tb_rxlink;
   int unsigned lane_requests;
   int unsigned lane_blocks_needed;
   int unsigned return_naks[$];
+  int unsigned return_reports[$];
   logic [1:0] lane_up_q;
   int unsigned lane_falls[2];
   int unsigned lane_down_pulses;
   int unsigned numbering_pulses;
   int unsigned seen_count[KSC_LINK_COUNTERS];
   int unsigned seen_nak[$];
+  int unsigned seen_report[$];
   int unsigned delivered;
   byte unsigned collected[$];
   ksc_rx_seg_desc_t collected_desc;
@@ -1620,7 +1724,8 @@ module tb_rxlink;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < KSC_LINK_COUNTERS; i++) if (count[i]) seen_count[i]++;
-      if (nak_valid && nak_ready) seen_nak.push_back(nak_seq);
+      if (nak_valid && nak_ready && !nak_report) seen_nak.push_back(nak_seq);
+      if (nak_valid && nak_ready && nak_report) seen_report.push_back(nak_seq);
       if (ack_valid) begin
         if (expect_ack.size() == 0) begin
           $error("unexpected acknowledgement tag %0h", ack_tag);
@@ -1703,7 +1808,6 @@ module tb_rxlink;
 
   task automatic final_checks();
     int unsigned sorted_seen[$];
-    int unsigned sorted_want[$];
     if (directed != "") begin
       sorted_seen = seen_nak;
       sorted_seen.sort();
@@ -1713,6 +1817,12 @@ module tb_rxlink;
             "%s: %0d delivered, %0d duplicates, %0d missing, NAKs %p; expected %0d, %0d, %0d, %p",
             directed, delivered, seen_count[LCNT_DUPLICATE], seen_count[LCNT_MISSING], sorted_seen,
             want_deliveries, want_duplicates, want_missing, want_naks);
+        error_count++;
+      end
+      sorted_seen = seen_report;
+      sorted_seen.sort();
+      if (sorted_seen != want_reports) begin
+        $error("%s: NAK_REPORTs %p, expected %p", directed, sorted_seen, want_reports);
         error_count++;
       end
     end
@@ -1726,12 +1836,42 @@ module tb_rxlink;
              expect_txstat.size());
       error_count++;
     end
-    sorted_seen = seen_nak;
-    sorted_want = expect_nak;
+    // Every NAK seen was owed, and every owed NAK not seen may have been
+    // withdrawn by a clear
+    begin
+      int unsigned owed[$];
+      int unsigned unseen[$];
+      bit ok;
+      ok   = 1'b1;
+      owed = expect_nak;
+      foreach (seen_nak[i]) begin
+        int found[$];
+        found = owed.find_first_index(x) with (x == seen_nak[i]);
+        if (found.size() == 0) ok = 1'b0;
+        else owed.delete(found[0]);
+      end
+      unseen = withdrawable_nak;
+      foreach (owed[i]) begin
+        int found[$];
+        found = unseen.find_first_index(x) with (x == owed[i]);
+        if (found.size() == 0) ok = 1'b0;
+        else unseen.delete(found[0]);
+      end
+      if (!ok) begin
+        $error("NAKs %p, expected %p, of which a clear may have withdrawn %p", seen_nak,
+               expect_nak, withdrawable_nak);
+        error_count++;
+      end else if (owed.size() != 0) begin
+        $display("%0d NAKs withdrawn by a clear of the window: %p", owed.size(), owed);
+        expect_count[LCNT_NAK_SENT] -= owed.size();
+      end
+    end
+    sorted_seen = seen_report;
+    sorted_want = expect_report;
     sorted_seen.sort();
     sorted_want.sort();
     if (sorted_seen != sorted_want) begin
-      $error("NAKs %p, expected %p", seen_nak, expect_nak);
+      $error("NAK_REPORTs %p, expected %p", seen_report, expect_report);
       error_count++;
     end
     for (int i = 0; i < KSC_LINK_COUNTERS; i++) begin
@@ -1768,8 +1908,9 @@ module tb_rxlink;
       error_count++;
     end
     if (mask_test) begin
-      if (return_naks != seen_nak) begin
-        $error("return lane NAKs %p, handed over %p", return_naks, seen_nak);
+      if (return_naks != seen_nak || return_reports != seen_report) begin
+        $error("return lane NAKs %p and NAK_REPORTs %p, handed over %p and %p", return_naks,
+               return_reports, seen_nak, seen_report);
         error_count++;
       end
       if (lane_blocks_needed < 2 || holds_done != 2 || tx_mask != 2'b11) begin
@@ -1791,6 +1932,7 @@ module tb_rxlink;
 
   initial begin
     int value;
+    tb_seed_process(0);
     if ($value$plusargs("lanes=%d", value)) lanes = value;
     if ($value$plusargs("segments=%d", value)) segments = value;
     if ($value$plusargs("skew=%d", value)) skew = value;
@@ -1892,6 +2034,10 @@ module tb_rxlink;
       .nak_valid_i  (nak_valid && mask_test),
       .nak_ready_o  (return_nak_ready),
       .nak_seq_i    (nak_seq),
+      .nak_report_i (nak_report),
+      .report_valid_i(1'b0),
+      .report_seq_i (7'd0),
+      .report_drop_o(unused_report_drop),
       .fwd_valid_i  (1'b0),
       .fwd_ready_o  (unused_fwd_ready),
       .fwd_tag_i    (8'h00),
@@ -1954,7 +2100,7 @@ module tb_rxlink;
           end
         end else if (ret_message.size() != 0 || value != 8'hFF) begin
           ret_message.push_back(value);
-          if (ret_message.size() == 1 && !(value inside {8'h01, 8'h02, 8'h03})) begin
+          if (ret_message.size() == 1 && !(value inside {8'h01, 8'h02, 8'h03, 8'h04})) begin
             $error("return lane message type %02h", value);
             error_count++;
             ret_message.delete();
@@ -1969,6 +2115,8 @@ module tb_rxlink;
               error_count++;
             end else if (ret_message[0] == 8'h01) begin
               return_naks.push_back(ret_message[1]);
+            end else if (ret_message[0] == 8'h04) begin
+              return_reports.push_back(ret_message[1]);
             end else if (ret_message[0] == 8'h03) begin
               lane_messages++;
               if (trace) $display("%0t LANE message %02b", $time, ret_message[1]);
