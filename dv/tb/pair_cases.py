@@ -135,6 +135,13 @@ def reference_cases():
              layout={"ports": "spread", "distances": 25},
              channel={"fwd_delay": 200, "ret_delay": 200, "word_error_rate": 0.0001},
              checks={"recovery_target": 0.99}),
+        case("pair_long_delay_h32", 319, 300, "As pair_long_delay, with RETRY_HORIZON at 32 cycles: at D = 200 and "
+             "the default SEND_DEADLINE of L - D - 128 a NAK retry starts in time only for segments that end by "
+             "about 33 cycles after the strobe, so every later one needs its proactive copy", None, density=0.01,
+             links=2, ports=8, lanes=2, latency=784, retry_budget=300, retry_horizon=32, nak_wait=nak_wait(200),
+             layout={"ports": "spread", "distances": 25},
+             channel={"fwd_delay": 200, "ret_delay": 200, "word_error_rate": 0.0001},
+             checks={"recovery_target": 0.99}),
     ]
 
 
