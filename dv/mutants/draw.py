@@ -71,6 +71,24 @@ def logic_lines(text):
     return found
 
 
+def added_lines(base):
+    """(path, line number) of the RTL lines that the commits since base added or changed."""
+    origin = common.git("merge-base", base, "HEAD").decode().strip()
+    diff = common.git("diff", "--unified=0", "--no-color", "--no-renames", f"{origin}..HEAD", "--", "rtl").decode()
+    found = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            start = int(hunk.group(1))
+            length = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            found.update((path, number) for number in range(start, start + length))
+    return origin, found
+
+
 def kind(line):
     return "control" if CONTROL_WORDS.search(operators.strip_comment(line)) else "data"
 
@@ -94,6 +112,8 @@ def main():
                         help="add --count rows to the existing table, never changing its rows")
     parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
                         help="draw only control or only data lines, to keep the table's halves")
+    parser.add_argument("--added-since", metavar="REV",
+                        help="draw only from lines added or changed since the merge base of REV and HEAD")
     arguments = parser.parse_args()
 
     if common.TABLE.exists() and not arguments.append:
@@ -106,13 +126,17 @@ def main():
     tree = work / "tree"
     common.export_tree(tree)
     commit = common.git("rev-parse", "--short=12", "HEAD").decode().strip()
+    origin, added = (None, None)
+    if arguments.added_since:
+        origin, added = added_lines(arguments.added_since)
 
     # Candidate lines per unit and kind
     candidates = []
     for unit, globs, tests in common.UNITS:
         for path in common.unit_files(tree, globs):
             for number, line in logic_lines((tree / path).read_text()):
-                candidates.append((unit, kind(line), path, number, tests))
+                if added is None or (path, number) in added:
+                    candidates.append((unit, kind(line), path, number, tests))
     strata = {}
     for unit, line_kind, _, _, _ in candidates:
         strata[(unit, line_kind)] = strata.get((unit, line_kind), 0) + 1
@@ -197,8 +221,10 @@ def main():
             "# does not build or its line is gone; later draws only append.",
         ]
     else:
+        since = f" --added-since {arguments.added_since}" if arguments.added_since else ""
         header.append(f"# Appended by dv/mutants/draw.py --append --seed {arguments.seed} "
-                      f"--count {arguments.count} --kind {arguments.kind} from commit {commit}")
+                      f"--count {arguments.count} --kind {arguments.kind}{since} from commit {commit}"
+                      + (f", lines added since {origin[:12]}, {len(candidates)} candidate lines" if origin else ""))
     common.write_table(header, rows + drawn)
     for key in sorted(strata):
         print(f"{key[0]:10} {key[1]:8} {strata[key]:5} candidates")
