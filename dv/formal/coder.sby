@@ -17,7 +17,7 @@ smtbmc yices
 [script]
 extract: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
 extract: prep -top ksc_formal_extract
-select: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_select ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_select.sv
+select: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_select ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_select.sv
 select: hierarchy -top ksc_formal_select
 select: proc
 select: cutpoint w:u_size.total_valid_q w:u_size.total_round_q w:u_size.total_sparse_q w:u_size.total_rice_q
@@ -40,6 +40,7 @@ rtl/common/ksc_assert.svh
 rtl/common/ksc_pkg.sv
 rtl/tx/ksc_tx_coder_pkg.sv
 rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
 dv/formal/common/ksc_formal_reset.sv
 dv/formal/recon/ksc_formal_choose.sv

@@ -42,19 +42,34 @@ module ksc_formal_select
   logic [KSC_STORE_ADDR_W-1:0] unused_waddr;
   logic [KSC_STORE_W-1:0] unused_wdata;
 
+  logic [KSC_WORD_W-1:0] unused_prev;
+  logic [KSC_MASK_BANKS-1:0] unused_mask_we;
+  logic [KSC_MASK_BANKS-1:0][KSC_MASK_BANK_ADDR_W-1:0] unused_mask_waddr;
+  logic [KSC_MASK_BANKS-1:0][KSC_WORD_W-1:0] unused_mask_wdata;
+  logic unused_decision_valid;
+  ksc_pair_decision_t unused_decision;
+
   ksc_tx_coder_size u_size (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .evt_valid_i  (1'b0),
-      .evt_ready_o  (unused_ready),
-      .evt_i        ('0),
-      .store_we_o   (unused_we),
-      .store_waddr_o(unused_waddr),
-      .store_wdata_o(unused_wdata),
-      .round_valid_o(round_valid),
-      .round_o      (round),
-      .free_valid_i (1'b0),
-      .free_words_i ('0)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .evt_valid_i     (1'b0),
+      .evt_ready_o     (unused_ready),
+      .evt_i           ('0),
+      .store_we_o      (unused_we),
+      .store_waddr_o   (unused_waddr),
+      .store_wdata_o   (unused_wdata),
+      .round_valid_o   (round_valid),
+      .round_o         (round),
+      .free_valid_i    (1'b0),
+      .free_words_i    ('0),
+      .prev_wdata_o    (unused_prev),
+      .mask_we_o       (unused_mask_we),
+      .mask_waddr_o    (unused_mask_waddr),
+      .mask_wdata_o    (unused_mask_wdata),
+      // PAIR is never allowed here, so the proof covers the seven independent codings
+      .pair_allowed_i  ('0),
+      .decision_valid_o(unused_decision_valid),
+      .decision_o      (unused_decision)
   );
 
   // The totals, free after the cut
