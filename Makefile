@@ -42,7 +42,7 @@ else \
 fi;
 endef
 
-.PHONY: all lint test elab model accept sweep latency pairstats seeds clean
+.PHONY: all lint test elab model accept sweep latency pairstats seeds pair-full clean
 
 all: lint test elab
 
@@ -72,6 +72,17 @@ test:
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
 	  --timeout-scale $(TIMEOUT_SCALE)
+
+# The longer pair-coding tests, outside CI, from their own list
+pair-full:
+	@TEST_BUILD_CMD='$(TEST_$(SIM)_BUILD_CMD)' \
+	TEST_RUN_CMD='$(TEST_$(SIM)_RUN_CMD)' \
+	TEST_RANDOM_INIT_COMPILE='$(TEST_$(SIM)_RANDOM_INIT_COMPILE)' \
+	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
+	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
+	TEST_QUICK_BUILD='$(TEST_$(SIM)_QUICK_BUILD)' \
+	python3 dv/run_tests.py --build $(BUILD)/pair-full/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
+	  --list dv/tb/pair_full.list $(if $(TESTS),--only '$(TESTS)') --timeout-scale $(TIMEOUT_SCALE)
 
 # Acceptance runs of use cases 1 and 4, outside CI: each prints its figures on lines of its own
 ACCEPT_JOBS ?= $(shell nproc)
