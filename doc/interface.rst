@@ -756,7 +756,7 @@ Software takes the addresses, fields and reset values below, and those of the tr
    * - ``0x024``
      - IRQ_STATUS
      - W1C
-     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error, [7] release word lost, [8] reference erasure (a link's REFERENCE count rose)
+     - [0] restart, [1] lane down, [2] lane up, [3] decoder fault, [4] forwarded write failed, [5] configuration error, [6] numbering error, [7] release word lost, [8] reference erasure
      - 0
    * - ``0x028``
      - IRQ_ENABLE

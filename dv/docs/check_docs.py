@@ -205,7 +205,7 @@ def check_interface(checker, package, control):
     irq_names = {"restart": "RESTART", "lane down": "LANE_DOWN", "lane up": "LANE_UP",
                  "decoder fault": "DECODER_FAULT", "forwarded write failed": "FWD_FAIL",
                  "configuration error": "CONFIG_ERROR", "numbering error": "NUMBERING",
-                 "release word lost": "WORD_DROP"}
+                 "release word lost": "WORD_DROP", "reference erasure": "REFERENCE"}
     if rows is not None:
         irq = [row for row in rows if row[1] == "IRQ_STATUS"]
         checker.expect(len(irq) == 1, where, "no IRQ_STATUS row")
