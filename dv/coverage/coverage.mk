@@ -29,6 +29,14 @@ COVERAGE_LEAVE_OUT += \
   top_recon_voq_store top_rx_reset top_stall_long_bitmap top_wrap txlink_top_density xbar_n2 \
   xbar_n4 xbar_n8 xbar_n8_random_init xbar_n8_seed2
 
+# Pair-coding tests left out for the time they take, not because they were measured to add
+# nothing; the ones that stay reach PAIR decoding, REFERENCE, the older slot and NAK_REPORTs
+# at the top level, and make test runs every one of them
+COVERAGE_LEAVE_OUT += \
+  top_pair_auto_020_1l top_pair_auto_040_2l top_pair_d25_back_to_back top_pair_none_small_d \
+  top_pair_nak_after_next top_pair_retx_then_pair top_pair_report_lost top_pair_long_delay \
+  top_pair_round_write top_pair_failover_040
+
 .PHONY: coverage
 
 coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
