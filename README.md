@@ -1,14 +1,14 @@
 # Kagu-SCL
 
-Version 1.0.
+Version 1.0, with the first later-work feature, pair coding of detection events across rounds, added in both builds since. Its state is given under *Features*, *Measured results* and *Known issues*.
 
 Kagu-SCL is a syndrome compression link for surface-code error correction, delivered as SystemVerilog RTL in two builds that share one package. The transmit build (`ksc_tx_top`) takes the measurement results of up to 16 surface-code patches, turns them into detection events and sends each patch round as one CRC-protected segment over one or two 8-bit lanes. The receive build (`ksc_rx_top`) terminates up to 8 such links, checks and rebuilds every segment, and releases each patch round on one of 8 decoder ports exactly L cycles after the round's strobe, or an erasure record in that same cycle.
 
 ```text
  readout ──AXI4-S──> ingest ─> coder ─> framer/replay ─> lane tx ═══ 1 or 2 lanes ═══> lane rx ─> segment checker ─> recon ─> VOQ store ─┐
- (64 bit)            history   RAW/       CRC-32,        markers,        (channel)      deskew    CRC, window,       cells     8 queues   │
-                     XOR       SPARSE/    replay index   striping                                 NAK decision                          │
-                               RICE k          ^                                                        │                               v
+ (64 bit)            history   RAW/       CRC-32,        markers,        (channel)      deskew    CRC, window,       cells,    8 queues   │
+                     XOR,      SPARSE/    replay index   striping                                 NAK decision       reference          │
+                     events    RICE k/PAIR     ^                                                        │            store              v
                                                └ return ◄ NAK, WRITE, LANE ◄═ return lane ◄ return tx ◄─┘          decoders ◄── release ◄── SBRG crossbar
                                                                                                                   (AXI4-S)    at T(r)     8 x 8
 ```
@@ -40,6 +40,8 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles while the port's release store has credit.
 - Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule, with every release word lost to a stall of more than four periods counted.
 - APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
+- Pair coding across rounds (`doc/interface.rst`, *Pair coding*; `doc/replay.rst`, *Key rounds*): a second 160 x 64 history RAM keeps each patch's previous events, the coder sizes PAIR (a repeat mask over round r - 1's events plus the new events in SPARSE or RICE, or NONE) beside the seven independent codings and sends it under the per-patch pair mode, and a per-patch key-needed flag and pair-ready state with KEY_INTERVAL and NAK_WAIT decide when a round may pair. The receiver keeps a 4-round reference store per link, decodes PAIR into ordinary records or bitmap words, releases REFERENCE when it holds no reference, and reports every loss it will not retry in a report-only NAK (NAK_REPORT), which makes the patch's next round a key round. Reconstruction decodes PAIR segments at about half the rate of the other codings, which is short of the pace the architecture asks for (known issues).
+- SEND_DEADLINE is capped at 965 cycles, what the transmit store keeps for replays on two busy lanes, and a larger value is refused.
 
 ## Running the checks
 
@@ -49,13 +51,13 @@ The test command, which `.ci/run` runs on a clean clone:
 make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
+`make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
 The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of commit 025bc27 with an empty HOME, while other jobs loaded the other six cores) it took 118 s for lint and elab, 2,453 s for test, 193 s for formal, 1,211 s for coverage and 888 s for mutants, 4,863 s (81 minutes) in all, with 429 passed and 0 failed. The run before it, on commit a918853, took 5,566 s; the simulator's compile cache and a shorter set-up allowance before the first strobe came between them (`dv/README.rst`, *Test command and CI time*). The last eight-core run is CI's own run of commit a918853, 2,034 s; the release commit has not been timed on eight cores.
 
 ## Measured results
 
-Release 1.0 is the commit that carries this README. Its RTL is that of commit 9445fa4 apart from one reflowed comment, and every figure below was measured on that RTL: synthesis and the acceptance runs on commit 9445fa4, the sweep, the latency run, the layouts and the protocol models on commit a918853, and the test, coverage and mutation figures in the two-core run of the test command on commit 025bc27. The commits after those change only tests, proof harnesses and documents. Each figure names the target that measured it. Targets that are not met are in the known issues below.
+Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of commit 9445fa4): synthesis and the acceptance runs on commit 9445fa4, the sweep, the latency run, the layouts and the protocol models on commit a918853. Pair coding, the SEND_DEADLINE cap and the one-register cell queue of reconstruction came after it. The rows that name the current tree were measured on the RTL of this commit, and the others are release 1.0 figures that have not been rerun with pair coding in the RTL (the known issues list which). Each figure names the target that measured it. Targets that are not met are in the known issues below.
 
 | item | result | target |
 | --- | --- | --- |
@@ -75,7 +77,7 @@ Release 1.0 is the commit that carries this README. Its RTL is that of commit 94
 | highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes, 6.0% fails (an OVERFLOW record at port 0 in round 50), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes, 2.5% fails (a DROPPED round at port 0), so 2.0% is the highest (target 2%). Commit a918853. The 200-round CI versions of the two target points pass as well | `make sweep`, `make test TESTS='top_density_8l_*'` |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles per patch round over 2,000 rounds, 99.9th percentile 62 (target 96), commit a918853; worst 66, mean 51.2 over the 300 rounds of the CI version | `make latency`, `make test TESTS=top_latency_8l_2l_010` |
 | recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on commit 9445fa4, whose RTL is the release RTL. Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
-| register header against the RTL, 8 x 8 and 2 x 2 | every name of the header equal to the RTL packages (PCNT_WORD_DROP and IRQ_WORD_DROP included), every reset value read back over APB, the writable fields and the ROUND and COMMIT registers exercised. Of the interrupt bits only CONFIG_ERROR and FWD_FAIL are raised over APB; the other interrupt bits, the acknowledged and refused bits of FWD_STATUS and the flags of TX_STATUS are compared by name only | `make test TESTS='regs_header_*'` |
+| register header against the RTL, 8 x 8 and 2 x 2, both builds back to back | every name of the header equal to the RTL packages (the pair-coding registers, fields, release records, counters and IRQ_REFERENCE included), every reset value read back over APB, every word address of the map answering or refused as specified (no aliasing of the links and ports above the build's size at 2 x 2), read-only registers, partial strobes, the TX_STATUS and LANE_STATUS fields, every interrupt bit raised by its own cause and cleared, and the transmit registers through forwarded writes with their acknowledgement codes; current tree | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
 | transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 42, mean 32.2 cycles | `make test TESTS=txlink_top_density` |
@@ -91,8 +93,11 @@ Release 1.0 is the commit that carries this README. Its RTL is that of commit 94
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
 | mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the two-core run of the test command on commit 025bc27 | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, in the two-core run of the test command on a clean clone of commit 025bc27 | lines 98.7% (4,054 of 4,109), branches 97.7% (1,545 of 1,581), every unit at 94% or more; 69 of 69 reachable cover points hit, `ksc_rx_recon_pack.QueueFull` proved unreachable (`pack.queue`) and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 138 coverage runs passed | `make coverage` |
-| protocol models | no duplicate delivery, no wrong data, quiescence always reachable, at the model's size: the NAK and replay model explores 905,237 states, the checker pipeline model 37,596, commit a918853 | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | transmit build 56,756 cells, 11,811 registers, 9 macros, 10,310.1 um2, +6.9 ps (ideal clock +174.7 ps), 2 minutes; receive build at 8 x 8 1,062,607 cells, 202,265 registers, 131 macros, 185,363.5 um2, +0.3 ps (ideal clock -363.7 ps), 31 minutes. Commit 9445fa4, whose RTL is the release RTL; the worst path of each unit is in `syn/README.rst` | `make synth` |
+| protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
+| synthesis at the slow corner, 2.78 ns, layout estimate | current tree with pair coding: transmit build 90,861 cells, 19,299 registers, 12 macros, +17.5 ps (ideal clock +144.5 ps), 3 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, +9.5 ps (ideal clock -430.8 ps), 66 minutes on a loaded machine. Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` for release 1.0 only | `make synth` |
+| pair coding, transmit side, current tree | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
+| pair coding, receive side, current tree | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` |
+| pair coding, both builds back to back against the model, current tree | 15 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker. Exact: AUTO at 1% on two lanes and 2% on one, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a ROUND write, a patch disabled and enabled at the receiver, and use case 1 at 300 rounds with pair mode AUTO (38,180 patch rounds exact, 13.9% pair-coded, 40 of 40 hit segments recovered). Five fail and are known issues | `make test TESTS='top_pair_*'`, `make pair-full` |
 | layout, transmit build whole | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +676.5 / +1,771.6 ps and hold +68.9 / +14.9 ps at WC / BC on extracted parasitics, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 61,404 cells and macros, 46.9% utilization. Commit a918853 | `make pnr` |
 | layout, receive build at 2 x 2 | every net routed, no DRC violation, all 315 ports with a minimum and a maximum delay, setup +405.1 / +1,280.0 ps and hold +50.7 / +15.6 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 24 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 285,839 cells and macros, 41.6% utilization. Commit a918853 | `make pnr` |
 
@@ -108,13 +113,17 @@ Every test or check named here still runs where its target runs and is reported 
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
 | forced RAW at 4% (design review row 5) | No test drives forced RAW at 4% density on one port. The exact RAW reservation is checked at d = 25 on one lane (`top_raw_d25`) and at 3% with forced codings on two lanes (`top_forced_modes`), so the review row stays open. |
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
-| replay store and a late NAK | Found by reasoning, not by a test. On two busy lanes the 2,048-byte transmit store holds about 965 cycles of segments, so with SEND_DEADLINE near its default of 1,024 a NAK that arrives late can find its entry already overwritten. The replay is then given up (`doc/replay.rst`), and the segment is lost although its deadline has not passed. The use-case settings (SEND_DEADLINE = 356) are far inside this. |
-| test gaps | `counters_160` runs the counter block at 160 counters, while the build has 168. `regs_header_*` does not check the positions of the TX_STATUS flags, the layout of LANE_STATUS, the APB error rules, that link addresses at or above NUM_LINKS are unmapped at 2 x 2, or the transmit registers through real forwarded writes (it uses a separate transmit register block). The release and transmit link testbenches draw their stimulus in `always` processes that are not seeded from the test's seed, so moving a process changes the draws. `make seeds` reruns every test on other seeds (`dv/README.rst`). |
-| NAKs of a gap withdrawn by a restart | Found by the seed sweep (`make seeds`, Verilator, seed 34 of `rxlink_disabled_two_lane`), not yet settled. With a transmitter restart armed, a good CONTROL that opens a gap of 11 numbers was followed 4 cycles later by the first original of the new run, whose clear of the window withdrew the 8 gap NAKs not yet sent (LCNT_NAK_SENT 23 against 31; every delivery and the MISSING count were right). The replay protocol document owes those NAKs and has no rule that lets a clear withdraw them. No data is at risk, because the restarted transmitter never sent those numbers and ignores a NAK of an unsent entry, but either the receiver or the rule must change. No test line runs that seed yet. |
-| `rxlink_search_length_short` on other seeds | Found by the seed sweep (seed 80): when the last CRC-32 byte of the short segment is 0xFF, the receiver takes it as an idle byte, as the header search rules allow, and counts no header-check failure, while the test expects one. The testbench's expectation is wrong there; it is not fixed yet, and no test line runs that seed. |
-| timing margin | Both builds meet 2.78 ns by the layout estimate (transmit +6.9 ps, receive +0.3 ps), but neither has the 100 ps margin aimed for. The worst paths are the decoder's bit buffer and the segment buffer's read pointer into the decoder's RAW path, the patch map's old version behind the round counter, and the transmit scheduler's job header. With an ideal clock and fan-out wires the receive build is negative (-363.7 ps, decoder bit buffer; release scheduler's offer register -347.9 ps; parser's tracker -215.3 ps). |
-| area | The receive build at 8 x 8 has 1,062,607 cells and 202,265 registers. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue has four entries, but a proof (`pack.queue`) shows that it never holds more than one cell, so three entries of each link's queue (about 2,000 flops over 8 links, estimated, not synthesized) are never used. The transmit build has 11,811 registers. |
-| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 68 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 36 were not rerun. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. `dv/coverage/report.py` is our own script that merges Verilator's counts per unit. |
+| pair coding: reconstruction pace | A PAIR segment takes about twice as long in reconstruction as a plain one (a burst of 16 segments at d = 25, 1% takes 313 cycles as PAIR against 155 as RICE3), against the architecture's pace of about one cycle per mask word plus a quarter cycle per event. Where most rounds are PAIR at d = 25 the segment buffer fills and segments are lost (MISSING, LATE, no wrong data): `top_pair_d25_back_to_back`, `top_pair_auto_040_2l`, `top_pair_retx_then_pair` and `top_pair_failover_040` fail for that reason. The fix is to let the front end take the next head while a PAIR segment's merge and output run and to start the walk during the payload's collect. |
+| pair coding: long channel delay | `top_pair_long_delay` (D = 200, L = RTT + 384, RETRY_HORIZON 90) recovers 12 of 17 hit segments (70.6%, target 99%): pairing stops as intended, but segments that end 64 to 89 cycles after the strobe get neither a copy nor a retry in time, because their NAK arrives about 420 cycles after they end, past SEND_DEADLINE. With RETRY_HORIZON at 32 (`top_pair_long_delay_h32`, in `make pair-full`) every hit segment is recovered, so the replay budget's fit rule is too generous at this delay. |
+| pair coding: figures and use cases not yet measured | `make pairstats` (payload bytes per patch round with pair coding off and AUTO at 1%, 2% and 4% with half the events from measurement errors, the PAIR share and the highest density on each lane count) and the reruns of use cases 1 to 4 with pair mode AUTO (`make accept PAIR=auto`, `make sweep PAIR=auto`, `make latency PAIR=auto`) have not been run, and neither has `make pnr`. The use-case figures above are those of release 1.0. The nine tests of `make pair-full` passed on the merge of the pair-coding RTL before reconstruction's last change and were not rerun on this tree. |
+| pair coding: proofs | The specification's encoder and decoder include PAIR and the one-step round trip covers it (`dv/formal/README.rst`), but no stage of the coder or of reconstruction is proved for PAIR against the RTL. |
+| pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The inner decoder of a PAIR segment is fed whole bytes, so a malformed SPARSE inner coding with no whole field could read index 0; a segment with a good CRC-32 from the transmitter never holds one. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
+| SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
+| file sizes | `ksc_rx_segment_parse.sv` (672 lines of logic), `ksc_rx_recon.sv` (623), `ksc_rx_release_sched.sv` (615) and `ksc_rx_recon_decode.sv` (606) are past the split guide of about 600. `dv/coverage/report.py` now leaves the merge of the runs to Verilator's coverage tool but is still 637 lines, because the tool's line and branch totals differ from ours on the same data (it counts the line of a taken empty `else`), so the counting stays in the script. |
+| reference-store testbench in Verilator | `recon_ref_*` pass in the simulator in about 30 s but did not finish in Verilator's coverage build in 30 minutes; they are left out of coverage until the cause is found. |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +17.5 ps, receive at 8 x 8 +9.5 ps; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for, and neither has been laid out with pair coding. With an ideal clock and fan-out wires the receive build is negative (-430.8 ps with pair coding, -363.7 ps in release 1.0, whose worst paths were the decoder's bit buffer, the release scheduler's offer register and the parser's tracker). The worst paths of the pair-coding build have not been listed by unit yet. |
+| area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register, which saves about 255 flops per link and 2,040 at 8 links by count; `make synth` was run with pair coding in the same tree, so the saving is not measured apart from it. |
+| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 68 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 36 were not rerun. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and the reference-store testbench because it does not finish in the coverage build. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
 | mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
