@@ -1,22 +1,50 @@
 [tasks]
-extract
+extract_l0
+extract_l1
+extract_l2
+extract_l3
+extract_l4
+extract_l5
+extract_l6
+extract_l7
 select
 size_d3
 size_d5
 
 [options]
 mode prove
-extract: depth 2
+extract_l0: depth 2
+extract_l1: depth 2
+extract_l2: depth 2
+extract_l3: depth 2
+extract_l4: depth 2
+extract_l5: depth 2
+extract_l6: depth 2
+extract_l7: depth 2
 select: depth 2
 size_d3: depth 10
 size_d5: depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-extract: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
-extract: prep -top ksc_formal_extract
+extract_l0: read_slang -D SYNTHESIS -D FORMAL -G LANE=0 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l1: read_slang -D SYNTHESIS -D FORMAL -G LANE=1 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l2: read_slang -D SYNTHESIS -D FORMAL -G LANE=2 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l3: read_slang -D SYNTHESIS -D FORMAL -G LANE=3 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l4: read_slang -D SYNTHESIS -D FORMAL -G LANE=4 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l5: read_slang -D SYNTHESIS -D FORMAL -G LANE=5 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l6: read_slang -D SYNTHESIS -D FORMAL -G LANE=6 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l7: read_slang -D SYNTHESIS -D FORMAL -G LANE=7 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
+extract_l0: prep -top ksc_formal_extract
+extract_l1: prep -top ksc_formal_extract
+extract_l2: prep -top ksc_formal_extract
+extract_l3: prep -top ksc_formal_extract
+extract_l4: prep -top ksc_formal_extract
+extract_l5: prep -top ksc_formal_extract
+extract_l6: prep -top ksc_formal_extract
+extract_l7: prep -top ksc_formal_extract
 select: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_select ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_select.sv
 select: hierarchy -top ksc_formal_select
 select: proc

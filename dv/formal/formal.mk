@@ -24,6 +24,18 @@ FORMAL_CHECKS := \
   roundtrip.d3 \
   roundtrip.d5_raw \
   roundtrip.d5_sparse \
+  roundtrip.pair_d3 \
+  coder.extract_l0 \
+  coder.extract_l1 \
+  coder.extract_l2 \
+  coder.extract_l3 \
+  coder.extract_l4 \
+  coder.extract_l5 \
+  coder.extract_l6 \
+  coder.extract_l7 \
+  coder.select \
+  coder.size_d3 \
+  decode.d3 \
   pack.queue \
   pack.inputs \
   pack.reservation
@@ -43,7 +55,14 @@ FORMAL_OPEN_CHECKS := \
   recon.coder_d5_sparse \
   recon.coder_d5_rice \
   recon.coder_d5_auto \
-  recon.spec_d5
+  recon.spec_d5 \
+  roundtrip.d5_auto \
+  roundtrip.d5_rice \
+  roundtrip.pair_d5 \
+  coder.size_d5 \
+  decode.d5_raw \
+  decode.d5_sparse \
+  decode.d5_rice
 
 .PHONY: formal formal-open
 

@@ -15,7 +15,13 @@ mode bmc
 depth 1
 
 [engines]
-smtbmc bitwuzla
+d3: smtbmc yices
+d5_auto: smtbmc yices
+d5_raw: smtbmc yices
+d5_sparse: smtbmc yices
+d5_rice: smtbmc bitwuzla
+pair_d3: smtbmc bitwuzla
+pair_d5: smtbmc bitwuzla
 
 [script]
 d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv

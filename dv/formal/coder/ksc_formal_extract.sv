@@ -15,10 +15,11 @@
 // and coder-emit).
 //
 // The harness runs its own copy of the three pipeline stages on the inputs.
-// A lane's defect is checked by what the specification says of it: lane j
-// of slice s is found exactly when the word has more than 8 s + j defects,
-// and its index is 64 b + p for a set bit p with 8 s + j set bits below it,
-// which names one bit. Invariants for the
+// A lane's defect is checked by what the specification says of it, counted
+// by bytes: lane j of slice s holds the defect of rank t = 8 s + j, which
+// exists when some byte holds rank t (byte y holds ranks base[y] up to
+// base[y + 1] - 1, base[y] being the set bits of the bytes below it), and
+// then it is the set bit of that byte with t - base[y] set bits below it. Invariants for the
 // induction: the rank stage holds the inputs and the byte prefix counts of
 // its word (RankMatches), the select stage holds the expected indices
 // (PickMatches), and the carried base is the one after our own last defect
@@ -29,7 +30,10 @@ module ksc_formal_extract
   import ksc_pkg::*;
   import ksc_tx_coder_pkg::*;
 #(
-    parameter int unsigned SIDE_W = 2
+    parameter int unsigned SIDE_W = 2,
+    // The lane whose defect is checked against the specification, or -1 for
+    // all eight, so that a check may be split by lane
+    parameter int LANE = -1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -94,40 +98,63 @@ module ksc_formal_extract
     logic [SIDE_W-1:0]      side;
   } item_t;
 
-  // Set bits of a word below bit `position`
-  function automatic logic [6:0] rank_of(input logic [KSC_WORD_W-1:0] events,
-                                         input logic [5:0] position);
-    logic [6:0] total;
+  // The specification's order of the defects, counted by bytes: byte y of
+  // a word holds the defects of rank base[y] to base[y] + count[y] - 1, where
+  // base[y] counts the set bits of the bytes below it, and within the byte
+  // they come in bit order
+  typedef logic [KSC_WORD_W/8:0][6:0] bases_t;
+
+  function automatic logic [3:0] byte_ones(input logic [7:0] bits);
+    logic [3:0] total;
     total = '0;
-    for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
-      if (6'(b) < position) begin
-        total = total + 7'(events[b]);
-      end
+    for (int unsigned i = 0; i < 8; i++) begin
+      total = total + 4'(bits[i]);
     end
     return total;
+  endfunction
+
+  function automatic bases_t bases_of(input logic [KSC_WORD_W-1:0] events);
+    bases_t base;
+    base[0] = '0;
+    for (int unsigned y = 0; y < KSC_WORD_W / 8; y++) begin
+      base[y+1] = base[y] + 7'(byte_ones(events[8*y+:8]));
+    end
+    return base;
   endfunction
 
   function automatic logic [6:0] ones64(input logic [KSC_WORD_W-1:0] events);
-    logic [6:0] total;
-    total = '0;
-    for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
-      total = total + 7'(events[b]);
-    end
-    return total;
+    bases_t base;
+    base = bases_of(events);
+    return base[KSC_WORD_W/8];
   endfunction
 
-  // Defect j of slice s of a word of beat b, as the RTL names it: found when
-  // the word has more than 8 s + j defects, and then its index is 64 b + p
-  // for the set bit p with 8 s + j set bits below it
+  // Defect j of slice s of a word of beat b has rank t = 8 s + j: it exists
+  // when some byte y holds rank t, and then it is the set bit i of byte y
+  // with t - base[y] set bits below it in the byte, index 64 b + 8 y + i
   function automatic logic lane_exact(input logic [KSC_WORD_W-1:0] events,
                                       input logic [KSC_SLICE_W-1:0] slice,
                                       input logic [KSC_BEAT_W-1:0] beat, input int unsigned j,
                                       input logic found, input logic [KSC_STAB_W-1:0] index);
+    bases_t base;
     logic [6:0] target;
+    logic held;
+    logic [2:0] y;
+    logic [2:0] i;
+    logic [7:0] bits;
     target = 7'(D * slice + j);
-    return (found == (ones64(events) > target)) && (!found ||
-        ((index[KSC_STAB_W-1:6] == beat) && events[index[5:0]] &&
-        (rank_of(events, index[5:0]) == target)));
+    base = bases_of(events);
+    held = 1'b0;
+    for (int unsigned k = 0; k < KSC_WORD_W / 8; k++) begin
+      if (base[k] <= target && target < base[k+1]) begin
+        held = 1'b1;
+      end
+    end
+    y = index[5:3];
+    i = index[2:0];
+    bits = events[8*y+:8];
+    return (found == held) && (!found || ((index[KSC_STAB_W-1:6] == beat) && bits[i] &&
+        (base[y] <= target) && (target < base[y+1]) &&
+        (7'(byte_ones(bits & ((8'd1 << i) - 1'b1))) == target - base[y])));
   endfunction
 
   // Our copy of the pipeline, one item per stage
@@ -215,7 +242,8 @@ module ksc_formal_extract
       slice_exact = slice_exact && (out_count == ones(out_found)) &&
           (out_events == gap_q.events) && (out_side == gap_q.side);
       for (int unsigned j = 0; j < D; j++) begin
-        if (!lane_exact(gap_q.events, gap_q.slice, gap_q.beat, j, out_found[j], out_index[j])) begin
+        if ((LANE < 0 || LANE == int'(j)) &&
+            !lane_exact(gap_q.events, gap_q.slice, gap_q.beat, j, out_found[j], out_index[j])) begin
           slice_exact = 1'b0;
         end
         if (out_found[j] && (out_gap[j] != out_index[j] -
@@ -227,19 +255,16 @@ module ksc_formal_extract
   end
 
   always_comb begin
-    logic [KSC_POS_W-1:0] below;
+    bases_t base;
     rank_matches = (u_extract.rank_valid_q == rank_q.valid);
     if (rank_q.valid) begin
       rank_matches = rank_matches && (u_extract.rank_events_q == rank_q.events) &&
           (u_extract.rank_slice_q == rank_q.slice) && (u_extract.rank_beat_q == rank_q.beat) &&
           (u_extract.rank_restart_q == rank_q.restart) && (u_extract.rank_side_q == rank_q.side);
-      below = '0;
-      for (int unsigned b = 0; b < KSC_WORD_W / 8; b++) begin
-        if (u_extract.rank_base_q[b] != below) begin
+      base = bases_of(rank_q.events);
+      for (int unsigned y = 0; y < KSC_WORD_W / 8; y++) begin
+        if (7'(u_extract.rank_base_q[y]) != base[y]) begin
           rank_matches = 1'b0;
-        end
-        for (int unsigned i = 0; i < 8; i++) begin
-          below = below + KSC_POS_W'(rank_q.events[8*b+i]);
         end
       end
     end
@@ -252,7 +277,8 @@ module ksc_formal_extract
           (u_extract.pick_events_q == pick_q.events) &&
           (u_extract.pick_restart_q == pick_q.restart) && (u_extract.pick_side_q == pick_q.side);
       for (int unsigned j = 0; j < D; j++) begin
-        if (!lane_exact(pick_q.events, pick_q.slice, pick_q.beat, j, u_extract.pick_found_q[j],
+        if ((LANE < 0 || LANE == int'(j)) &&
+            !lane_exact(pick_q.events, pick_q.slice, pick_q.beat, j, u_extract.pick_found_q[j],
                         u_extract.pick_index_q[j])) begin
           pick_matches = 1'b0;
         end

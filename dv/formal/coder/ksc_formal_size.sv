@@ -18,7 +18,7 @@
 // word's defects less 8 (s + 1), and the last slice is the one with at most
 // eight left, so slices 0 to ceil(p / 8) - 1 go out once each; the restart
 // and first-slice flags mark a round's first slice and the final flag its
-// last one. RoundsInFlight ties our queue to the rounds in the pipeline.
+// last one, and the word holds no event at or above n. RoundsInFlight ties our queue to the rounds in the pipeline.
 // The induction runs deeper than the pipeline is long, so every round whose
 // totals it checks entered within the path.
 `include "ksc_assert.svh"
@@ -186,7 +186,8 @@ module ksc_formal_size
       ((ones(u_size.in_events_q) == u_size.in_left_q + KSC_POP_W'({u_size.in_slice_q, 3'b000})) &&
       (u_size.in_last_slice_q == (u_size.in_left_q <= KSC_POP_W'(KSC_SLICE_DEFECTS))) &&
       (u_size.in_first_q == (u_size.in_slice_q == '0)) && u_size.in_last_q &&
-      (u_size.in_beat_q == '0) && (u_size.ctx_q.distance == DIST_CODE));
+      (u_size.in_beat_q == '0) && (u_size.ctx_q.distance == DIST_CODE) &&
+      ((u_size.in_events_q & ~EventMask) == '0));
 
   // Rounds between the input stage and the totals: the one in the input
   // stage, one per final slice in the extraction, and one at the totals
@@ -203,7 +204,9 @@ module ksc_formal_size
     end
   end
 
-  assign rounds_in_flight = (count_q == in_flight);
+  // Our queue's pointers agree with its count
+  assign rounds_in_flight = (count_q == in_flight) && (count_q <= CountW'(Depth)) &&
+      (PtrW'(wptr_q - rptr_q) == PtrW'(count_q));
 
 `ifdef FORMAL
   SizesExact :
