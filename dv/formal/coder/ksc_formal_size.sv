@@ -82,19 +82,34 @@ module ksc_formal_size
   // Pass two frees one word and one round place per sized round
   assign free_valid = free_valid_i && (u_size.rounds_q != '0) && (u_size.used_q != '0);
 
+  logic [KSC_WORD_W-1:0] unused_prev;
+  logic [KSC_MASK_BANKS-1:0] unused_mask_we;
+  logic [KSC_MASK_BANKS-1:0][KSC_MASK_BANK_ADDR_W-1:0] unused_mask_waddr;
+  logic [KSC_MASK_BANKS-1:0][KSC_WORD_W-1:0] unused_mask_wdata;
+  logic unused_decision_valid;
+  ksc_pair_decision_t unused_decision;
+
   ksc_tx_coder_size u_size (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .evt_valid_i  (evt_valid_i),
-      .evt_ready_o  (evt_ready),
-      .evt_i        (evt),
-      .store_we_o   (unused_we),
-      .store_waddr_o(unused_waddr),
-      .store_wdata_o(unused_wdata),
-      .round_valid_o(round_valid),
-      .round_o      (round),
-      .free_valid_i (free_valid),
-      .free_words_i (KSC_BEAT_W'(1))
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .evt_valid_i     (evt_valid_i),
+      .evt_ready_o     (evt_ready),
+      .evt_i           (evt),
+      .store_we_o      (unused_we),
+      .store_waddr_o   (unused_waddr),
+      .store_wdata_o   (unused_wdata),
+      .round_valid_o   (round_valid),
+      .round_o         (round),
+      .free_valid_i    (free_valid),
+      .free_words_i    (KSC_BEAT_W'(1)),
+      .prev_wdata_o    (unused_prev),
+      .mask_we_o       (unused_mask_we),
+      .mask_waddr_o    (unused_mask_waddr),
+      .mask_wdata_o    (unused_mask_wdata),
+      // PAIR is never allowed here, so the totals checked are those of the independent codings
+      .pair_allowed_i  ('0),
+      .decision_valid_o(unused_decision_valid),
+      .decision_o      (unused_decision)
   );
 
   // ---------------------------------------------------------------------------
@@ -141,13 +156,13 @@ module ksc_formal_size
       .force_i       (1'b0),
       .force_coding_i('0),
       .stream_o      (),
-      .events_i (queue_q[rptr_q]),
-      .mode_i   (COMP_AUTO),
-      .coding_o (unused_coding),
-      .length_o (unused_length),
-      .payload_o(unused_payload),
-      .bits_o   (spec_bits),
-      .bytes_o  (unused_bytes)
+      .events_i      (queue_q[rptr_q]),
+      .mode_i        (COMP_AUTO),
+      .coding_o      (unused_coding),
+      .length_o      (unused_length),
+      .payload_o     (unused_payload),
+      .bits_o        (spec_bits),
+      .bytes_o       (unused_bytes)
   );
 
   logic sizes_exact;
@@ -182,8 +197,9 @@ module ksc_formal_size
   // The input stage's slice s of a word with p defects has p - 8 s left,
   // it is the last one when at most 8 are left, and only slice 0 of a
   // round's word is its first slice and carries the restart
-  assign slices_in_order = !u_size.in_valid_q ||
-      ((ones(u_size.in_events_q) == u_size.in_left_q + KSC_POP_W'({u_size.in_slice_q, 3'b000})) &&
+  assign slices_in_order = !u_size.in_valid_q || ((ones(
+      u_size.in_events_q
+  ) == u_size.in_left_q + KSC_POP_W'({u_size.in_slice_q, 3'b000})) &&
       (u_size.in_last_slice_q == (u_size.in_left_q <= KSC_POP_W'(KSC_SLICE_DEFECTS))) &&
       (u_size.in_first_q == (u_size.in_slice_q == '0)) && u_size.in_last_q &&
       (u_size.in_beat_q == '0) && (u_size.ctx_q.distance == DIST_CODE) &&

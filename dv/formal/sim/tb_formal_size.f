@@ -2,6 +2,7 @@
 rtl/common/ksc_pkg.sv
 rtl/tx/ksc_tx_coder_pkg.sv
 rtl/tx/ksc_tx_coder_extract.sv
+rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
 dv/formal/common/ksc_formal_reset.sv
 dv/formal/recon/ksc_formal_choose.sv
