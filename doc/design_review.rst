@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are in the last section.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
 
 .. list-table::
    :header-rows: 1
@@ -243,3 +243,58 @@ At 4% on two lanes a d = 25 segment carries about 25 defects in 19.5 payload byt
      - ``release_stall_late`` (fails on the design before the fix with the slot-reopen assertions), ``release_stall_words``, ``top_decoder_stall``, ``top_stall_long_bitmap``
 
 In every case above the testbench compares each delivered descriptor and payload with its model and counts duplicates, and no segment was delivered twice or wrong. What was not checked: the stated bounds themselves (two further candidates inside the real segment lose it during a search, one further candidate beside a header taken at its place), a false candidate whose CRC-32 passes, the 8-link budget at full width, and the reconstruction rate of the reworked design.
+
+Pair coding across rounds
+-------------------------
+
+The architecture's section on pair coding was reviewed the same way before any design work, first across ordinary operation, limits and mode changes, and budgets (rows P1 to P3), then once more with those fixes in (P4 to P8). The tests named below are in ``dv/tb/pair.tests`` (make test), ``dv/tb/pair_full.list`` (``make pair-full``, outside CI) and the unit test lists. Where a row's top-level test fails on the design, the row says so and the test is a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - d = 9, round r − 1 holds 6 events and round r repeats 3 of them and adds none. PAIR is 3 + 6 bits in 2 bytes with an empty SPARSE list, and the 7 zero padding bits read as a SPARSE field of index 0, so {0, 10, 30, 50} is delivered with a good CRC-32.
+     - high
+     - The inner coding NONE for an empty new set; the payload ends after the mask and its padding is ignored.
+     - ``coder_pair`` (NONE rounds at d = 3 to 11 against the testbench's encoder), ``recon_ref_mixed`` (NONE decoded), ``top_pair_none_small_d``; the one-step round trip of the specification's codings with PAIR at d = 3 (``roundtrip.pair_d3`` in ``make formal``)
+   * - P2
+     - The reference tags are cleared only by reset. After a ROUND write that moves the counter back by 16, or a patch disabled at the receiver for 65,536 rounds, a PAIR round finds a slot whose tag names its previous round but holds events of another, and is delivered wrong.
+     - high
+     - Slot q mod 4 of every patch is invalidated at the strobe of round q, and every slot at the strobe that takes a ROUND write's number, so no slot outlives four rounds.
+     - ``recon_ref_mixed`` (strobe and counter-write cases, tag-age assertion in every run), ``top_pair_round_write``, ``top_pair_rx_disable``
+   * - P3
+     - D = 200, P = 360, L = RTT + 384: round r − 1 is hit and NAKed, round r is pair-coded before the NAK arrives and reaches reconstruction before the retransmission of r − 1, so it is erased although its reference arrives in time. Every recovered round would cost the next one.
+     - high
+     - Round r may pair only when its patch is pair-ready (NAK_WAIT after the original of r − 1 ended), and a missing reference releases REFERENCE and sends a NAK_REPORT, so the next round is a key round.
+     - ``txlink_pair_keys`` (pair-ready after NAK_WAIT, no pairing with NAK_WAIT above the period), ``top_pair_nak_after_next``, ``top_pair_retx_older_slot``. ``top_pair_long_delay`` shows pairing stop at D = 200 but recovers 70.6% of hit segments against 99%, for a replay-budget reason outside pair coding (known issues); ``top_pair_long_delay_h32`` recovers all
+   * - P4
+     - 1%, d = 25, round r − 1 has 6 events, round r repeats 3 and adds 3. A 5-byte PAIR payload holds 6 events (2 cells), while the SPARSE length bound gives 1 cell, so with the VOQ at its cap reconstruction would have to stall or drop a cell.
+     - high
+     - A PAIR reservation from the reference's event count and the inner coding's shortest code, capped at ceil(n / 4).
+     - ``recon_ref_refusals`` (reservation sizes, no cell past the reservation), ``top_pair_voq_cap_stall`` (``make pair-full``)
+   * - P5
+     - Patches 0 and 1 at d = 25 back to back, both paired: pass one of patch 1 fills the one mask buffer while pass two of patch 0 has yet to emit its mask, and pass two has no copy of D(r − 1). Patch 0 goes out with patch 1's mask and a good CRC-32.
+     - high
+     - Two 32 x 64 rings beside the event ring, for the previous round's events and the mask bits, addressed like it.
+     - ``coder_pair`` (16 paired d = 25 patches back to back at full rate, each payload its own; ring assertions in every run), ``top_pair_d25_back_to_back``. The transmit side of that top-level test is exact, but the receiver loses segments to its segment buffer because reconstruction decodes PAIR too slowly (known issues)
+   * - P6
+     - NAK_WAIT counted from the last original that ended lets round r pair while round r − 1 still waits in the store, so a later DROP or NAK of r − 1 erases the intact round r. A lane change or a full NAK queue hides losses the same way.
+     - medium
+     - Pair-ready is cleared when the patch's DATA segment is built and set NAK_WAIT after its original ends; a LANE message or a NAK that finds the NAK queue full sets every patch's key-needed flag.
+     - ``txlink_pair_keys`` (each cause, DROP notices, a full NAK queue, the return lane unlocked), ``top_pair_1lane_limit`` (``make pair-full``), ``top_pair_drop`` (``make pair-full``). ``top_pair_failover_040`` fails for the reconstruction pace (known issues)
+   * - P7
+     - A patch enabled at the receiver alone: its earlier segments were discarded without writing the reference, so its first PAIR round is erased although it arrived intact.
+     - medium
+     - Every CRC-good DATA segment inside the round window is decoded into the reference store, whatever its map entry or reservation.
+     - ``recon_ref_mixed`` (disabled and refused segments write the reference), ``top_pair_rx_disable``
+   * - P8
+     - The replay index has no patch field, so a NAK can't set its patch's flag, and the STATUS payload has no room for a PAIR count.
+     - low
+     - A 4-bit patch per index entry; the PAIR and REFERENCE counts are kept at the receiver only.
+     - ``txlink_pair_keys`` (a NAK_REPORT sets only its own patch, a NAK of a retired entry sets nothing), ``control_2x2`` and ``regs_header_*`` (the two counters and IRQ_REFERENCE)

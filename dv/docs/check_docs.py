@@ -278,7 +278,8 @@ TEST_PREFIXES = ("top_", "rxlink_", "release_", "xbar_", "control_", "cell_store
 
 def test_names():
     names = set()
-    for path in ROOT.glob("dv/**/*.tests"):
+    # The test lists of make test and the lists that targets outside CI read
+    for path in [*ROOT.glob("dv/**/*.tests"), *ROOT.glob("dv/**/*.list")]:
         for line in path.read_text().splitlines():
             if line.strip() and not line.lstrip().startswith("#"):
                 names.add(line.split()[0])
@@ -317,7 +318,7 @@ def check_names(checker, path, tests, targets, proof_names):
         for word in span.replace(",", " ").split():
             if word.startswith(TEST_PREFIXES) and re.fullmatch(r"[\w*?\[\]]+", word):
                 checker.expect(any(fnmatch.fnmatchcase(name, word) for name in tests), where,
-                               f"'{word}' matches no test in dv/**/*.tests")
+                               f"'{word}' matches no test in dv/**/*.tests or dv/**/*.list")
             elif re.fullmatch(r"(xbar|window|release|pack|recon)\.\w+", word):
                 checker.expect(word in proof_names, where, f"proof '{word}' is not in dv/formal/formal.mk")
 
