@@ -54,6 +54,7 @@ module tb_ksc_apb
   int         executed;
   int         left_out;
   int         probes;
+  int         first_accesses;
 
   // Transfer in flight
   phase_e     phase;
@@ -86,6 +87,7 @@ module tb_ksc_apb
     executed = 0;
     left_out = 0;
     probes = 0;
+    first_accesses = 0;
     phase = IDLE;
     next_op = 0;
     probing = 0;
@@ -267,6 +269,15 @@ module tb_ksc_apb
     cycle = cycle_i;
     write_valid_o <= 1'b0;
 
+    // First cycle after a receive reset
+    if (!FORWARD_ONLY && scenario.rx_first(cycle)) begin
+      if (request.sel === 1'b1) begin
+        first_accesses++;
+      end else begin
+        fail($sformatf("cycle %0d: no transfer on the bus in the first cycle after the receive reset", cycle));
+      end
+    end
+
     case (phase)
       SETUP: begin
         request <= apb_access(request);
@@ -301,7 +312,8 @@ module tb_ksc_apb
       default: ;
     endcase
 
-    if (phase == POLL_GAP && cycle + 1 >= resume_at) begin
+    // A poll that waits across a receive reset reads again in its first cycle
+    if (phase == POLL_GAP && (cycle + 1 >= resume_at || (!FORWARD_ONLY && scenario.rx_first(cycle + 1)))) begin
       begin_transfer(cycle);
     end
     if (phase == IDLE) begin
@@ -313,6 +325,7 @@ module tb_ksc_apb
     $fclose(apb_fd);
     $display("tb: APB: %0d of %0d operations run, %0d left out in a transmit-only run, %0d first-cycle reads",
              executed, plan.size(), left_out, probes);
+    $display("tb: APB: %0d transfers on the bus in the first cycle after a receive reset", first_accesses);
   end
 
 endmodule
