@@ -55,6 +55,7 @@ def match_pair(checker, link, seg, copy):
                       f"model codes {bytes(seg.pair_payload).hex()} (same events, another inner coding or padding)")
     if copy.payload and kf.stream_bits(copy.payload[:1])[:3] == [0, 0, 0]:
         checker.stats["pair_none"] += 1
+        checker.stats[f"pair_none_d{kf.code_distance(seg.code)}"] += 1
 
 
 # Return lane as the transmitter sees it
@@ -438,6 +439,12 @@ def case_checks(checker):
     if checks["pair_none_min"] is not None and s["pair_none"] < checks["pair_none_min"]:
         checker.error(f"{s['pair_none']} PAIR originals with inner coding NONE, the case needs at least "
                       f"{checks['pair_none_min']}")
+    if checks["pair_none_distances"] is not None:
+        counts = {d: s[f"pair_none_d{d}"] for d in checks["pair_none_distances"]}
+        lines.append("NONE by distance      " + ", ".join(f"d = {d}: {n}" for d, n in counts.items()))
+        for distance, count in counts.items():
+            if not count:
+                checker.error(f"no PAIR original with inner coding NONE at d = {distance}")
     if checks["drops_min"] is not None and s["drops_sent"] < checks["drops_min"]:
         checker.error(f"{s['drops_sent']} DROP notices sent, the case needs at least {checks['drops_min']}")
     if checks["reference_releases"] is not None:
@@ -453,23 +460,35 @@ def case_checks(checker):
             if not low <= count <= high:
                 checker.error(f"{count} {name.upper()} messages on the return lanes, the case wants {low} to {high}")
     if checks["replay_after_next"] is not None:
-        link, patch = checks["replay_after_next"]
+        link, patch, *rest = checks["replay_after_next"]
+        need = rest[0] if rest else 1
         found = []
         for (seg_link, seg_patch, tag), seg in checker.expected.items():
             if (seg_link, seg_patch) != (link, patch) or not seg.sent_pair:
                 continue
-            following = checker.expected.get((link, patch, (tag + 1) & 0xFFFF))
-            first = next((c for c in (following.copies if following else []) if c.clean), None)
+            ends = []
+            for step in (1, 2):
+                following = checker.expected.get((link, patch, (tag + step) & 0xFFFF))
+                first = next((c for c in (following.copies if following else []) if c.clean), None)
+                ends.append(first.rx_end if first is not None else None)
             for replay in (c for c in seg.copies if c.clean and c.header.replay):
-                if first is not None and replay.rx_end > first.rx_end:
-                    found.append((tag, replay.rx_end, first.rx_end))
-        for tag, replay_end, next_end in found:
+                passed = 0
+                while passed < len(ends) and ends[passed] is not None and replay.rx_end > ends[passed]:
+                    passed += 1
+                if passed:
+                    found.append((tag, replay.rx_end, ends, passed))
+        met = False
+        for tag, replay_end, ends, passed in found:
             record = checker.release_records.get((link, patch, tag), ("not released",))[0]
-            lines.append(f"late retransmission   tag {tag} arrives by {replay_end}, after tag {tag + 1}'s "
-                         f"original ({next_end}), released {record}")
-        if not found:
+            lines.append(f"late retransmission   tag {tag} arrives by {replay_end}, after the originals of "
+                         f"{passed} later rounds (tag {tag + 1} by {ends[0]}, tag {tag + 2} by {ends[1]}), "
+                         f"released {record}")
+            if passed >= need and record == "DATA":
+                met = True
+        if not met:
             checker.error(f"no retransmission of a PAIR round of link {link} patch {patch} arrived after the "
-                          f"next round's original, so the case misses its corner")
+                          f"originals of the next {need} rounds and was released as DATA, so the case misses "
+                          f"its corner")
     if checks["back_to_back"] is not None:
         link, patch, index = checks["back_to_back"]
         tag = ks.tag_of_round(checker, index)
@@ -491,4 +510,240 @@ def case_checks(checker):
         elif not seg.sent_pair:
             checker.error(f"round {index} of link {link} patch {patch} went out as a key round, so the case "
                           f"misses its corner")
+    lines += corner_checks(checker)
+    return lines
+
+
+# Corners of the targeted cases
+def original_of(seg):
+    return next((c for c in seg.copies if c.header is not None and not c.truncated and not c.header.replay), None)
+
+
+def record_of(checker, link, patch, tag):
+    return checker.release_records.get((link, patch, tag & 0xFFFF), ("not released",))[0]
+
+
+def index_of(checker, tag):
+    return (tag - checker.sc["first_round"]) & 0xFFFF
+
+
+def loss_chain(checker, chain):
+    """The one hit round r of a patch, the REFERENCE erasures after it and the key round that ends
+    them, with the return-lane messages of each round."""
+    lines = []
+    link, patch = chain["link"], chain["patch"]
+    hits = [seg for (seg_link, seg_patch, _tag), seg in checker.expected.items()
+            if (seg_link, seg_patch) == (link, patch) and seg.kind == kf.KIND_DATA
+            and original_of(seg) is not None and not original_of(seg).clean]
+    if len(hits) != 1:
+        checker.error(f"link {link} patch {patch}: {len(hits)} DATA originals were hit on the lanes, the case "
+                      f"places exactly one")
+        return lines
+    hit = hits[0]
+    tag = hit.tag
+    record = record_of(checker, link, patch, tag)
+    if record not in chain["hit"]:
+        checker.error(f"link {link} patch {patch}: the hit round (tag {tag}) was released {record}, the case "
+                      f"wants {' or '.join(chain['hit'])}")
+
+    # REFERENCE erasures, then the key round
+    run = 0
+    following = checker.expected.get((link, patch, (tag + 1) & 0xFFFF))
+    while following is not None and record_of(checker, link, patch, following.tag) == "REFERENCE":
+        run += 1
+        following = checker.expected.get((link, patch, (following.tag + 1) & 0xFFFF))
+    low, high = chain["references"]
+    if following is None:
+        checker.error(f"link {link} patch {patch}: no round after the {run} REFERENCE erasures that follow the "
+                      f"hit round (tag {tag})")
+        return lines
+    key_record = record_of(checker, link, patch, following.tag)
+    lines.append(f"loss chain            tag {tag} ({'PAIR' if hit.sent_pair else 'key round'}) hit and "
+                 f"released {record}, then {run} REFERENCE, then tag {following.tag} "
+                 f"{'PAIR' if following.sent_pair else 'key round'} released {key_record}")
+    if not low <= run <= high:
+        checker.error(f"link {link} patch {patch}: {run} REFERENCE erasures after the hit round (tag {tag}), the "
+                      f"case wants {low} to {high}")
+    if following.sent_pair:
+        checker.error(f"link {link} patch {patch}: tag {following.tag}, after the REFERENCE erasures, went out "
+                      f"as PAIR and not as a key round")
+    elif following.pair_payload is None:
+        checker.error(f"link {link} patch {patch}: tag {following.tag} could not have paired anyway, so the case "
+                      f"does not show that the loss made it a key round")
+    if key_record != "DATA":
+        checker.error(f"link {link} patch {patch}: the key round (tag {following.tag}) was released {key_record}")
+
+    # Return-lane messages of each round, as the transmitter receives them
+    arrivals = message_arrivals(checker, link, checker.messages.get(link, []))
+    names = {"nak": kf.MSG_NAK, "nak_report": kf.MSG_NAK_REPORT}
+    horizon = 4 * checker.period
+    for offset, name, state in chain.get("messages", []):
+        seg = checker.expected.get((link, patch, (tag + offset) & 0xFFFF))
+        start = original_of(seg).start if seg is not None and original_of(seg) is not None else None
+        seen = [] if start is None else [(arrival, intact) for arrival, kind, value, intact in arrivals
+                                         if kind == names[name] and value == seg.seq
+                                         and start < arrival <= start + horizon]
+        if not seen:
+            got = "none"
+        elif any(intact for _a, intact in seen):
+            got = "arrived"
+        else:
+            got = "lost"
+        lines.append(f"  tag {(tag + offset) & 0xFFFF} {name.upper()}: {got}"
+                     + (f" (at the transmitter by {max(a for a, _i in seen)})" if seen else ""))
+        if got != state:
+            checker.error(f"link {link} patch {patch}: the {name.upper()} of tag {(tag + offset) & 0xFFFF} is "
+                          f"{got}, the case wants {state}")
+
+    # The NAK of round r reaches the transmitter after round r + 1's decision
+    if chain.get("nak_after_next"):
+        after = checker.expected.get((link, patch, (tag + 1) & 0xFFFF))
+        arrived = [arrival for arrival, kind, value, intact in arrivals if kind == kf.MSG_NAK and intact
+                   and value == hit.seq and original_of(hit).start < arrival <= original_of(hit).start + horizon]
+        if after is None or original_of(after) is None or not arrived:
+            checker.error(f"link {link} patch {patch}: no NAK of tag {tag} reached the transmitter, or tag "
+                          f"{tag + 1} was not sent")
+        else:
+            lines.append(f"  NAK of tag {tag} at the transmitter by {min(arrived)}, tag {tag + 1}'s last beat "
+                         f"at {after.last_cycle}, its original from {original_of(after).start}")
+            if min(arrived) <= after.last_cycle:
+                checker.error(f"link {link} patch {patch}: the NAK of tag {tag} reached the transmitter at "
+                              f"{min(arrived)}, before tag {tag + 1}'s coding decision")
+            if not after.sent_pair:
+                checker.error(f"link {link} patch {patch}: tag {tag + 1} went out as a key round, so the NAK "
+                              f"did not come after a PAIR decision")
+    return lines
+
+
+def voq_cap_pair(checker, spec):
+    """PAIR rounds whose events outnumber what a SPARSE payload of their length can hold, on a port
+    whose VOQ sits at its cap: some are refused, and those admitted are delivered intact."""
+    port = spec["port"]
+    patches = {(p["link"], p["patch"]) for p in checker.sc["patches"] if p["port"] == port and not p["bitmap"]}
+    counts = defaultdict(int)
+    for (link, patch, _tag), seg in checker.expected.items():
+        if (link, patch) not in patches or not seg.sent_pair or seg.pair_payload is None:
+            continue
+        if len(seg.defects) <= 8 * len(seg.pair_payload) // kf.index_width(seg.code):
+            continue
+        cells = reservation(seg, False)
+        if cells > checker.sc["voq_cap"]:
+            counts["over the cap"] += 1
+            continue
+        counts[record_of(checker, link, patch, seg.tag)] += 1
+    refused = counts["OVERFLOW"] + counts["MISSING"]
+    lines = ["repeat-heavy PAIR    " + ", ".join(f"{name} {count}" for name, count in sorted(counts.items()))
+             + f" on port {port}"]
+    if refused < spec["refused"]:
+        checker.error(f"{refused} PAIR rounds with more events than a SPARSE payload of their length holds were "
+                      f"refused on port {port}, the case needs at least {spec['refused']} to show its VOQ at the cap")
+    if counts["DATA"] < spec["delivered"]:
+        checker.error(f"{counts['DATA']} PAIR rounds with more events than a SPARSE payload of their length holds "
+                      f"were delivered on port {port}, the case needs at least {spec['delivered']}")
+    return lines
+
+
+# Cycles from a round's last beat into the transmitter by which its coding decision is surely made
+DECISION_SLACK = 64
+
+
+def drop_after_decision(checker, minimum):
+    """Rounds r that could pair and were coded while round r - 1 still waited, before its DROP."""
+    found = 0
+    for seg in checker.expected.values():
+        base = seg.base
+        if seg.kind != kf.KIND_DATA or base is None or not base.dropped or seg.pair_payload is None:
+            continue
+        drop = next((c for c in base.copies if c.header is not None and c.header.kind == kf.KIND_DROP), None)
+        if drop is None or drop.start <= seg.last_cycle + DECISION_SLACK:
+            continue
+        found += 1
+        record = record_of(checker, seg.link, seg.patch, seg.tag)
+        if seg.sent_pair or record != "DATA":
+            checker.error(f"link {seg.link} patch {seg.patch} tag {seg.tag}: coded before the DROP of tag "
+                          f"{base.tag} at {drop.start}, went out as {'PAIR' if seg.sent_pair else 'a key round'} "
+                          f"and was released {record}")
+    lines = [f"DROP after decision   {found} rounds coded while round r - 1 waited, before its DROP notice"]
+    if found < minimum:
+        checker.error(f"{found} rounds were coded before the DROP notice of their round r - 1, the case needs at "
+                      f"least {minimum}")
+    return lines
+
+
+def pair_windows(checker, windows):
+    """PAIR originals released as DATA inside windows of round indices."""
+    lines = []
+    for window in windows:
+        first, last, minimum = window[:3]
+        patch = window[3] if len(window) > 3 else None
+        count = sum(1 for (link, seg_patch, tag), seg in checker.expected.items()
+                    if seg.sent_pair and first <= index_of(checker, tag) <= last
+                    and (patch is None or seg_patch == patch)
+                    and record_of(checker, link, seg_patch, tag) == "DATA")
+        what = "" if patch is None else f" of patch {patch}"
+        lines.append(f"PAIR in rounds        {first} to {last}{what}: {count} delivered")
+        if count < minimum:
+            checker.error(f"{count} PAIR rounds{what} delivered in rounds {first} to {last}, the case needs at "
+                          f"least {minimum}")
+    return lines
+
+
+def rx_enable_pair(checker, link, patch):
+    """The first round released after the patch's map entry comes back is PAIR and delivered."""
+    released = sorted(index_of(checker, tag) for (seg_link, seg_patch, tag) in checker.release_records
+                      if (seg_link, seg_patch) == (link, patch))
+    gaps = [(a, b) for a, b in zip(released, released[1:]) if b > a + 1]
+    if len(gaps) != 1:
+        checker.error(f"link {link} patch {patch}: {len(gaps)} gaps in its releases, the case disables it once")
+        return []
+    first = gaps[0][1]
+    tag = ks.tag_of_round(checker, first)
+    seg = checker.expected.get((link, patch, tag))
+    record = record_of(checker, link, patch, tag)
+    paired = seg is not None and seg.sent_pair
+    lines = [f"receive enable        patch {patch} released again from round {first}, "
+             f"{'PAIR' if paired else 'key round'}, {record}"]
+    if not paired or record != "DATA":
+        checker.error(f"link {link} patch {patch}: the first round after the enable (round {first}) went out as "
+                      f"{'PAIR' if paired else 'a key round'} and was released {record}")
+    return lines
+
+
+def pair_bitmap(checker, minimum):
+    bitmap = {(p["link"], p["patch"]) for p in checker.sc["patches"] if p["bitmap"]}
+    count = sum(1 for (link, patch, tag), seg in checker.expected.items()
+                if (link, patch) in bitmap and seg.sent_pair and record_of(checker, link, patch, tag) == "DATA")
+    if count < minimum:
+        checker.error(f"{count} PAIR rounds delivered on bitmap ports, the case needs at least {minimum}")
+    return [f"PAIR on bitmap ports  {count} delivered"]
+
+
+def pair_adjacent(checker, minimum):
+    """Patches p and p + 1 of one link and round both sent as PAIR, so that they met in the coder."""
+    count = sum(1 for (link, patch, tag), seg in checker.expected.items()
+                if seg.sent_pair and patch < 15 and getattr(checker.expected.get((link, patch + 1, tag)),
+                                                            "sent_pair", False))
+    if count < minimum:
+        checker.error(f"{count} PAIR rounds followed in the coder by a PAIR round of the next patch, the case "
+                      f"needs at least {minimum}")
+    return [f"PAIR back to back      {count} rounds followed by a PAIR round of the next patch"]
+
+
+def corner_checks(checker):
+    checks = checker.sc["checks"]
+    lines = []
+    if checks["loss_chain"] is not None:
+        lines += loss_chain(checker, checks["loss_chain"])
+    if checks["voq_cap_pair"] is not None:
+        lines += voq_cap_pair(checker, checks["voq_cap_pair"])
+    if checks["drop_after_decision"] is not None:
+        lines += drop_after_decision(checker, checks["drop_after_decision"])
+    if checks["pair_windows"] is not None:
+        lines += pair_windows(checker, checks["pair_windows"])
+    if checks["rx_enable_pair"] is not None:
+        lines += rx_enable_pair(checker, *checks["rx_enable_pair"])
+    if checks["pair_bitmap_min"] is not None:
+        lines += pair_bitmap(checker, checks["pair_bitmap_min"])
+    if checks["pair_adjacent_min"] is not None:
+        lines += pair_adjacent(checker, checks["pair_adjacent_min"])
     return lines

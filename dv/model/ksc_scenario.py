@@ -65,6 +65,9 @@ PATCH_DEFAULTS.update({"pair": None})
 CHECK_DEFAULTS.update({"pair_when_certain": True, "pair_min": None, "pair_none_min": None,
                        "reference_releases": None, "messages": None, "back_to_back": None,
                        "drops_min": None, "replay_after_next": None})
+CHECK_DEFAULTS.update({"loss_chain": None, "voq_cap_pair": None, "drop_after_decision": None, "pair_windows": None,
+                       "rx_enable_pair": None, "pair_bitmap_min": None, "pair_none_distances": None,
+                       "pair_adjacent_min": None})
 EVENT_KEYS = {
     "flip": {"link", "dir", "lane", "mask", "offset"},
     "segment_flip": {"link", "patch", "byte", "mask", "copy", "find_pair"},

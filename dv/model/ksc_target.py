@@ -92,13 +92,15 @@ def resolve_messages(checker, scenario, derived, notes):
 
 
 def resolve_aim_nak(checker, scenario, derived, notes):
-    """Sets the return delay of one link so that the NAK of round r - 1 of a patch reaches the
-    transmitter lead cycles before the original of round r starts on the lanes."""
+    """Sets the return delay of one link so that the NAK of round r - gap (r - 1 unless given) of a
+    patch reaches the transmitter lead cycles before the original of round r starts on the lanes.
+    A negative lead puts the NAK after that start."""
     aim = derived.pop("aim_nak")
     if scenario["write_cycles"] is None:
         raise ks.ScenarioError("aim_nak needs write_cycles, so that the set-up does not move with the delay")
     link, patch, index = aim["link"], aim["patch"], aim["round"]
-    before = checker.expected.get((link, patch, ks.tag_of(scenario, index - 1)))
+    gap = aim.get("gap", 1)
+    before = checker.expected.get((link, patch, ks.tag_of(scenario, index - gap)))
     seg = checker.expected.get((link, patch, ks.tag_of(scenario, index)))
     if before is None or seg is None:
         raise ks.ScenarioError("aim_nak: a round of the patch was never built")
@@ -106,7 +108,7 @@ def resolve_aim_nak(checker, scenario, derived, notes):
                 and msg[1] == before.seq and cycle > before.copies[0].start), None)
     original = next((c for c in seg.copies if c.header is not None and not c.header.replay), None)
     if nak is None or original is None:
-        raise ks.ScenarioError("aim_nak: the probe run sent no NAK of round r - 1 or no original of round r")
+        raise ks.ScenarioError(f"aim_nak: the probe run sent no NAK of round r - {gap} or no original of round r")
     arrival = nak + 2 + checker.ret_delay[link]
     delay = checker.ret_delay[link] + original.start - aim.get("lead", 4) - arrival
     if not 1 <= delay <= 4000:
@@ -115,8 +117,10 @@ def resolve_aim_nak(checker, scenario, derived, notes):
     own = next((c for c in derived.get("channels", []) if c.get("link") == link), {"link": link})
     own = dict(own, ret_delay=delay)
     derived["channels"] = channels + [own]
+    lead = aim.get("lead", 4)
+    side = f"{lead} cycles before" if lead >= 0 else f"{-lead} cycles after"
     notes.append(f"aim_nak: link {link} return delay {delay}, so the NAK of sequence {before.seq} arrives "
-                 f"{aim.get('lead', 4)} cycles before round {index}'s original starts at {original.start}")
+                 f"{side} round {index}'s original starts at {original.start}")
 
 
 def resolve(case_path, outdir):
