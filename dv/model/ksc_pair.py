@@ -630,13 +630,20 @@ def voq_cap_pair(checker, spec):
         if cells > checker.sc["voq_cap"]:
             counts["over the cap"] += 1
             continue
-        counts[record_of(checker, link, patch, seg.tag)] += 1
-    refused = counts["OVERFLOW"] + counts["MISSING"]
-    lines = ["repeat-heavy PAIR    " + ", ".join(f"{name} {count}" for name, count in sorted(counts.items()))
+        record = record_of(checker, link, patch, seg.tag)
+        counts[record] += 1
+        # A refusal shows the VOQ at its cap only when the decoder was stalled, at most a period before
+        arrival = min((c.rx_end for c in seg.copies if c.clean), default=None)
+        if record in ("OVERFLOW", "MISSING") and arrival is not None \
+                and checker.stall_hit(port, arrival - checker.period, arrival):
+            counts["refused in a stall"] += 1
+    refused = counts["refused in a stall"]
+    lines = ["repeat-heavy PAIR     " + ", ".join(f"{name} {count}" for name, count in sorted(counts.items()))
              + f" on port {port}"]
     if refused < spec["refused"]:
         checker.error(f"{refused} PAIR rounds with more events than a SPARSE payload of their length holds were "
-                      f"refused on port {port}, the case needs at least {spec['refused']} to show its VOQ at the cap")
+                      f"refused on port {port} behind a stall, the case needs at least {spec['refused']} to show "
+                      f"its VOQ at the cap")
     if counts["DATA"] < spec["delivered"]:
         checker.error(f"{counts['DATA']} PAIR rounds with more events than a SPARSE payload of their length holds "
                       f"were delivered on port {port}, the case needs at least {spec['delivered']}")
@@ -648,8 +655,9 @@ DECISION_SLACK = 64
 
 
 def drop_after_decision(checker, minimum):
-    """Rounds r that could pair and were coded while round r - 1 still waited, before its DROP."""
-    found = 0
+    """Rounds r that could pair and were coded while round r - 1 still waited, before its DROP: each
+    must be a key round, and those that arrive intact must be delivered."""
+    found = delivered = 0
     for seg in checker.expected.values():
         base = seg.base
         if seg.kind != kf.KIND_DATA or base is None or not base.dropped or seg.pair_payload is None:
@@ -659,14 +667,16 @@ def drop_after_decision(checker, minimum):
             continue
         found += 1
         record = record_of(checker, seg.link, seg.patch, seg.tag)
-        if seg.sent_pair or record != "DATA":
+        delivered += record == "DATA"
+        if seg.sent_pair or record == "REFERENCE":
             checker.error(f"link {seg.link} patch {seg.patch} tag {seg.tag}: coded before the DROP of tag "
                           f"{base.tag} at {drop.start}, went out as {'PAIR' if seg.sent_pair else 'a key round'} "
                           f"and was released {record}")
-    lines = [f"DROP after decision   {found} rounds coded while round r - 1 waited, before its DROP notice"]
-    if found < minimum:
-        checker.error(f"{found} rounds were coded before the DROP notice of their round r - 1, the case needs at "
-                      f"least {minimum}")
+    lines = [f"DROP after decision   {found} rounds coded while round r - 1 waited, before its DROP notice, "
+             f"{delivered} of them delivered"]
+    if delivered < minimum:
+        checker.error(f"{delivered} rounds coded before the DROP notice of their round r - 1 were delivered, the "
+                      f"case needs at least {minimum}")
     return lines
 
 
