@@ -247,7 +247,7 @@ In every case above the testbench compares each delivered descriptor and payload
 Pair coding across rounds
 -------------------------
 
-The architecture's section on pair coding was reviewed the same way before any design work, first across ordinary operation, limits and mode changes, and budgets (rows P1 to P3), then once more with those fixes in (P4 to P8). The tests named below are in ``dv/tb/pair.tests`` (make test), ``dv/tb/pair_full.list`` (``make pair-full``, outside CI) and the unit test lists. Where a row's top-level test fails on the design, the row says so and the test is a known issue.
+The architecture's section on pair coding was reviewed the same way before any design work, first across ordinary operation, limits and mode changes, and budgets (rows P1 to P3), then once more with those fixes in (P4 to P8). The tests named below are in ``dv/tb/pair.tests`` (make test), ``dv/tb/pair_full.list`` (``make pair-full``, outside CI) and the unit test lists. Each top-level test also checks, through the model, that it reached the corner it is named for (for example, that the retransmission really landed after two later originals, or that the VOQ really refused a PAIR round behind the stall), and fails when it did not. Every test named here passed on commit bd11ceb (``make test``, ``make pair-full`` and ``make formal``, two jobs), except where the row says otherwise, and a test that fails is a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -272,29 +272,29 @@ The architecture's section on pair coding was reviewed the same way before any d
      - D = 200, P = 360, L = RTT + 384: round r − 1 is hit and NAKed, round r is pair-coded before the NAK arrives and reaches reconstruction before the retransmission of r − 1, so it is erased although its reference arrives in time. Every recovered round would cost the next one.
      - high
      - Round r may pair only when its patch is pair-ready (NAK_WAIT after the original of r − 1 ended), and a missing reference releases REFERENCE and sends a NAK_REPORT, so the next round is a key round.
-     - ``txlink_pair_keys`` (pair-ready after NAK_WAIT, no pairing with NAK_WAIT above the period), ``top_pair_nak_after_next``, ``top_pair_retx_older_slot``. ``top_pair_long_delay`` shows pairing stop at D = 200 but recovers 70.6% of hit segments against 99%, for a replay-budget reason outside pair coding (known issues); ``top_pair_long_delay_h32`` recovers all
+     - ``txlink_pair_keys`` (pair-ready after NAK_WAIT, no pairing with NAK_WAIT above the period), ``top_pair_nak_after_next`` (one REFERENCE, then a key round), ``top_pair_nak_lost`` and ``top_pair_report_lost`` (a lost NAK and a lost NAK_REPORT), ``top_pair_retx_older_slot`` (a retransmission decoded from the older slot after the originals of rounds r + 1 and r + 2). ``top_pair_long_delay`` shows pairing stop at D = 200 but recovers 70.6% of hit segments against 99%, for a replay-budget reason outside pair coding (known issues, and not among the runs on bd11ceb); ``top_pair_long_delay_h32`` recovers all 8 hit segments
    * - P4
      - 1%, d = 25, round r − 1 has 6 events, round r repeats 3 and adds 3. A 5-byte PAIR payload holds 6 events (2 cells), while the SPARSE length bound gives 1 cell, so with the VOQ at its cap reconstruction would have to stall or drop a cell.
      - high
      - A PAIR reservation from the reference's event count and the inner coding's shortest code, capped at ceil(n / 4).
-     - ``recon_ref_refusals`` (reservation sizes, no cell past the reservation), ``top_pair_voq_cap_stall`` (``make pair-full``)
+     - ``recon_ref_refusals`` (reservation sizes, no cell past the reservation), ``top_pair_voq_cap_stall`` (``make pair-full``: bitmap patches fill the port's release store behind three decoder stalls, and a PAIR round whose events outnumber what a SPARSE payload of its length holds is refused at the VOQ cap while 373 such rounds are delivered)
    * - P5
      - Patches 0 and 1 at d = 25 back to back, both paired: pass one of patch 1 fills the one mask buffer while pass two of patch 0 has yet to emit its mask, and pass two has no copy of D(r − 1). Patch 0 goes out with patch 1's mask and a good CRC-32.
      - high
      - Two 32 x 64 rings beside the event ring, for the previous round's events and the mask bits, addressed like it.
-     - ``coder_pair`` (16 paired d = 25 patches back to back at full rate, each payload its own; ring assertions in every run), ``top_pair_d25_back_to_back``. The transmit side of that top-level test is exact, but the receiver loses segments to its segment buffer because reconstruction decodes PAIR too slowly (known issues)
+     - ``coder_pair`` (16 paired d = 25 patches back to back at full rate, each payload its own; ring assertions in every run), ``top_pair_d25_back_to_back``. The transmit side of that top-level test is exact, with 1,081 PAIR rounds followed in the coder by a PAIR round of the next patch, but the receiver loses segments to its segment buffer because reconstruction decodes PAIR too slowly (known issues)
    * - P6
      - NAK_WAIT counted from the last original that ended lets round r pair while round r − 1 still waits in the store, so a later DROP or NAK of r − 1 erases the intact round r. A lane change or a full NAK queue hides losses the same way.
      - medium
      - Pair-ready is cleared when the patch's DATA segment is built and set NAK_WAIT after its original ends; a LANE message or a NAK that finds the NAK queue full sets every patch's key-needed flag.
-     - ``txlink_pair_keys`` (each cause, DROP notices, a full NAK queue, the return lane unlocked), ``top_pair_1lane_limit`` (``make pair-full``), ``top_pair_drop`` (``make pair-full``). ``top_pair_failover_040`` fails for the reconstruction pace (known issues)
+     - ``txlink_pair_keys`` (each cause, DROP notices, a full NAK queue, the return lane unlocked), ``top_pair_1lane_limit`` (``make pair-full``), ``top_pair_drop`` (``make pair-full``: rounds coded while round r − 1 still waits in the store and is dropped after go out as key rounds and are delivered), ``top_pair_failover_040`` (pairing before the lane loss and after the lane returns, with LANE messages)
    * - P7
      - A patch enabled at the receiver alone: its earlier segments were discarded without writing the reference, so its first PAIR round is erased although it arrived intact.
      - medium
      - Every CRC-good DATA segment inside the round window is decoded into the reference store, whatever its map entry or reservation.
-     - ``recon_ref_mixed`` (disabled and refused segments write the reference), ``top_pair_rx_disable``
+     - ``recon_ref_mixed`` (disabled and refused segments write the reference), ``top_pair_rx_disable`` (the first round released after the enable is PAIR and delivered)
    * - P8
      - The replay index has no patch field, so a NAK can't set its patch's flag, and the STATUS payload has no room for a PAIR count.
      - low
      - A 4-bit patch per index entry; the PAIR and REFERENCE counts are kept at the receiver only.
-     - ``txlink_pair_keys`` (a NAK_REPORT sets only its own patch, a NAK of a retired entry sets nothing), ``control_2x2`` and ``regs_header_*`` (the two counters and IRQ_REFERENCE)
+     - ``txlink_pair_keys`` (a NAK_REPORT sets only its own patch, a NAK of a retired entry sets nothing), ``top_pair_crc_late`` (a NAK_REPORT and no NAK for a CRC failure too late to retry, then a key round), ``control_2x2`` and ``regs_header_*`` (the two counters and IRQ_REFERENCE)
