@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """Density sweep, latency run and acceptance runs at full width (8 links, 8 ports), outside CI.
 
-Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1] [--pair MODE] [--share F]
+Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1] [--points LIST] [--pair MODE] [--share F]
        sweep.py latency --build DIR [--rounds N] [--pair MODE] [--share F]
        sweep.py accept --build DIR [--jobs N] [--only GLOBS] [--pair MODE] [--share F]
-       sweep.py pairstats --build DIR [--jobs N] [--rounds N] [--share F]
+       sweep.py pairstats --build DIR [--jobs N] [--rounds N] [--points LIST] [--share F]
        sweep.py write-cases
 
 The simulator command comes from TEST_RUN_CMD (and TEST_BUILD_CMD) as for the test runner, so run
@@ -233,9 +233,24 @@ def print_table(results):
               f"{counts[0]:>5}  {counts[1]:>7}  {counts[2]:>7}  {reason}")
 
 
+def parse_points(text):
+    """LANES:PERCENT pairs such as '2:4.0,1:2.0', as (lanes, density) in the order given."""
+    points = []
+    for item in filter(None, (part.strip() for part in text.split(","))):
+        found = re.fullmatch(r"([12]):(\d+(?:\.\d+)?)", item)
+        if not found:
+            raise RuntimeError(f"point '{item}' is not LANES:PERCENT with 1 or 2 lanes")
+        points.append((int(found.group(1)), round(float(found.group(2)) / 100, 4)))
+    if not points:
+        raise RuntimeError("--points names no point")
+    return points
+
+
 def sweep(arguments):
     build = Path(arguments.build).resolve()
-    lanes_list = [int(x) for x in arguments.lanes.split(",")]
+    chosen = parse_points(arguments.points) if arguments.points else None
+    lanes_list = ([lanes for lanes in (2, 1) if any(count == lanes for count, _ in chosen)] if chosen
+                  else [int(x) for x in arguments.lanes.split(",")])
     state = {lanes: {"next": STEP, "failed_at": None} for lanes in lanes_list}
     results = {}
     running = {}
@@ -243,6 +258,8 @@ def sweep(arguments):
     pace_result = None
     build_once(build)
     print(f"sweep: {arguments.rounds} rounds per point, {arguments.jobs} points at a time", flush=True)
+    if chosen:
+        print("sweep: only the points " + ", ".join(f"{percent(d)} on {n} lane(s)" for n, d in chosen), flush=True)
 
     # Points go in order of density against the lane count's target, so the first nproc points
     # cover both targets evenly. A lane count stops taking points once one has failed.
@@ -251,6 +268,9 @@ def sweep(arguments):
         if pace_pending:
             pace_pending = False
             return ("pace", 2, None)
+        # Named points all run, whatever the others give
+        if chosen is not None:
+            return ("density",) + chosen.pop(0) if chosen else None
         open_lanes = [lanes for lanes in lanes_list
                       if state[lanes]["failed_at"] is None and state[lanes]["next"] <= CEILING + 1e-9]
         if not open_lanes:
@@ -294,6 +314,8 @@ def sweep(arguments):
     print_table(results)
     print()
     reached = {}
+    if arguments.points:
+        return named_verdicts(arguments, results, lanes_list, pace_result)
     for lanes in lanes_list:
         reached[lanes] = 0.0
         for density in sorted(density for count, density in results if count == lanes):
@@ -319,6 +341,39 @@ def sweep(arguments):
         failed += not passed
     arguments.results = results
     arguments.reached = reached
+    return 1 if failed else 0
+
+
+def named_verdicts(arguments, results, lanes_list, pace_result):
+    """Verdicts of a run of named points: the lane count's target passes only if its own point ran
+    and passed, and the points below it that were not run are said so."""
+    failed = 0
+    arguments.results = results
+    arguments.reached = {}
+    for lanes in lanes_list:
+        run = sorted(density for count, density in results if count == lanes)
+        passed = [density for density in run if results[(lanes, density)][0]]
+        failing = [density for density in run if not results[(lanes, density)][0]]
+        print(f"points run on {lanes} lane(s): " + ", ".join(
+            f"{percent(d)} {'pass' if results[(lanes, d)][0] else 'fail'}" for d in run))
+        print(f"points not run on {lanes} lane(s): every other step of {percent(STEP)} from {percent(STEP)} up")
+        target = TARGETS[lanes]
+        point = results.get((lanes, round(target, 4)))
+        if point is None:
+            verdict, text = "FAIL", f"target point {percent(target)} not run"
+        else:
+            verdict = "PASS" if point[0] else "FAIL"
+            text = f"target point {percent(target)} {'passed' if point[0] else 'failed'}"
+        if failing:
+            text += f", first failing point run {percent(failing[0])}"
+        elif passed:
+            text += f", highest point run {percent(passed[-1])} passed"
+        failed += verdict == "FAIL"
+        print(f"{verdict} sweep:{lanes}lane ({text}; only the named points were run)")
+    if arguments.pace:
+        passed, reason, _lines = pace_result
+        print(f"{'PASS' if passed else 'FAIL'} sweep:rice2_pace ({reason})")
+        failed += not passed
     return 1 if failed else 0
 
 
@@ -351,6 +406,10 @@ def pairstats(arguments):
                   f"{values['payload']:>29.2f}  {100 * values['paired']:>16.1f}%")
     for lanes in [int(x) for x in arguments.lanes.split(",")]:
         for mode in ("off", "auto"):
+            if arguments.points:
+                print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: not "
+                      f"searched, only the named points were run")
+                continue
             print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: "
                   f"{percent(figures[mode][1].get(lanes, 0.0))}")
     verdict = "PASS" if not missing else "FAIL"
@@ -368,12 +427,16 @@ def latency(arguments):
                      r"worst patch round|measured|loss counters", line):
             print(line.strip())
     target = scenario["checks"]["latency_target"]
-    found = next((re.search(r"latency to crossbar exit \(channel delay excluded\): worst (\d+) cycles .*, "
-                            r"mean ([\d.]+),", line) for line in lines if "latency to crossbar exit" in line), None)
+    summary = [line for line in lines if "latency to crossbar exit" in line]
+    found = re.search(r"latency to crossbar exit \(channel delay excluded\): worst (\d+) cycles .*, "
+                      r"mean ([\d.]+), 99\.9th percentile (\d+)$", summary[0].strip()) if summary else None
     if found:
         print(f"latency worst: {found.group(1)} cycles (target {target})")
         print(f"latency mean: {found.group(2)} cycles")
-    elif passed:
+        print(f"latency 99.9th percentile: {found.group(3)} cycles")
+    elif summary:
+        passed, reason = False, f"latency line not understood: {summary[0].strip()}"
+    else:
         passed, reason = False, f"no latency figure in the model summary {reason}"
     print(f"{'PASS' if passed else 'FAIL'} latency:{scenario['name']} ({reason})")
     return 0 if passed else 1
@@ -494,6 +557,8 @@ def main():
     parser.add_argument("--lanes", default="2,1")
     parser.add_argument("--only", default="")
     parser.add_argument("--no-pace", dest="pace", action="store_false")
+    parser.add_argument("--points", default="",
+                        help="run only these points, as LANES:PERCENT separated by commas (2:4.0,1:2.0)")
     parser.add_argument("--pair", default="", choices=("", "off", "auto", "always"),
                         help="pair mode of every patch, with the noise of --share")
     parser.add_argument("--share", type=float, default=PAIR_SHARE,
