@@ -10,6 +10,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 CASES = ROOT / "dv" / "tests" / "cases"
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import ksc_format as kf  # noqa: E402
+import ksc_scenario as ks  # noqa: E402
 NOTE = "Written by dv/tb/pair_cases.py."
 
 # Half the events from measurement errors, as in the figures target
@@ -18,8 +22,19 @@ SHARE = 0.5
 DEFAULT_DELAY = 40
 
 
+# NAK loop beyond the two channel trips (replay protocol, recovery budget)
+NAK_LOOP = 24
+
+
 def nak_wait(delay=DEFAULT_DELAY):
     return 2 * delay + 128
+
+
+def retry_horizon(latency, delay):
+    """Latest segment end whose NAK retry still starts before SEND_DEADLINE, with the model's default
+    SEND_DEADLINE for this latency and delay."""
+    send_deadline = latency - delay - ks.RX_PIPELINE_ALLOWANCE - kf.CUTOFF
+    return send_deadline - 2 * delay - NAK_LOOP
 
 
 def case(name, seed, rounds, description, patches=None, **keys):
@@ -129,15 +144,17 @@ def reference_cases():
              patch_list([25] * 16, ports=2), density=0.02, lanes=1, ports=2, send_deadline=280,
              bursts={"probability": 0.02, "rounds": [2, 6], "density": 0.06}, checks={"drops_min": 1}),
         case("pair_long_delay", 318, 300, "Use case 4 at 1% with a channel delay of 200 cycles, L = RTT + "
-             "384 and NAK_WAIT = 2D + 128 with pair coding on, where pairing stops because the NAK round "
-             "trip is longer than the round; recovery must still reach 99%", None, density=0.01, links=2,
-             ports=8, lanes=2, latency=784, retry_budget=300, retry_horizon=90, nak_wait=nak_wait(200),
+             "384, NAK_WAIT = 2D + 128 and RETRY_HORIZON = SEND_DEADLINE - 2D - 24 with pair coding on, where "
+             "pairing stops because the NAK round trip is longer than the round; recovery must still reach 99%", None, density=0.01, links=2,
+             ports=8, lanes=2, latency=784, retry_budget=300, retry_horizon=retry_horizon(784, 200),
+             nak_wait=nak_wait(200),
              layout={"ports": "spread", "distances": 25},
              channel={"fwd_delay": 200, "ret_delay": 200, "word_error_rate": 0.0001},
              checks={"recovery_target": 0.99}),
-        case("pair_long_delay_h32", 319, 300, "As pair_long_delay, with RETRY_HORIZON at 32 cycles: at D = 200 and "
-             "the default SEND_DEADLINE of L - D - 128 a NAK retry starts in time only for segments that end by "
-             "about 33 cycles after the strobe, so every later one needs its proactive copy", None, density=0.01,
+        case("pair_long_delay_h32", 319, 300, "As pair_long_delay on another seed, with RETRY_HORIZON written "
+             "out as 32 cycles: at D = 200 and the default SEND_DEADLINE of L - D - 128 a NAK retry starts in "
+             "time only for segments that end by about 32 cycles after the strobe, so every later one needs its "
+             "proactive copy", None, density=0.01,
              links=2, ports=8, lanes=2, latency=784, retry_budget=300, retry_horizon=32, nak_wait=nak_wait(200),
              layout={"ports": "spread", "distances": 25},
              channel={"fwd_delay": 200, "ret_delay": 200, "word_error_rate": 0.0001},
