@@ -449,7 +449,7 @@ def count_errors(lines, pattern):
     return sum(1 for line in lines if line.startswith("ERROR: ") and re.search(pattern, line))
 
 
-def accept_figures(name, lines):
+def accept_figures(name, lines, pair=""):
     """The acceptance figures of one run, each on a line of its own, from its model summary."""
     text = "\n".join(lines)
     checked = "MODEL CHECK PASSED" in lines
@@ -484,6 +484,17 @@ def accept_figures(name, lines):
             print(f"{name}: delivered defect sets equal to the model: {data - wrong} of {data}")
     print(f"{name}: recovery rate: {recovery.group(3)} ({recovery.group(2)} of {recovery.group(1)} hit segments)")
     print(f"{name}: corrupted segments delivered as data: {corrupted.group(1)}")
+    if pair and pair != "off":
+        # The summary lists a release cause only when it occurred
+        released = re.search(r"^\s+REFERENCE\s+(\d+)$", text, re.M)
+        coding = re.search(r"^pair coding\s+(\d+) of (\d+) DATA originals PAIR \(([\d.]+)%\)", text, re.M)
+        counted = re.search(r"counted PAIR (\d+), REFERENCE (\d+)$", text, re.M)
+        if not (coding and counted):
+            print(f"{name}: the model summary lacks the pair-coding figures")
+            return False
+        print(f"{name}: REFERENCE erasures released: {released.group(1) if released else 0} "
+              f"(receive counters {counted.group(2)})")
+        print(f"{name}: DATA originals pair-coded: {coding.group(1)} of {coding.group(2)} ({coding.group(3)}%)")
     return True
 
 
@@ -530,7 +541,7 @@ def accept(arguments):
         summary = [line for line in lines if line.startswith("  ")]
         for line in summary[:40]:
             print(line)
-        missing += not accept_figures(name, lines)
+        missing += not accept_figures(name, lines, arguments.pair)
     if not finished:
         print("accept: the test runner reported no run")
     passed = status == 0 and finished and not missing
