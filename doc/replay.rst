@@ -48,7 +48,7 @@ A hit segment is saved either by a NAK retransmission or by its proactive copy. 
 
 The default ``SEND_DEADLINE`` is L − D − 128, the one-way delay and the receive allowance of 128 cycles (the receive pipeline and C) taken from L. With L = 2D + 384 the rule becomes t_end + D + 24 <= 256, so the horizon is at most 232 − D: 132 cycles at D = 100 and 32 at D = 200. Note that the shorter form t_end + D + loop <= 384 − C holds only when C stands for the whole allowance of 128 cycles. With C read as the release cut-off alone (32 cycles) it allows 96 cycles more. The use case 4 cases at D = 100 set 90, which is inside both forms, but at D = 200 a horizon of 90 leaves the segments that end 33 to 90 cycles after the reference with neither a retry nor a copy, because their NAKs arrive about 420 cycles after they end, past ``SEND_DEADLINE`` = 456 (``top_pair_long_delay`` runs this channel with the horizon of the rule). The 24 cycles hold at 1% on two lanes. Longer segments lengthen the loop, because the next segment takes longer to show the gap and a retransmission waits longer for the lanes, so at higher density the retries stop fitting earlier still.
 
-At the densest point of use case 4 the retries and the copies both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission can therefore start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. Over 10,000 rounds (``make accept``) 61.97% of the hit segments were recovered at 4% and 99.90% at 1%, and the 300 rounds of ``make test TESTS='top_uc4_short_*'`` gave 61.2% and 100%. None was delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
+At the densest point of use case 4 the retries and the copies both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission can therefore start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. Over 10,000 rounds (``make accept``) 61.97% of the hit segments were recovered at 4% and 99.90% at 1%, and the 300 rounds of ``make test TESTS='top_uc4_short_*'`` gave 60.6% and 100% on commit ``687120e``. None was delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
 
 Receive side
 ------------
