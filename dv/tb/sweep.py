@@ -394,16 +394,22 @@ def pairstats(arguments):
     print()
     print("density  lanes  pair   verdict  payload bytes per patch round  rounds PAIR-coded")
     missing = 0
-    for density in PAIRSTATS_DENSITIES:
+    # Named points give their own rows, and the payload points they leave out are listed as not run
+    wanted = (sorted(parse_points(arguments.points), key=lambda point: (-point[0], point[1])) if arguments.points
+              else [(2, density) for density in PAIRSTATS_DENSITIES])
+    for lanes, density in wanted:
         for mode in ("off", "auto"):
-            point = figures[mode][0].get((2, density))
+            point = figures[mode][0].get((lanes, density))
             if point is None or point[2]["payload"] is None:
-                print(f"{percent(density):>7}  {2:>5}  {mode:<5}  -        no figure (point not run or no summary)")
+                print(f"{percent(density):>7}  {lanes:>5}  {mode:<5}  -        no figure (point not run or no summary)")
                 missing += 1
                 continue
             passed, _reason, values = point
-            print(f"{percent(density):>7}  {2:>5}  {mode:<5}  {'PASS' if passed else 'FAIL':<7}  "
+            print(f"{percent(density):>7}  {lanes:>5}  {mode:<5}  {'PASS' if passed else 'FAIL':<7}  "
                   f"{values['payload']:>29.2f}  {100 * values['paired']:>16.1f}%")
+    left_out = [density for density in PAIRSTATS_DENSITIES if (2, density) not in wanted]
+    if left_out:
+        print("payload points not run: " + ", ".join(f"{percent(density)} on 2 lanes" for density in left_out))
     for lanes in [int(x) for x in arguments.lanes.split(",")]:
         for mode in ("off", "auto"):
             if arguments.points:
@@ -413,7 +419,8 @@ def pairstats(arguments):
             print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: "
                   f"{percent(figures[mode][1].get(lanes, 0.0))}")
     verdict = "PASS" if not missing else "FAIL"
-    print(f"{verdict} pairstats (figures for {3 * 2 - missing} of 6 payload points)")
+    print(f"{verdict} pairstats (figures for {2 * len(wanted) - missing} of {2 * len(wanted)} points"
+          + (f", {2 * len(left_out)} payload points not run)" if left_out else ")"))
     return status | (1 if missing else 0)
 
 
