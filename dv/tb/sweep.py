@@ -418,10 +418,10 @@ def pairstats(arguments):
                 continue
             print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: "
                   f"{percent(figures[mode][1].get(lanes, 0.0))}")
-    verdict = "PASS" if not missing else "FAIL"
+    verdict = "PASS" if not (missing or left_out) else "FAIL"
     print(f"{verdict} pairstats (figures for {2 * len(wanted) - missing} of {2 * len(wanted)} points"
           + (f", {2 * len(left_out)} payload points not run)" if left_out else ")"))
-    return status | (1 if missing else 0)
+    return status | (1 if missing or left_out else 0)
 
 
 def latency(arguments):
