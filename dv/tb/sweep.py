@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """Density sweep, latency run and acceptance runs at full width (8 links, 8 ports), outside CI.
 
-Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1] [--pair MODE] [--share F]
+Usage: sweep.py density --build DIR [--jobs N] [--rounds N] [--lanes 2,1] [--points LIST] [--pair MODE] [--share F]
        sweep.py latency --build DIR [--rounds N] [--pair MODE] [--share F]
        sweep.py accept --build DIR [--jobs N] [--only GLOBS] [--pair MODE] [--share F]
-       sweep.py pairstats --build DIR [--jobs N] [--rounds N] [--share F]
+       sweep.py pairstats --build DIR [--jobs N] [--rounds N] [--points LIST] [--share F]
        sweep.py write-cases
 
 The simulator command comes from TEST_RUN_CMD (and TEST_BUILD_CMD) as for the test runner, so run
@@ -233,9 +233,24 @@ def print_table(results):
               f"{counts[0]:>5}  {counts[1]:>7}  {counts[2]:>7}  {reason}")
 
 
+def parse_points(text):
+    """LANES:PERCENT pairs such as '2:4.0,1:2.0', as (lanes, density) in the order given."""
+    points = []
+    for item in filter(None, (part.strip() for part in text.split(","))):
+        found = re.fullmatch(r"([12]):(\d+(?:\.\d+)?)", item)
+        if not found:
+            raise RuntimeError(f"point '{item}' is not LANES:PERCENT with 1 or 2 lanes")
+        points.append((int(found.group(1)), round(float(found.group(2)) / 100, 4)))
+    if not points:
+        raise RuntimeError("--points names no point")
+    return points
+
+
 def sweep(arguments):
     build = Path(arguments.build).resolve()
-    lanes_list = [int(x) for x in arguments.lanes.split(",")]
+    chosen = parse_points(arguments.points) if arguments.points else None
+    lanes_list = ([lanes for lanes in (2, 1) if any(count == lanes for count, _ in chosen)] if chosen
+                  else [int(x) for x in arguments.lanes.split(",")])
     state = {lanes: {"next": STEP, "failed_at": None} for lanes in lanes_list}
     results = {}
     running = {}
@@ -243,6 +258,8 @@ def sweep(arguments):
     pace_result = None
     build_once(build)
     print(f"sweep: {arguments.rounds} rounds per point, {arguments.jobs} points at a time", flush=True)
+    if chosen:
+        print("sweep: only the points " + ", ".join(f"{percent(d)} on {n} lane(s)" for n, d in chosen), flush=True)
 
     # Points go in order of density against the lane count's target, so the first nproc points
     # cover both targets evenly. A lane count stops taking points once one has failed.
@@ -251,6 +268,9 @@ def sweep(arguments):
         if pace_pending:
             pace_pending = False
             return ("pace", 2, None)
+        # Named points all run, whatever the others give
+        if chosen is not None:
+            return ("density",) + chosen.pop(0) if chosen else None
         open_lanes = [lanes for lanes in lanes_list
                       if state[lanes]["failed_at"] is None and state[lanes]["next"] <= CEILING + 1e-9]
         if not open_lanes:
@@ -294,6 +314,8 @@ def sweep(arguments):
     print_table(results)
     print()
     reached = {}
+    if arguments.points:
+        return named_verdicts(arguments, results, lanes_list, pace_result)
     for lanes in lanes_list:
         reached[lanes] = 0.0
         for density in sorted(density for count, density in results if count == lanes):
@@ -322,6 +344,39 @@ def sweep(arguments):
     return 1 if failed else 0
 
 
+def named_verdicts(arguments, results, lanes_list, pace_result):
+    """Verdicts of a run of named points: the lane count's target passes only if its own point ran
+    and passed, and the points below it that were not run are said so."""
+    failed = 0
+    arguments.results = results
+    arguments.reached = {}
+    for lanes in lanes_list:
+        run = sorted(density for count, density in results if count == lanes)
+        passed = [density for density in run if results[(lanes, density)][0]]
+        failing = [density for density in run if not results[(lanes, density)][0]]
+        print(f"points run on {lanes} lane(s): " + ", ".join(
+            f"{percent(d)} {'pass' if results[(lanes, d)][0] else 'fail'}" for d in run))
+        print(f"points not run on {lanes} lane(s): every other step of {percent(STEP)} from {percent(STEP)} up")
+        target = TARGETS[lanes]
+        point = results.get((lanes, round(target, 4)))
+        if point is None:
+            verdict, text = "FAIL", f"target point {percent(target)} not run"
+        else:
+            verdict = "PASS" if point[0] else "FAIL"
+            text = f"target point {percent(target)} {'passed' if point[0] else 'failed'}"
+        if failing:
+            text += f", first failing point run {percent(failing[0])}"
+        elif passed:
+            text += f", highest point run {percent(passed[-1])} passed"
+        failed += verdict == "FAIL"
+        print(f"{verdict} sweep:{lanes}lane ({text}; only the named points were run)")
+    if arguments.pace:
+        passed, reason, _lines = pace_result
+        print(f"{'PASS' if passed else 'FAIL'} sweep:rice2_pace ({reason})")
+        failed += not passed
+    return 1 if failed else 0
+
+
 def pairstats(arguments):
     """The density sweep under noise with half the events from measurement errors, with pair coding
     off and AUTO: payload bytes per patch round and the PAIR share at 1%, 2% and 4% on two lanes
@@ -339,23 +394,34 @@ def pairstats(arguments):
     print()
     print("density  lanes  pair   verdict  payload bytes per patch round  rounds PAIR-coded")
     missing = 0
-    for density in PAIRSTATS_DENSITIES:
+    # Named points give their own rows, and the payload points they leave out are listed as not run
+    wanted = (sorted(parse_points(arguments.points), key=lambda point: (-point[0], point[1])) if arguments.points
+              else [(2, density) for density in PAIRSTATS_DENSITIES])
+    for lanes, density in wanted:
         for mode in ("off", "auto"):
-            point = figures[mode][0].get((2, density))
+            point = figures[mode][0].get((lanes, density))
             if point is None or point[2]["payload"] is None:
-                print(f"{percent(density):>7}  {2:>5}  {mode:<5}  -        no figure (point not run or no summary)")
+                print(f"{percent(density):>7}  {lanes:>5}  {mode:<5}  -        no figure (point not run or no summary)")
                 missing += 1
                 continue
             passed, _reason, values = point
-            print(f"{percent(density):>7}  {2:>5}  {mode:<5}  {'PASS' if passed else 'FAIL':<7}  "
+            print(f"{percent(density):>7}  {lanes:>5}  {mode:<5}  {'PASS' if passed else 'FAIL':<7}  "
                   f"{values['payload']:>29.2f}  {100 * values['paired']:>16.1f}%")
+    left_out = [density for density in PAIRSTATS_DENSITIES if (2, density) not in wanted]
+    if left_out:
+        print("payload points not run: " + ", ".join(f"{percent(density)} on 2 lanes" for density in left_out))
     for lanes in [int(x) for x in arguments.lanes.split(",")]:
         for mode in ("off", "auto"):
+            if arguments.points:
+                print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: not "
+                      f"searched, only the named points were run")
+                continue
             print(f"highest passing density on {lanes} lane(s) with pair coding {mode.upper()}: "
                   f"{percent(figures[mode][1].get(lanes, 0.0))}")
-    verdict = "PASS" if not missing else "FAIL"
-    print(f"{verdict} pairstats (figures for {3 * 2 - missing} of 6 payload points)")
-    return status | (1 if missing else 0)
+    verdict = "PASS" if not (missing or left_out) else "FAIL"
+    print(f"{verdict} pairstats (figures for {2 * len(wanted) - missing} of {2 * len(wanted)} points"
+          + (f", {2 * len(left_out)} payload points not run)" if left_out else ")"))
+    return status | (1 if missing or left_out else 0)
 
 
 def latency(arguments):
@@ -368,12 +434,16 @@ def latency(arguments):
                      r"worst patch round|measured|loss counters", line):
             print(line.strip())
     target = scenario["checks"]["latency_target"]
-    found = next((re.search(r"latency to crossbar exit \(channel delay excluded\): worst (\d+) cycles .*, "
-                            r"mean ([\d.]+),", line) for line in lines if "latency to crossbar exit" in line), None)
+    summary = [line for line in lines if "latency to crossbar exit" in line]
+    found = re.search(r"latency to crossbar exit \(channel delay excluded\): worst (\d+) cycles .*, "
+                      r"mean ([\d.]+), 99\.9th percentile (\d+)$", summary[0].strip()) if summary else None
     if found:
         print(f"latency worst: {found.group(1)} cycles (target {target})")
         print(f"latency mean: {found.group(2)} cycles")
-    elif passed:
+        print(f"latency 99.9th percentile: {found.group(3)} cycles")
+    elif summary:
+        passed, reason = False, f"latency line not understood: {summary[0].strip()}"
+    else:
         passed, reason = False, f"no latency figure in the model summary {reason}"
     print(f"{'PASS' if passed else 'FAIL'} latency:{scenario['name']} ({reason})")
     return 0 if passed else 1
@@ -386,7 +456,7 @@ def count_errors(lines, pattern):
     return sum(1 for line in lines if line.startswith("ERROR: ") and re.search(pattern, line))
 
 
-def accept_figures(name, lines):
+def accept_figures(name, lines, pair=""):
     """The acceptance figures of one run, each on a line of its own, from its model summary."""
     text = "\n".join(lines)
     checked = "MODEL CHECK PASSED" in lines
@@ -421,6 +491,17 @@ def accept_figures(name, lines):
             print(f"{name}: delivered defect sets equal to the model: {data - wrong} of {data}")
     print(f"{name}: recovery rate: {recovery.group(3)} ({recovery.group(2)} of {recovery.group(1)} hit segments)")
     print(f"{name}: corrupted segments delivered as data: {corrupted.group(1)}")
+    if pair and pair != "off":
+        # The summary lists a release cause only when it occurred
+        released = re.search(r"^\s+REFERENCE\s+(\d+)$", text, re.M)
+        coding = re.search(r"^pair coding\s+(\d+) of (\d+) DATA originals PAIR \(([\d.]+)%\)", text, re.M)
+        counted = re.search(r"counted PAIR (\d+), REFERENCE (\d+)$", text, re.M)
+        if not (coding and counted):
+            print(f"{name}: the model summary lacks the pair-coding figures")
+            return False
+        print(f"{name}: REFERENCE erasures released: {released.group(1) if released else 0} "
+              f"(receive counters {counted.group(2)})")
+        print(f"{name}: DATA originals pair-coded: {coding.group(1)} of {coding.group(2)} ({coding.group(3)}%)")
     return True
 
 
@@ -467,7 +548,7 @@ def accept(arguments):
         summary = [line for line in lines if line.startswith("  ")]
         for line in summary[:40]:
             print(line)
-        missing += not accept_figures(name, lines)
+        missing += not accept_figures(name, lines, arguments.pair)
     if not finished:
         print("accept: the test runner reported no run")
     passed = status == 0 and finished and not missing
@@ -494,6 +575,8 @@ def main():
     parser.add_argument("--lanes", default="2,1")
     parser.add_argument("--only", default="")
     parser.add_argument("--no-pace", dest="pace", action="store_false")
+    parser.add_argument("--points", default="",
+                        help="run only these points, as LANES:PERCENT separated by commas (2:4.0,1:2.0)")
     parser.add_argument("--pair", default="", choices=("", "off", "auto", "always"),
                         help="pair mode of every patch, with the noise of --share")
     parser.add_argument("--share", type=float, default=PAIR_SHARE,
