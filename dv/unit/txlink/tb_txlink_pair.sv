@@ -1,5 +1,6 @@
 // Transmit build with pair coding on, checked at every coding decision against a model of the
-// key rules; +events checks the event words into the coder, +interval the KEY_INTERVAL runs
+// key rules; +events checks the event words into the coder, +interval the KEY_INTERVAL runs,
+// +incomplete the event words around rounds that the ingest closes short or discards
 `timescale 1ns / 1ps
 
 module tb_txlink_pair;
@@ -301,17 +302,48 @@ module tb_txlink_pair;
   bit skip_next[Patches];
   bit reset_next[Patches];
   bit off_now[Patches];
+  bit disabled_now[Patches];
   bit hist_valid[Patches];
+  ksc_pair_mode_e pair_mode_now;
   // Every round flips the same two stabilizers, so its events repeat
   bit repeat_events;
 
   // One patch round, with the model's round-level rules. The strobe goes
   // with the first beat when asked, so that rounds can follow back to back.
-  task automatic send_patch(input int unsigned p, input int unsigned round, input bit strobe);
+  // A short round sends its first sent beats only, with TLAST on the last of
+  // them or, without tlast, none at all, so that the next beat or strobe
+  // closes it. With extra beats the round runs past its last beat without
+  // TLAST, and TLAST comes on the last extra beat.
+  task automatic send_patch(input int unsigned p, input int unsigned round, input bit strobe,
+                            input int unsigned sent = 0, input bit tlast = 1'b1,
+                            input int unsigned extra = 0, input bit discarded = 1'b0);
     bit data;
+    bit whole;
     int unsigned key;
+    int unsigned count;
     logic [MaxBits-1:0] previous;
+    count = sent == 0 ? beats : sent;
+    whole = count == beats && tlast && extra == 0;
     previous = results[p];
+
+    // Beats of a disabled patch reach neither history, so the model keeps its state
+    if (discarded) begin
+      for (int b = 0; b < count; b++) begin
+        round_strobe <= strobe && b == 0;
+        s_valid <= 1'b1;
+        s_data <= results[p][64*b+:64];
+        s_last <= b == count - 1;
+        s_user <= '{erasure: 1'b0, patch: 4'(p), round: 16'(round)};
+        @(posedge clk);
+        while (!s_ready) begin
+          round_strobe <= 1'b0;
+          @(posedge clk);
+        end
+      end
+      round_strobe <= 1'b0;
+      return;
+    end
+
     if (repeat_events) begin
       results[p] ^= MaxBits'(8'b0010_0100);
     end else begin
@@ -326,7 +358,7 @@ module tb_txlink_pair;
     key = p * 65536 + round;
     expected_prev_data[key] = prev_data[p] && prev_tag[p] + 1 == round && !reset_next[p];
     expected_prev[key] = last_events[p];
-    expected_mode[key] = off_now[p] ? PAIR_OFF : PAIR_ALWAYS;
+    expected_mode[key] = off_now[p] ? PAIR_OFF : pair_mode_now;
     if (reset_next[p]) begin
       data = 1'b1;
       hist_valid[p] = 1'b1;
@@ -339,13 +371,18 @@ module tb_txlink_pair;
       hist_valid[p] = !erase_next[p];
       last_events[p] = results[p] ^ previous;
     end
+    // A round closed short is INCOMPLETE and leaves the history unusable
+    if (!whole) begin
+      data = 1'b0;
+      hist_valid[p] = 1'b0;
+    end
     if (!data || !expected_prev_data[key] || off_now[p]) set_key(p);
 
-    for (int b = 0; b < beats; b++) begin
+    for (int b = 0; b < count + extra; b++) begin
       round_strobe <= strobe && b == 0;
       s_valid <= 1'b1;
-      s_data <= results[p][64*b+:64];
-      s_last <= b == beats - 1;
+      s_data <= results[p][64*(b%beats)+:64];
+      s_last <= b == count + extra - 1 && (tlast || extra != 0);
       s_user <= '{erasure: erase_next[p], patch: 4'(p), round: 16'(round)};
       @(posedge clk);
       while (!s_ready) begin
@@ -372,7 +409,7 @@ module tb_txlink_pair;
         skip_next[p] = 1'b0;
         continue;
       end
-      send_patch(p, round, 1'b0);
+      send_patch(p, round, 1'b0, 0, 1'b1, 0, disabled_now[p]);
     end
     s_valid <= 1'b0;
   endtask
@@ -433,10 +470,11 @@ module tb_txlink_pair;
              "%s: pair allowed %h, expected %h", what, allowed_seen, expected));
   endtask
 
-  task automatic configure(input int unsigned pair_mode);
+  task automatic configure(input ksc_pair_mode_e pair_mode);
+    pair_mode_now = pair_mode;
     while (!u_dut.ret_locked) @(posedge clk);
     for (int p = 0; p < Patches; p++) begin
-      send_write(8'(p), 8'(8'h10 + p), 32'(1 | (distance_code << 1) | (pair_mode << 8)));
+      send_write(8'(p), 8'(8'h10 + p), 32'(1 | (distance_code << 1) | (32'(pair_mode) << 8)));
     end
     send_write(8'h40, 8'h04, 32'(rounds_sent));
     send_write(8'h41, 8'h00, 32'h1);
@@ -483,8 +521,10 @@ module tb_txlink_pair;
       skip_next[p] = 1'b0;
       reset_next[p] = 1'b0;
       off_now[p] = 1'b0;
+      disabled_now[p] = 1'b0;
       hist_valid[p] = 1'b0;
     end
+    pair_mode_now = PAIR_ALWAYS;
     repeat_events = 1'b0;
     intervals_reached = 0;
     pair_segments = 0;
@@ -531,6 +571,75 @@ module tb_txlink_pair;
                words_checked, prev_words_checked, bypass_count);
       tb_check(prev_words_checked != 0, "no word carried previous events");
       if (beats == 1) tb_check(bypass_count != 0, "no read met the event history's write");
+      tb_finish();
+    end
+
+    // Rounds that the ingest closes short or discards, with PAIR_AUTO
+    if ($test$plusargs("incomplete")) begin
+      configure(PAIR_AUTO);
+      run_rounds(3);
+
+      // TLAST early on patch 4, then a HISTORY round flagged as a readout
+      // erasure. TLAST missing on patch 5, whose two beats past the round are
+      // discarded. Patch 6 stops without TLAST and patch 7's first beat closes
+      // it, and patch 15's open round is closed by the next strobe.
+      begin
+        int unsigned round;
+        longint unsigned start;
+        start = cycle;
+        round = rounds_sent;
+        rounds_sent++;
+        round_strobe <= 1'b1;
+        @(posedge clk);
+        round_strobe <= 1'b0;
+        for (int p = 0; p < Patches; p++) begin
+          case (p)
+            4: send_patch(p, round, 1'b0, beats / 2);
+            5: send_patch(p, round, 1'b0, 0, 1'b0, 2);
+            6, 15: send_patch(p, round, 1'b0, beats / 2, 1'b0);
+            default: send_patch(p, round, 1'b0);
+          endcase
+        end
+        s_valid <= 1'b0;
+        while (cycle < start + Period) @(posedge clk);
+      end
+      erase_next[4] = 1'b1;
+      run_rounds(4);
+
+      // Patch 3 disabled for three rounds while its beats keep coming
+      begin
+        int unsigned switch_round;
+        mid_round();
+        switch_round = rounds_sent + 1;
+        send_write(8'h30, 8'h13, 32'((distance_code << 1) | (PAIR_AUTO << 8)));
+        send_write(8'h31, 8'h04, 32'(switch_round));
+        run_rounds(1);
+        disabled_now[3] = 1'b1;
+        for (int r = 0; r < 3; r++) begin
+          if (r == 2) begin
+            send_write(8'h32, 8'h13, 32'(1 | (distance_code << 1) | (PAIR_AUTO << 8)));
+            send_write(8'h33, 8'h04, 32'(switch_round + 3));
+          end
+          run_rounds(1);
+        end
+        disabled_now[3] = 1'b0;
+        run_rounds(3);
+      end
+
+      // Patch 0 alone with a strobe on every first beat: every other round
+      // stops without TLAST, and the next round's strobe and first beat close it
+      mid_round();
+      for (int r = 0; r < 12; r++) begin
+        if (r % 2 == 0) send_patch(0, rounds_sent, 1'b1, beats / 2, 1'b0);
+        else send_patch(0, rounds_sent, 1'b1);
+        rounds_sent++;
+      end
+      s_valid <= 1'b0;
+      repeat (2000) @(posedge clk);
+      run_rounds(2);
+      $display("%0d event words checked, %0d with previous events, %0d decisions", words_checked,
+               prev_words_checked, decisions);
+      tb_check(prev_words_checked != 0, "no word carried previous events");
       tb_finish();
     end
 
