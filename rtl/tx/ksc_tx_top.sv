@@ -266,4 +266,7 @@ module ksc_tx_top
                   !rst_n && !first_edge |-> !s_axis_tready_o && lanes_idle && !return_taken, clk_i,
                   1'b1)
 
+  // A report-only NAK whose entry is still indexed names its patch to the pair state
+  `KSC_COVER_CLK(ReportNakKnown, $past(report_valid) && nak_known, clk_i, rst_n)
+
 endmodule
