@@ -300,7 +300,7 @@ def main():
                  ["--filter-type", "branch", "--write", out / "branches.dat", out / "modules.dat"],
                  ["--write-info", out / "code.info", out / "lines.dat", out / "branches.dat"],
                  ["--filter-type", "user", "--write-info", out / "covers.info", out / "modules.dat"],
-                 ["--annotate", out / "annotated", out / "modules.dat"]]
+                 ["--annotate", out / "annotated", "--annotate-min", "1", out / "modules.dat"]]
         if all(run_tool(problems, *step) is not None for step in steps):
             code, covers = read_info(out / "code.info", problems), read_info(out / "covers.info", problems)
 
