@@ -119,7 +119,7 @@ Every test or check named here still runs where its target runs and is reported 
 | pair coding: proofs | The specification's encoder and decoder include PAIR and the one-step round trip covers it (`dv/formal/README.rst`), but no stage of the coder or of reconstruction is proved for PAIR against the RTL. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The inner decoder of a PAIR segment is fed whole bytes, so a malformed SPARSE inner coding with no whole field could read index 0; a segment with a good CRC-32 from the transmitter never holds one. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
-| file sizes | `ksc_rx_segment_parse.sv` (672 lines of logic), `ksc_rx_recon.sv` (623), `ksc_rx_release_sched.sv` (615) and `ksc_rx_recon_decode.sv` (606) are past the split guide of about 600. `dv/coverage/report.py` now leaves the merge of the runs to Verilator's coverage tool but is still 637 lines, because the tool's line and branch totals differ from ours on the same data (it counts the line of a taken empty `else`), so the counting stays in the script. |
+| file sizes | `ksc_rx_segment_parse.sv` (672 lines of logic), `ksc_rx_recon.sv` (623), `ksc_rx_release_sched.sv` (615) and `ksc_rx_recon_decode.sv` (606) are past the split guide of about 600. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
 | reference-store testbench in Verilator | `recon_ref_*` pass in the simulator in about 30 s but did not finish in Verilator's coverage build in 30 minutes; they are left out of coverage until the cause is found. |
 | timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +17.5 ps, receive at 8 x 8 +9.5 ps; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for, and neither has been laid out with pair coding. With an ideal clock and fan-out wires the receive build is negative (-430.8 ps with pair coding, -363.7 ps in release 1.0, whose worst paths were the decoder's bit buffer, the release scheduler's offer register and the parser's tracker). The worst paths of the pair-coding build have not been listed by unit yet. |
 | area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register, which saves about 255 flops per link and 2,040 at 8 links by count; `make synth` was run with pair coding in the same tree, so the saving is not measured apart from it. |
