@@ -318,7 +318,8 @@ def main():
         dropped = excluded.get(source, set())
         kept = [count for line, count in lines.items() if line not in dropped]
         taken = [count for line, count in arms if line not in dropped]
-        per_file[source] = [sum(map(bool, kept)), len(kept), sum(map(bool, taken)), len(taken), len(dropped)]
+        if kept or taken:
+            per_file[source] = [sum(map(bool, kept)), len(kept), sum(map(bool, taken)), len(taken), len(dropped)]
     problems += [f"{source}: no coverage point, no test simulates it" for source in shipped
                  if re.search(r"^\s*module\b", (ROOT / source).read_text(errors="replace"), re.M)
                  and not per_file.get(source, [0, 0])[1]]
