@@ -44,7 +44,9 @@ module tb_formal_pair_roundtrip;
 
   task automatic expect_segment(input logic [2:0] coding, input int unsigned length,
                                 input logic [KSC_WORD_W-1:0] payload, input string what);
-    #0;
+    // Read the encoder half a cycle later. After a zero delay Verilator can
+    // still show the outputs of the previous inputs.
+    @(negedge clk);
     if (u_harness.coding !== coding || int'(u_harness.length) != length ||
         u_harness.payload !== payload) begin
       $error("%s: coding %0d, %0d bytes, payload %h; expected coding %0d, %0d bytes, %h", what,
@@ -80,7 +82,6 @@ module tb_formal_pair_roundtrip;
       pair_mode = PAIR_AUTO;
       events = prev_events;
       expect_segment(CODING_PAIR, 1, 64'h78, "round {2, 7, 11, 20}, AUTO");
-      #0;
       if (u_harness.u_encode.alone_coding_o !== CODING_RICE2 ||
           u_harness.u_encode.alone_payload_o !== 64'h8F0C) begin
         $error("round {2, 7, 11, 20}: best independent coding is not RICE2 0C 8F");

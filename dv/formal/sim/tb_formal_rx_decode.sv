@@ -110,9 +110,12 @@ module tb_formal_rx_decode;
     rst_n <= 1'b1;
     init  <= 1'b0;
     for (int unsigned c = 0; c < CYCLES; c++) begin
+      // The encoder gets its inputs half a cycle ahead, so that its outputs
+      // have settled in every simulator when they are driven
+      @(negedge clk);
       events = pick_events(Stabilizers);
       mode = ksc_comp_mode_e'($urandom_range(3));
-      #0;
+      @(posedge clk);
       if ($urandom_range(1)) begin
         coding <= enc_coding;
         word_bytes <= 4'(enc_length);
@@ -126,8 +129,8 @@ module tb_formal_rx_decode;
       start <= ($urandom_range(2) != 0);
       word_valid <= 1'b1;
       word_last <= 1'b1;
-      @(posedge clk);
     end
+    @(posedge clk);
     $display("distance %0d: %0d segments, %0d indices, at most %0d cycles from start to done",
              Distance, segments, indices, longest);
     $display("at most, by coding: RAW %0d, SPARSE %0d, RICE2 to RICE6 %0d %0d %0d %0d %0d",
