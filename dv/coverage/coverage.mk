@@ -27,7 +27,11 @@ COVERAGE_LEAVE_OUT += \
   top_one_patch_full top_one_patch_full_16 top_outage_64 top_raw_d25 top_raw_d3 top_raw_d5 \
   top_raw_mixed top_recon_distance top_recon_rice2_above top_recon_short top_recon_voq_cap \
   top_recon_voq_store top_rx_reset top_stall_long_bitmap top_wrap txlink_top_density xbar_n2 \
-  xbar_n4 xbar_n8 xbar_n8_random_init xbar_n8_seed2
+  xbar_n4 xbar_n8_random_init xbar_n8_seed2
+
+# xbar_n8 stays in, although the complete run found nothing that it alone reaches. A run without
+# the top-level tests otherwise takes no enqueue, grant or return arm of the VOQ, and the
+# crossbar's 8 x 8 arbitration is counted from it
 
 # The reference-store testbench did not finish in the coverage build (over 30 minutes, against
 # about 30 s in the simulator), and the cause is not found yet; make test runs all three
