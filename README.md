@@ -123,7 +123,7 @@ Every test or check named here still runs where its target runs and is reported 
 | reference-store testbench in Verilator | `recon_ref_*` pass in the simulator in about 30 s but did not finish in Verilator's coverage build in 30 minutes; they are left out of coverage until the cause is found. |
 | timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +17.5 ps, receive at 8 x 8 +9.5 ps; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for, and neither has been laid out with pair coding. With an ideal clock and fan-out wires the receive build is negative (-430.8 ps with pair coding, -363.7 ps in release 1.0, whose worst paths were the decoder's bit buffer, the release scheduler's offer register and the parser's tracker). The worst paths of the pair-coding build have not been listed by unit yet. |
 | area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register, which saves about 255 flops per link and 2,040 at 8 links by count; `make synth` was run with pair coding in the same tree, so the saving is not measured apart from it. |
-| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 68 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 36 were not rerun. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and the reference-store testbench because it does not finish in the coverage build. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
+| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and the reference-store testbench because it does not finish in the coverage build. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
 | mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
