@@ -29,6 +29,11 @@ COVERAGE_LEAVE_OUT += \
   top_recon_voq_store top_rx_reset top_stall_long_bitmap top_wrap txlink_top_density xbar_n2 \
   xbar_n4 xbar_n8_random_init xbar_n8_seed2
 
+# Three more found by the coverage tool's ranking of the complete run of the test command on
+# commit db77090 (every point they reach is reached by runs ranked before them); they took
+# 246 s of that run's 1,899 s
+COVERAGE_LEAVE_OUT += top_lane_loss top_pair_auto_010_2l top_relock_skew_00
+
 # xbar_n8 stays in, although the complete run found nothing that it alone reaches. A run without
 # the top-level tests otherwise takes no enqueue, grant or return arm of the VOQ, and the
 # crossbar's 8 x 8 arbitration is counted from it
