@@ -1,7 +1,9 @@
 // Segment scheduler of the framer. It decides which segment goes to the lanes
 // next: NAK replays, new segments (or their DROP notices), proactive copies,
 // write acknowledgements and status, in that order, from the queue heads and
-// the prefetched index entries. It also keeps the live flags of the replay
+// the prefetched index entries. Everything but a NAK replay waits until about
+// eight lane cycles of bytes are left queued, so a NAK passes every segment
+// that has not started but one. It also keeps the live flags of the replay
 // index and follows each original onto the lanes to learn when it starts and
 // ends, which is what books a proactive copy.
 `include "ksc_assert.svh"
@@ -79,11 +81,11 @@ module ksc_tx_sched
   // Status is made due this long before the interval ends, so that it still
   // leaves inside the interval behind two long segments on one lane.
   localparam int unsigned StatusMargin = 256;
-  // A copy is decided only once the bytes ahead of it have drained to this
-  // many, so that a NAK arriving behind it waits for one copy at most. It is
-  // twice the decision-to-lane delay on two lanes, which keeps copies back to
-  // back on the lanes.
-  localparam logic [AheadW-1:0] CopyAheadBytes = AheadW'(4 * PipeCycles);
+  // Bytes left queued for the lanes before anything but a NAK replay is
+  // decided: twice the decision-to-lane delay in lane cycles, which keeps
+  // segments back to back
+  localparam logic [AheadW-1:0] OneLaneAheadBytes = AheadW'(2 * PipeCycles);
+  localparam logic [AheadW-1:0] TwoLaneAheadBytes = AheadW'(4 * PipeCycles);
   localparam int unsigned StatusTimerW = $clog2(KSC_STATUS_INTERVAL);
   localparam logic [StatusTimerW-1:0] StatusDueCount = StatusTimerW'(KSC_STATUS_INTERVAL - StatusMargin);
   localparam int unsigned IdleW = $clog2(KSC_STATUS_IDLE_CYCLES);
@@ -204,13 +206,13 @@ module ksc_tx_sched
   logic [AheadW-1:0] queued_cycles;
   logic [KSC_TX_SOURCES-1:0] start_ok;
   logic [KSC_TX_SOURCES-1:0] intact;
-  logic copy_room;
+  logic lane_room;
 
   // A held job is taken in every cycle that decides, so its bytes count
   // without the emitter's ready, which keeps that ready off the deadline path
   assign two_lane = lane_mask_i == 2'b11;
   assign queued = ahead_i + (job_valid_q ? job_bytes_q : '0);
-  assign copy_room = queued <= CopyAheadBytes;
+  assign lane_room = queued <= (two_lane ? TwoLaneAheadBytes : OneLaneAheadBytes);
 
   for (genvar s = 0; s < KSC_TX_SOURCES; s++) begin : gen_checks
     logic [ AheadW:0] bytes;
@@ -330,7 +332,7 @@ module ksc_tx_sched
           end
         end
       end else if (copy_pending) begin
-        if (entry_valid[SOURCE_COPY] && copy_room) begin
+        if (entry_valid[SOURCE_COPY]) begin
           consume[SOURCE_COPY] = 1'b1;
           copy_pop = copy_fresh;
           if (copy_fresh && copy_entry_booked && copy_entry_live &&
@@ -376,6 +378,18 @@ module ksc_tx_sched
           restart_i
         };
       end
+    end
+
+    // Only a NAK replay is taken while the lanes have more queued than
+    // lane_room allows. The hold acts on the enables alone, which keeps it
+    // off the header's deadline path.
+    if (!nak_pending && !lane_room) begin
+      consume = '0;
+      copy_pop = 1'b0;
+      ack_ready_o = 1'b0;
+      take_job = 1'b0;
+      count_drop = 1'b0;
+      send_status = 1'b0;
     end
   end
 
