@@ -33,18 +33,27 @@ A NAK for number n books exactly one retransmission, with the replay flag set, i
 
 The transmit store is a circular store of 2,048 bytes, and the writer waits only for segments that have not yet gone out and for the replay being read. A replay is therefore also given up when more than 1,930 bytes have been written since its segment's first byte, because the writer could overtake it while it is read. A retransmission given up this way is counted as an ignored NAK.
 
-The deadline must end a segment's replays before the store does, so ``SEND_DEADLINE`` is capped at 965 cycles, the time in which two lanes send 1,930 bytes at two bytes a cycle. The transmitter refuses a larger value with WRITE_ACK status 3 and keeps the value it had, and the register resets to the cap. The store holds only payloads, while the lanes also carry the header and CRC of every segment and the markers, so at full rate the stored bytes take longer than that to go out. With 78-byte payloads back to back on both lanes they take about 1,090 cycles. Within the cap a live entry can still be overwritten before its deadline if more than 1,930 bytes of payload are written behind it in that time. That needs the lanes to carry originals nearly all the time from its start to its deadline with more segments still waiting, or DROP notices that skip stored payload, and both mean that the transmitter is offered more than its lanes carry. No use case comes near that, since three rounds at 4% on two lanes hold about 940 payload bytes. For example, with ``SEND_DEADLINE`` = 965, both lanes full of 78-byte segments and two more waiting, a NAK that arrives 120 cycles before a segment's deadline still gets its retransmission out 34 cycles before it (``make test TESTS=txlink_store_deadline``). The same testbench run with ``SEND_DEADLINE`` = 1,150 on the RTL before the cap, which took any value, lost the retransmission.
+The deadline must end a segment's replays before the store does, so ``SEND_DEADLINE`` is capped at 965 cycles, the time in which two lanes send 1,930 bytes at two bytes a cycle. The transmitter refuses a larger value with WRITE_ACK status 3 and keeps the value it had, and the register resets to the cap. The store holds only payloads, while the lanes also carry the header and CRC of every segment and the markers, so at full rate the stored bytes take longer than that to go out. With 78-byte payloads back to back on both lanes they take about 1,090 cycles. Within the cap a live entry can still be overwritten before its deadline if more than 1,930 bytes of payload are written behind it in that time. That needs the lanes to carry originals nearly all the time from its start to its deadline with more segments still waiting, or DROP notices that skip stored payload, and both mean that the transmitter is offered more than its lanes carry. No use case comes near that, since three rounds at 4% on two lanes hold about 940 payload bytes. For example, with ``SEND_DEADLINE`` = 965, both lanes full of 78-byte segments and two more waiting, a NAK that arrives 120 cycles before a segment's deadline still gets its retransmission out 77 cycles before it (``make test TESTS=txlink_store_deadline`` on commit ``5083225``). The same testbench run with ``SEND_DEADLINE`` = 1,150 on the RTL before the cap, which took any value, lost the retransmission.
 
-A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. A copy is taken for the lanes only once 16 bytes or fewer are queued ahead of it, which still keeps copies back to back, so a NAK that arrives while copies go out waits behind one copy at most. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
+A segment that ends after its deadline reference plus ``RETRY_HORIZON`` gets one proactive copy, unless a NAK has already booked a retransmission. The copy is booked, and the entry marked replayed, when the original ends. Booked copies go out newest first, in cycles that nothing of higher priority needs. A dense round leaves too short a gap before its deadline for all of its copies, and newest first spends that gap on the last segments of the round, which are the ones that no NAK can save. An older copy that is still waiting when its NAK arrives gives way to it, as above. Like every segment but a retransmission, a copy is taken for the lanes only when little is queued ahead of it (see below), so a NAK that arrives while copies go out waits behind one copy at most. The transmitter keeps the numbers of the last 16 bookings, and a booking pushed out of them keeps only its NAK. A segment that can no longer end before its deadline is replaced by a DROP notice with the same number and no payload. Its entry answers no NAK.
 
 Number n is assigned only once the segment with number n − 64 has started on the lanes, and assigning n retires entry n − 64. Together with the rule that only sent entries answer NAKs, this keeps every copy of a number that can still be on the link within the receiver's window.
 
 The lanes carry, in this priority: NAK retransmissions, new segments, proactive copies, write acknowledgements, STATUS, idle. A STATUS segment is sent only when no new segment is waiting, and its sequence field holds the next number the transmitter will assign, so every lower number has already gone out. After a transmitter reset the index is empty, numbering starts again at 0, and the markers of the first 8 blocks carry the restart flag.
 
+The priority applies to every segment that has not yet been taken for the lanes. The framer passes segments to the lane transmitter through a byte queue, and it takes a new segment, a copy, a write acknowledgement or a STATUS segment only once 8 bytes or fewer are queued on one lane, or 16 on two. That is eight lane cycles in both cases, which covers the few cycles from the decision to the first byte on the lanes, so segments still leave back to back. A retransmission is taken as soon as the NAK queue and the index read let it, three cycles after the return-lane receiver passes its NAK on. Counted from the cycle in which the receiver passes the NAK on, the retransmission waits only for the following:
+
+* the segment that is on the lanes when the NAK arrives,
+* at most one more segment, which was taken before the NAK and starts on the lanes within 12 cycles of it.
+
+It then follows the segment ahead of it with no idle byte between them. On idle lanes its first byte leaves within 8 cycles of the NAK. A marker that falls in between adds its 4 words to each of these figures. For example, a NAK that arrives 10 cycles into a segment of 49 bytes (40 of payload) on one lane, with new segments waiting, has its retransmission start right behind that segment, about 39 cycles later. Had it arrived in the last few cycles of that segment, the next new segment would already have been taken, and the retransmission would follow that one instead.
+
+``make test TESTS='txlink_nak_*'`` checks these bounds on one lane and on two, with short segments waiting and STATUS segments between bursts. On commit ``5083225`` the latest that a segment ahead of a retransmission started was 9 cycles after the NAK, and on idle lanes the retransmission started 6 cycles after the NAK, on one lane and on two.
+
 Recovery budget
 ---------------
 
-A hit segment is saved either by a NAK retransmission or by its proactive copy, and at the densest point of use case 4 both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission can therefore start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. Over 10,000 rounds (``make accept``) 61.97% of the hit segments were recovered at 4% and 99.90% at 1%, and the 300 rounds of ``make test TESTS='top_uc4_short_*'`` gave 61.2% and 100%. None was delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
+A hit segment is saved either by a NAK retransmission or by its proactive copy, and at the densest point of use case 4 both run out of time within the round. Take 4% density on two lanes, a channel delay of 100 cycles each way, L = 584 and ``SEND_DEADLINE`` = 356. The 16 segments of a round leave each link back to back, the first ending about 54 cycles after the strobe and each later one about 14 cycles after the one before, so the lanes are busy until about 270. A NAK leaves the receiver about 123 cycles after the segment it names ended on the lanes, because the gap shows only when the next segment ends, and it reaches the transmitter about 100 cycles later. Its retransmission then starts behind the segment on the lanes and at most one more (*Transmit side*), so it can start before 356 only for the first four segments of the round. The copies have to fit between about 270 and 356, which holds five or six of them, and newest first gives those to the last segments. Segments 5 to 10 of the round get neither. Over 10,000 rounds (``make accept``) 61.97% of the hit segments were recovered at 4% and 99.90% at 1%, and the 300 rounds of ``make test TESTS='top_uc4_short_*'`` gave 61.2% and 100%. None was delivered corrupted. A single copy per segment also means that a segment whose original and copy are both hit is lost, which is rare at one word in 10,000.
 
 Receive side
 ------------
