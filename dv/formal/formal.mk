@@ -34,6 +34,7 @@ FORMAL_CHECKS := \
   coder.extract_l6 \
   coder.extract_l7 \
   coder.select \
+  coder.size_d3 \
   decode.d3 \
   pack.queue \
   pack.inputs \
@@ -43,7 +44,6 @@ FORMAL_CHECKS := \
 # longer than the CI budget. README.rst says why for each one. They run with
 # `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
-  coder.size_d3 \
   release.timing \
   release.timing_long \
   recon.d3 \

@@ -1,26 +1,20 @@
 // Proof harness of the coder's pass one up to the round's totals
-// (ksc_tx_coder_size: input stage, extraction and the bit counts) against
-// the specification's encoder: at every round's end the SPARSE total and the
-// five RICE totals are the stream bits that the specification's codings give
-// for the round's events (SizesExact). RAW needs no count, its length is the
-// RAW bytes of the distance.
+// (ksc_tx_coder_size: input stage, both extractions and the bit counts)
+// against the specification's encoder. At every round's end the SPARSE and
+// RICE 2 to 6 totals are the stream bits of the round's events, and the PAIR
+// totals are those of its new events N(r) with a mask as long as D(r - 1)
+// (SizesExact). RAW needs no count, its length is the RAW bytes.
 //
 // Rounds come as the ingest sends them at d = 3 and 5: one beat holds the
-// whole round, with first, last, events, beat 0 and the distance code
-// DIST_CODE; the events, the mode and the times are free, and pass two
-// returns store words and round places at free times within what it holds.
-// The harness keeps the events of every accepted round in order and checks
-// the head at each round's end.
+// whole round, with the events of round r - 1 beside it. The events, the
+// previous events, the mode and the times are free, and pass two returns
+// store words and round places at free times within what it holds. We keep
+// every accepted round in order and check the head at each round's end.
 //
-// SlicesInOrder is the input rule of the extraction stage, proved here on
-// the stage that feeds it: the input stage hands on slices 0, 1, ... of its
-// word in consecutive cycles, the defects left after slice s are the
-// word's defects less 8 (s + 1), and the last slice is the one with at most
-// eight left, so slices 0 to ceil(p / 8) - 1 go out once each; the restart
-// and first-slice flags mark a round's first slice and the final flag its
-// last one, and the word holds no event at or above n. RoundsInFlight ties our queue to the rounds in the pipeline.
-// The induction runs deeper than the pipeline is long, so every round whose
-// totals it checks entered within the path.
+// SlicesInOrder is the extraction's input rule, proved here on the stage
+// that feeds it. RoundsInFlight ties our queue to the rounds in the
+// pipeline, and the induction runs deeper than the pipeline is long, so
+// every round whose totals it checks entered within the path.
 `include "ksc_assert.svh"
 
 module ksc_formal_size
@@ -34,6 +28,7 @@ module ksc_formal_size
     input logic                            init_i,
     input logic                            evt_valid_i,
     input logic           [KSC_WORD_W-1:0] events_i,
+    input logic           [KSC_WORD_W-1:0] prev_events_i,
     input ksc_comp_mode_e                  comp_mode_i,
     input logic                            free_valid_i
 );
@@ -44,9 +39,6 @@ module ksc_formal_size
   localparam int unsigned Depth = 8;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  // The sizing stage's side is {first slice, final slice, 64-bit round
-  // context}, so the final-slice flag is bit 64
-  localparam int unsigned FinalBit = 64;
 
   ksc_formal_reset u_reset (
       .clk_i  (clk_i),
@@ -71,6 +63,7 @@ module ksc_formal_size
   always_comb begin
     evt = '0;
     evt.events = events_i & EventMask;
+    evt.prev_events = prev_events_i & EventMask;
     evt.distance = DIST_CODE;
     evt.comp_mode = comp_mode_i;
     evt.first = 1'b1;
@@ -89,6 +82,8 @@ module ksc_formal_size
   logic unused_decision_valid;
   ksc_pair_decision_t unused_decision;
 
+  // The totals do not depend on whether the round may pair, so pair-allowed
+  // is held low
   ksc_tx_coder_size u_size (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -106,7 +101,6 @@ module ksc_formal_size
       .mask_we_o       (unused_mask_we),
       .mask_waddr_o    (unused_mask_waddr),
       .mask_wdata_o    (unused_mask_wdata),
-      // PAIR is never allowed here, so the totals checked are those of the independent codings
       .pair_allowed_i  ('0),
       .decision_valid_o(unused_decision_valid),
       .decision_o      (unused_decision)
@@ -117,6 +111,7 @@ module ksc_formal_size
   // ---------------------------------------------------------------------------
 
   logic [Depth-1:0][KSC_WORD_W-1:0] queue_q;
+  logic [Depth-1:0][KSC_WORD_W-1:0] queue_prev_q;
   logic [PtrW-1:0] wptr_q;
   logic [PtrW-1:0] rptr_q;
   logic [CountW-1:0] count_q;
@@ -140,46 +135,10 @@ module ksc_formal_size
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      queue_q[wptr_q] <= evt.events;
+      queue_q[wptr_q]      <= evt.events;
+      queue_prev_q[wptr_q] <= evt.prev_events;
     end
   end
-
-  logic [KSC_NUM_CODINGS-1:0][11:0] spec_bits;
-  logic [KSC_NUM_CODINGS-1:0][11:0] unused_bytes;
-  logic [2:0] unused_coding;
-  logic [KSC_LEN_W-1:0] unused_length;
-  logic [KSC_WORD_W-1:0] unused_payload;
-
-  ksc_formal_encode #(
-      .DIST_CODE(DIST_CODE)
-  ) u_spec (
-      .force_i       (1'b0),
-      .force_coding_i('0),
-      .stream_o      (),
-      .events_i      (queue_q[rptr_q]),
-      .mode_i        (COMP_AUTO),
-      .coding_o      (unused_coding),
-      .length_o      (unused_length),
-      .payload_o     (unused_payload),
-      .bits_o        (spec_bits),
-      .bytes_o       (unused_bytes)
-  );
-
-  logic sizes_exact;
-
-  always_comb begin
-    sizes_exact = (count_q != '0) &&
-        (u_size.total_sparse_q == KSC_SIZE_BITS_W'(spec_bits[CODING_SPARSE]));
-    for (int unsigned k = 0; k < KSC_RICE_CODINGS; k++) begin
-      if (u_size.total_rice_q[k] != KSC_SIZE_BITS_W'(spec_bits[CODING_RICE2+k])) begin
-        sizes_exact = 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Invariants
-  // ---------------------------------------------------------------------------
 
   function automatic logic [KSC_POP_W-1:0] ones(input logic [KSC_WORD_W-1:0] word);
     logic [KSC_POP_W-1:0] total;
@@ -190,9 +149,79 @@ module ksc_formal_size
     return total;
   endfunction
 
+  logic [KSC_WORD_W-1:0] head_events;
+  logic [KSC_WORD_W-1:0] head_prev;
+  logic [KSC_NUM_CODINGS-1:0][11:0] spec_bits;
+  logic [KSC_NUM_CODINGS-1:0][11:0] spec_new_bits;
+  logic [KSC_NUM_CODINGS-1:0][11:0] unused_bytes;
+  logic [KSC_NUM_CODINGS-1:0][11:0] unused_new_bytes;
+  logic [2:0] unused_coding;
+  logic [2:0] unused_new_coding;
+  logic [KSC_LEN_W-1:0] unused_length;
+  logic [KSC_LEN_W-1:0] unused_new_length;
+  logic [KSC_WORD_W-1:0] unused_payload;
+  logic [KSC_WORD_W-1:0] unused_new_payload;
+
+  assign head_events = queue_q[rptr_q];
+  assign head_prev = queue_prev_q[rptr_q];
+
+  ksc_formal_encode #(
+      .DIST_CODE(DIST_CODE)
+  ) u_spec (
+      .force_i       (1'b0),
+      .force_coding_i('0),
+      .stream_o      (),
+      .events_i      (head_events),
+      .mode_i        (COMP_AUTO),
+      .coding_o      (unused_coding),
+      .length_o      (unused_length),
+      .payload_o     (unused_payload),
+      .bits_o        (spec_bits),
+      .bytes_o       (unused_bytes)
+  );
+
+  // N(r), the events that are not in D(r - 1)
+  ksc_formal_encode #(
+      .DIST_CODE(DIST_CODE)
+  ) u_spec_new (
+      .force_i       (1'b0),
+      .force_coding_i('0),
+      .stream_o      (),
+      .events_i      (head_events & ~head_prev),
+      .mode_i        (COMP_AUTO),
+      .coding_o      (unused_new_coding),
+      .length_o      (unused_new_length),
+      .payload_o     (unused_new_payload),
+      .bits_o        (spec_new_bits),
+      .bytes_o       (unused_new_bytes)
+  );
+
+  logic sizes_exact;
+
+  always_comb begin
+    sizes_exact = (count_q != '0) &&
+        (u_size.total_sparse_q == KSC_SIZE_BITS_W'(spec_bits[CODING_SPARSE])) &&
+        (u_size.total_new_sparse_q == KSC_SIZE_BITS_W'(spec_new_bits[CODING_SPARSE])) &&
+        (u_size.total_mask_q == KSC_MASK_LEN_W'(ones(head_prev)));
+    for (int unsigned k = 0; k < KSC_RICE_CODINGS; k++) begin
+      if (u_size.total_rice_q[k] != KSC_SIZE_BITS_W'(spec_bits[CODING_RICE2+k])) begin
+        sizes_exact = 1'b0;
+      end
+      if (u_size.total_new_rice_q[k] != KSC_SIZE_BITS_W'(spec_new_bits[CODING_RICE2+k])) begin
+        sizes_exact = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
   logic slices_in_order;
   logic rounds_in_flight;
   logic [CountW-1:0] in_flight;
+  logic final_in;
+  logic [1:0] final_q;
 
   // The input stage's slice s of a word with p defects has p - 8 s left,
   // it is the last one when at most 8 are left, and only slice 0 of a
@@ -203,18 +232,26 @@ module ksc_formal_size
       (u_size.in_last_slice_q == (u_size.in_left_q <= KSC_POP_W'(KSC_SLICE_DEFECTS))) &&
       (u_size.in_first_q == (u_size.in_slice_q == '0)) && u_size.in_last_q &&
       (u_size.in_beat_q == '0) && (u_size.ctx_q.distance == DIST_CODE) &&
-      ((u_size.in_events_q & ~EventMask) == '0));
+      ((u_size.in_events_q & ~EventMask) == '0) && ((u_size.in_prev_q & ~EventMask) == '0));
+
+  // Final slices in the extraction's rank and select stages. We count them
+  // ourselves rather than read the stages' side bits, whose layout is the
+  // sizing stage's own.
+  assign final_in = u_size.in_valid_q && u_size.in_last_q && u_size.in_last_slice_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_q <= '0;
+    end else begin
+      final_q <= {final_q[0], final_in};
+    end
+  end
 
   // Rounds between the input stage and the totals: the one in the input
   // stage, one per final slice in the extraction, and one at the totals
   always_comb begin
-    in_flight = CountW'(u_size.in_valid_q) + CountW'(total_valid);
-    if (u_size.u_extract.rank_valid_q && u_size.u_extract.rank_side_q[FinalBit]) begin
-      in_flight = in_flight + 1'b1;
-    end
-    if (u_size.u_extract.pick_valid_q && u_size.u_extract.pick_side_q[FinalBit]) begin
-      in_flight = in_flight + 1'b1;
-    end
+    in_flight = CountW'(u_size.in_valid_q) + CountW'(total_valid) + CountW'(final_q[0]) +
+        CountW'(final_q[1]);
     if (u_size.ext_valid && u_size.ext_side.final_slice) begin
       in_flight = in_flight + 1'b1;
     end
@@ -222,7 +259,9 @@ module ksc_formal_size
 
   // Our queue's pointers agree with its count
   assign rounds_in_flight = (count_q == in_flight) && (count_q <= CountW'(Depth)) &&
-      (PtrW'(wptr_q - rptr_q) == PtrW'(count_q));
+      (PtrW'(wptr_q - rptr_q) == PtrW'(count_q)) &&
+      (!final_q[0] || u_size.u_extract.rank_valid_q) &&
+      (!final_q[1] || u_size.u_extract.pick_valid_q);
 
 `ifdef FORMAL
   SizesExact :

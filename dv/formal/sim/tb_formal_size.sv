@@ -1,5 +1,5 @@
 // Random rounds through the sizing stage harness: every round's totals
-// against the specification's stream bits
+// against the specification's stream bits, PAIR's included
 `timescale 1ns / 1ps
 
 module tb_formal_size;
@@ -18,19 +18,21 @@ module tb_formal_size;
   logic init;
   logic evt_valid;
   logic [KSC_WORD_W-1:0] events;
+  logic [KSC_WORD_W-1:0] prev_events;
   ksc_comp_mode_e comp_mode;
   logic free_valid;
 
   ksc_formal_size #(
       .DIST_CODE(DIST_CODE)
   ) u_harness (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .init_i      (init),
-      .evt_valid_i (evt_valid),
-      .events_i    (events),
-      .comp_mode_i (comp_mode),
-      .free_valid_i(free_valid)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .init_i       (init),
+      .evt_valid_i  (evt_valid),
+      .events_i     (events),
+      .prev_events_i(prev_events),
+      .comp_mode_i  (comp_mode),
+      .free_valid_i (free_valid)
   );
 
   initial begin
@@ -46,12 +48,15 @@ module tb_formal_size;
     end
   end
 
+  logic [KSC_WORD_W-1:0] next_events;
+
   initial begin
     rounds = 0;
     rst_n = 1'b0;
     init = 1'b1;
     evt_valid = 1'b0;
     events = '0;
+    prev_events = '0;
     comp_mode = COMP_AUTO;
     free_valid = 1'b0;
     repeat (3) @(posedge clk);
@@ -61,7 +66,14 @@ module tb_formal_size;
       // A beat offered is held until it is taken
       if (!evt_valid || u_harness.evt_ready) begin
         evt_valid <= ($urandom_range(3) != 0);
-        events <= pick_events(Stabilizers);
+        // Half of the rounds repeat most of the previous round's events
+        next_events = pick_events(Stabilizers);
+        events <= next_events;
+        if ($urandom_range(1) != 0) begin
+          prev_events <= pick_events(Stabilizers);
+        end else begin
+          prev_events <= next_events ^ (pick_events(Stabilizers) & pick_events(Stabilizers));
+        end
         comp_mode <= ksc_comp_mode_e'($urandom_range(3));
       end
       free_valid <= ($urandom_range(1) != 0);
