@@ -10,6 +10,7 @@ extract_l7
 select
 size_d3
 size_d5
+pack
 
 [options]
 mode prove
@@ -24,9 +25,21 @@ extract_l7: depth 2
 select: depth 2
 size_d3: depth 10
 size_d5: depth 10
+pack: depth 3
 
 [engines]
-smtbmc bitwuzla
+select: smtbmc bitwuzla
+size_d3: smtbmc bitwuzla
+size_d5: smtbmc bitwuzla
+extract_l0: smtbmc bitwuzla
+extract_l1: smtbmc bitwuzla
+extract_l2: smtbmc bitwuzla
+extract_l3: smtbmc bitwuzla
+extract_l4: smtbmc bitwuzla
+extract_l5: smtbmc bitwuzla
+extract_l6: smtbmc bitwuzla
+extract_l7: smtbmc bitwuzla
+pack: smtbmc yices
 
 [script]
 extract_l0: read_slang -D SYNTHESIS -D FORMAL -G LANE=0 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
@@ -60,6 +73,8 @@ size_d3: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
 size_d5: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
 size_d3: prep -top ksc_formal_size
 size_d5: prep -top ksc_formal_size
+pack: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_coder_pack ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_pack.sv ksc_formal_reset.sv ksc_formal_coder_pack.sv
+pack: prep -top ksc_formal_coder_pack
 memory_map -rom-only
 opt_clean
 
@@ -70,9 +85,11 @@ rtl/tx/ksc_tx_coder_pkg.sv
 rtl/tx/ksc_tx_coder_extract.sv
 rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
+rtl/tx/ksc_tx_coder_pack.sv
 dv/formal/common/ksc_formal_reset.sv
 dv/formal/recon/ksc_formal_choose.sv
 dv/formal/recon/ksc_formal_encode.sv
 dv/formal/coder/ksc_formal_extract.sv
 dv/formal/coder/ksc_formal_select.sv
 dv/formal/coder/ksc_formal_size.sv
+dv/formal/coder/ksc_formal_coder_pack.sv
