@@ -12,7 +12,9 @@ module ksc_formal_pack
 #(
     parameter int unsigned DECODE_WIDTH = 4,
     // Adds the invariants that the induction of WithinReservation needs
-    parameter bit          INDUCTION    = 1'b0
+    parameter bit          INDUCTION    = 1'b0,
+    // Adds the tracked record and its invariants (RecordExact)
+    parameter bit          RECORDS      = 1'b0
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
@@ -22,7 +24,11 @@ module ksc_formal_pack
     input logic               [DECODE_WIDTH-1:0]                 index_valid_i,
     input logic               [DECODE_WIDTH-1:0][KSC_STAB_W-1:0] index_i,
     input logic                                                  end_i,
-    input ksc_recon_layout_t                                     layout_i
+    input ksc_recon_layout_t                                     layout_i,
+    // The segment's distance, and the record to track
+    input logic               [  KSC_DIST_W-1:0]                 distance_i,
+    input logic                                                  pick_i,
+    input logic               [               1:0]               pick_lane_i
 );
 
   localparam int unsigned Contexts = 4;
@@ -307,8 +313,240 @@ module ksc_formal_pack
   end
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Tracked record
+  // ---------------------------------------------------------------------------
+
+  // The specification's record of an index: type, then row and column within
+  // the type (the interface specification, "Stabilizer indices")
+  function automatic ksc_cell_record_t spec_record(input logic [KSC_STAB_W-1:0] index,
+                                                   input logic [KSC_DIST_W-1:0] code);
+    ksc_cell_record_t record;
+    logic [KSC_STAB_W-1:0] position;
+    record = '0;
+    for (int unsigned c = 1; c <= 12; c++) begin
+      if (code == KSC_DIST_W'(c)) begin
+        record.stype = index >= KSC_STAB_W'(2 * c * (c + 1));
+        position = record.stype ? index - KSC_STAB_W'(2 * c * (c + 1)) : index;
+        record.y = KSC_Y_W'(position / KSC_STAB_W'(c + 1));
+        record.x = KSC_X_W'(position % KSC_STAB_W'(c + 1));
+      end
+    end
+    return record;
+  endfunction
+
+  function automatic ksc_recon_layout_t layout_of(input logic [KSC_DIST_W-1:0] code);
+    ksc_recon_layout_t layout;
+    layout.half = ksc_stabilizers(code) >> 1;
+    layout.width = ksc_row_width(code);
+    layout.reciprocal = KSC_RECON_ROW_RECIPROCAL[code];
+    return layout;
+  endfunction
+
+  ksc_defect_cell_t enq_defect;
+  logic enq_last;
+  logic ends_owed_check;
+  logic record_exact;
+
+  assign enq_defect = enq_cell.data;
+  assign enq_last = enq_valid && enq_cell.tag.last;
+
+  if (RECORDS) begin : gen_records
+
+    logic capture;
+    logic active_q;
+    logic [2:0] age_q;
+    logic [1:0] lane_q;
+    logic [RecordsW-1:0] number_q;
+    logic [KSC_STAB_W-1:0] index_q;
+    logic [KSC_DIST_W-1:0] distance_q;
+    ksc_cell_record_t expected_q;
+    // Own end marker: 0 not given yet, 1 to 3 in that mapper stage, 4 closed
+    logic [2:0] own_end_q;
+    // End markers given whose last cell has not left, and those ahead of ours
+    logic [3:0] ends_owed_q;
+    logic [3:0] ahead_q;
+    // Cells out since the last one that was a segment's last
+    logic [KSC_RECON_CELLS_W-1:0] out_cells_q;
+    logic tracked_cell;
+    logic [KSC_RECON_CELLS_W-1:0] cell_number;
+    logic [1:0] slot;
+
+    assign capture = pick_i && !active_q && index_valid_i[pick_lane_i];
+    assign cell_number = KSC_RECON_CELLS_W'(number_q >> 2);
+    assign slot = number_q[1:0];
+    assign tracked_cell = active_q && enq_valid && (ahead_q == '0) && (out_cells_q == cell_number);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q <= 1'b0;
+        age_q <= '0;
+        lane_q <= '0;
+        number_q <= '0;
+        index_q <= '0;
+        distance_q <= '0;
+        expected_q <= '0;
+        own_end_q <= '0;
+        ends_owed_q <= '0;
+        ahead_q <= '0;
+        out_cells_q <= '0;
+      end else begin
+        ends_owed_q <= ends_owed_q + 4'(end_i) - 4'(enq_last);
+        if (enq_valid) begin
+          out_cells_q <= enq_cell.tag.last ? '0 : out_cells_q + 1'b1;
+        end
+
+        if (capture) begin
+          active_q <= 1'b1;
+          age_q <= 3'd1;
+          lane_q <= pick_lane_i;
+          number_q <= records_q + RecordsW'(pick_lane_i);
+          index_q <= index_i[pick_lane_i];
+          distance_q <= distance_i;
+          expected_q <= spec_record(index_i[pick_lane_i], distance_i);
+          own_end_q <= end_i ? 3'd1 : 3'd0;
+          ahead_q <= ends_owed_q - 4'(enq_last);
+        end else if (active_q) begin
+          if (tracked_cell) begin
+            active_q <= 1'b0;
+          end
+          if (age_q != 3'd4) begin
+            age_q <= age_q + 1'b1;
+          end
+          if (own_end_q == '0) begin
+            own_end_q <= end_i ? 3'd1 : 3'd0;
+          end else if (own_end_q != 3'd4) begin
+            own_end_q <= own_end_q + 1'b1;
+          end
+          if (enq_last && ahead_q != '0) begin
+            ahead_q <= ahead_q - 1'b1;
+          end
+        end
+      end
+    end
+
+    // The tracked record leaves in cell k / 4 of its segment, slot k mod 4,
+    // and its segment's last cell never comes before that cell
+    assign record_exact = !active_q || !enq_valid || (ahead_q != '0) ||
+        (tracked_cell ? ((enq_cell.tag.kind == CELL_DEFECT) &&
+                         (enq_defect.records > 3'(slot)) &&
+                         (enq_defect.record[slot] == expected_q)) :
+                        (!enq_cell.tag.last && out_cells_q < cell_number));
+
+    // Every end marker given leaves exactly one last cell
+    assign ends_owed_check = (ends_owed_q == 4'(u_pack.stage1_end_q) + 4'(u_pack.stage2_end_q) +
+        4'(u_pack.stage3_end_q) + 4'(u_pack.queue_count_q != '0 && u_pack.queue_q.queued.tag.last));
+
+`ifdef FORMAL
+    // The front end's layout for the segment's distance, and indices below n
+    always_comb begin
+      if (rst_ni && index_valid_i != '0) begin
+        assume (distance_i >= KSC_DIST_CODE_MIN && distance_i <= KSC_DIST_CODE_MAX);
+        assume (layout_i == layout_of(distance_i));
+        for (int i = 0; i < DECODE_WIDTH; i++) begin
+          assume (!index_valid_i[i] || index_i[i] < ksc_stabilizers(distance_i));
+        end
+      end
+    end
+
+    // Where the tracked record is
+    ksc_recon_layout_t layout;
+    logic [KSC_STAB_W-1:0] position;
+    logic [3:0] stage_ends_after;
+    logic [RecordsW-1:0] written;
+    logic [RecordsW-1:0] out_written;
+    logic register_last;
+    logic in_stages;
+    logic in_part;
+    logic in_register;
+    logic closed;
+    logic location_matches;
+    logic count_matches;
+
+    assign layout = layout_of(distance_q);
+    assign position = expected_q.stype ? index_q - layout.half : index_q;
+    assign closed = (own_end_q == 3'd4);
+    assign register_last = (u_pack.queue_count_q != '0) && u_pack.queue_q.queued.tag.last;
+    assign written = RecordsW'(u_pack.total_q) - RecordsW'(u_pack.part_count_q);
+    assign out_written = (ahead_q == '0) ? RecordsW'({out_cells_q, 2'b00}) : '0;
+
+    always_comb begin
+      stage_ends_after = '0;
+      if (age_q < 3'd2) stage_ends_after = stage_ends_after + 4'(u_pack.stage2_end_q);
+      if (age_q < 3'd3) stage_ends_after = stage_ends_after + 4'(u_pack.stage3_end_q);
+    end
+
+    assign in_stages = (age_q <= 3'd3);
+    assign in_part = !in_stages && !closed && (number_q >= written);
+    assign in_register = !in_stages && !in_part;
+
+    always_comb begin
+      location_matches = 1'b1;
+      unique case (age_q)
+        3'd1: location_matches = u_pack.stage1_valid_q[lane_q] &&
+            (u_pack.stage1_index_q[lane_q] == index_q) &&
+            (u_pack.stage1_layout_q == layout) &&
+            (number_q == gen_induction.prior_q[1] + RecordsW'(lane_q));
+        3'd2: location_matches = u_pack.stage2_valid_q[lane_q] &&
+            (u_pack.stage2_type_q[lane_q] == expected_q.stype) &&
+            (u_pack.stage2_within_q[lane_q] == position) &&
+            (u_pack.stage2_row_q[lane_q] == expected_q.y) &&
+            (u_pack.stage2_width_q == layout.width) &&
+            (number_q == gen_induction.prior_q[2] + RecordsW'(lane_q));
+        3'd3: location_matches = u_pack.stage3_valid_q[lane_q] &&
+            (u_pack.stage3_record_q[lane_q] == expected_q) &&
+            (number_q == gen_induction.prior_q[3] + RecordsW'(lane_q));
+        default: begin
+          if (in_part) begin
+            location_matches = (number_q < RecordsW'(u_pack.total_q)) &&
+                (u_pack.part_q[2'(number_q-written)] == expected_q);
+          end else begin
+            location_matches = (u_pack.queue_count_q != '0) && (ahead_q == '0) &&
+                (out_cells_q == cell_number) &&
+                (u_pack.queue_q.queued.tag.kind == CELL_DEFECT) &&
+                (ksc_defect_cell_t'(u_pack.queue_q.queued.data).records > 3'(slot)) &&
+                (ksc_defect_cell_t'(u_pack.queue_q.queued.data).record[slot] == expected_q);
+          end
+        end
+      endcase
+    end
+
+    // Segments ahead of ours, our own end marker, and the cells of our
+    // segment written so far against those out and in the register
+    assign count_matches = (age_q != '0) && (age_q <= 3'd4) &&
+        (ahead_q == stage_ends_after + 4'(register_last && !closed)) &&
+        (own_end_q <= age_q || (own_end_q == 3'd4)) &&
+        ((own_end_q == '0) || (own_end_q == 3'd4) ||
+         (own_end_q == 3'd1 && u_pack.stage1_end_q) ||
+         (own_end_q == 3'd2 && u_pack.stage2_end_q) ||
+         (own_end_q == 3'd3 && u_pack.stage3_end_q)) &&
+        (written[1:0] == 2'b00) && (u_pack.part_count_q <= 3'd4) &&
+        (closed || (stage_ends_after != '0) ||
+         (written == out_written + RecordsW'({(ahead_q == '0 && u_pack.queue_count_q != '0), 2'b00}))) &&
+        (!closed || (in_register && (ahead_q == '0)));
+
+    RecordExact :
+    assert property (@(posedge clk_i) !rst_ni || record_exact);
+    EndsOwed :
+    assert property (@(posedge clk_i) !rst_ni || ends_owed_check);
+    RecordWhere :
+    assert property (@(posedge clk_i) !rst_ni || !active_q || location_matches);
+    RecordCounts :
+    assert property (@(posedge clk_i) !rst_ni || !active_q || count_matches);
+`else
+    `KSC_ASSERT(RecordExact, record_exact)
+    `KSC_ASSERT(EndsOwed, ends_owed_check)
+`endif
+
+  end else begin : gen_no_records
+    assign record_exact = 1'b1;
+    assign ends_owed_check = 1'b1;
+  end
+
   logic unused;
 
-  assign unused = ^{enq_valid, enq_port, enq_cell, release_valid, release_port, release_cells, idle};
+  assign unused = ^{enq_valid, enq_port, enq_cell, release_valid, release_port, release_cells, idle,
+                    distance_i, pick_i, pick_lane_i, enq_defect, enq_last, record_exact,
+                    ends_owed_check};
 
 endmodule
