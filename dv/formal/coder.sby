@@ -28,18 +28,7 @@ size_d5: depth 10
 pack: depth 3
 
 [engines]
-select: smtbmc bitwuzla
-size_d3: smtbmc bitwuzla
-size_d5: smtbmc bitwuzla
-extract_l0: smtbmc bitwuzla
-extract_l1: smtbmc bitwuzla
-extract_l2: smtbmc bitwuzla
-extract_l3: smtbmc bitwuzla
-extract_l4: smtbmc bitwuzla
-extract_l5: smtbmc bitwuzla
-extract_l6: smtbmc bitwuzla
-extract_l7: smtbmc bitwuzla
-pack: smtbmc yices
+smtbmc bitwuzla
 
 [script]
 extract_l0: read_slang -D SYNTHESIS -D FORMAL -G LANE=0 --top ksc_formal_extract ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_formal_reset.sv ksc_formal_extract.sv
