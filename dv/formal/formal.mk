@@ -35,6 +35,7 @@ FORMAL_CHECKS := \
   coder.extract_l7 \
   coder.select \
   coder.size_d3 \
+  coder.pack \
   decode.d3 \
   pack.queue \
   pack.inputs \
