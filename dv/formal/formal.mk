@@ -65,7 +65,14 @@ FORMAL_OPEN_CHECKS := \
   decode.d5_sparse \
   decode.d5_rice
 
-.PHONY: formal formal-open
+.PHONY: formal formal-open formal-mutants
+
+# Planted faults, each in a copy of one stage, through that stage's check
+# (dv/formal/mutants.tsv). Not part of CI; it runs one proof at a time.
+FORMAL_MUTANTS ?= *
+
+formal-mutants:
+	@python3 dv/formal/mutants.py --build $(BUILD) --only '$(FORMAL_MUTANTS)' --timeout $(FORMAL_TIMEOUT)
 
 formal-open:
 	@$(MAKE) --no-print-directory formal FORMAL_CHECKS="$(FORMAL_OPEN_CHECKS)"
