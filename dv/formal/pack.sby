@@ -24,6 +24,7 @@ prep -top ksc_formal_pack
 queue: chformal -remove ksc_formal_pack/CloseHasContext ksc_formal_pack/StatusHasNoRecords ksc_formal_pack/RecordsHaveContext ksc_formal_pack/StatusNotOpen ksc_formal_pack/WithinReservation
 inputs: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell ksc_formal_pack/WithinReservation
 reservation: chformal -remove ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell ksc_formal_pack/CloseHasContext ksc_formal_pack/StatusHasNoRecords ksc_formal_pack/RecordsHaveContext ksc_formal_pack/StatusNotOpen
+records: chformal -assert2assume ksc_formal_pack/QueueFits ksc_formal_pack/QueueHoldsOneCell
 records: memory_map -rom-only
 
 [files]

@@ -513,20 +513,48 @@ module ksc_formal_pack
 
     // Segments ahead of ours, our own end marker, and the cells of our
     // segment written so far against those out and in the register
-    assign count_matches = (age_q != '0) && (age_q <= 3'd4) &&
+    // Our end marker is the first one given with or after our record
+    logic ends_between;
+
+    always_comb begin
+      ends_between = 1'b0;
+      if (own_end_q != 3'd4) begin
+        if (u_pack.stage1_end_q && own_end_q < 3'd1 && age_q >= 3'd1) ends_between = 1'b1;
+        if (u_pack.stage2_end_q && own_end_q < 3'd2 && age_q >= 3'd2) ends_between = 1'b1;
+        if (u_pack.stage3_end_q && own_end_q < 3'd3 && age_q >= 3'd3) ends_between = 1'b1;
+      end
+    end
+
+    assign count_matches = (age_q != '0) && (age_q <= 3'd4) && !ends_between &&
+        (distance_q >= KSC_DIST_CODE_MIN) && (distance_q <= KSC_DIST_CODE_MAX) &&
+        (index_q < ksc_stabilizers(distance_q)) &&
+        (expected_q == spec_record(index_q, distance_q)) &&
         (ahead_q == stage_ends_after + 4'(register_last && !closed)) &&
         (own_end_q <= age_q || (own_end_q == 3'd4)) &&
         ((own_end_q == '0) || (own_end_q == 3'd4) ||
          (own_end_q == 3'd1 && u_pack.stage1_end_q) ||
          (own_end_q == 3'd2 && u_pack.stage2_end_q) ||
          (own_end_q == 3'd3 && u_pack.stage3_end_q)) &&
-        (written[1:0] == 2'b00) && (u_pack.part_count_q <= 3'd4) &&
+
         (closed || (stage_ends_after != '0) ||
          (written == out_written + RecordsW'({(ahead_q == '0 && u_pack.queue_count_q != '0), 2'b00}))) &&
         (!closed || (in_register && (ahead_q == '0)));
 
+    // Mapper lanes fill from lane 0, and the packer's cells so far are whole
+    logic packer_whole;
+
+    assign packer_whole = (written[1:0] == 2'b00) && (u_pack.part_count_q <= 3'd4) &&
+        (KSC_COUNT_W'(u_pack.part_count_q) <= u_pack.total_q) &&
+        (register_last ? (written == '0) :
+         (written == RecordsW'({out_cells_q + KSC_RECON_CELLS_W'(u_pack.queue_count_q), 2'b00}))) &&
+        (((u_pack.stage1_valid_q + 1'b1) & u_pack.stage1_valid_q) == '0) &&
+        (((u_pack.stage2_valid_q + 1'b1) & u_pack.stage2_valid_q) == '0) &&
+        (((u_pack.stage3_valid_q + 1'b1) & u_pack.stage3_valid_q) == '0);
+
     RecordExact :
     assert property (@(posedge clk_i) !rst_ni || record_exact);
+    PackerWhole :
+    assert property (@(posedge clk_i) !rst_ni || packer_whole);
     EndsOwed :
     assert property (@(posedge clk_i) !rst_ni || ends_owed_check);
     RecordWhere :
