@@ -39,7 +39,8 @@ FORMAL_CHECKS := \
   decode.d3 \
   pack.queue \
   pack.inputs \
-  pack.reservation
+  pack.reservation \
+  pack.records
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
