@@ -76,10 +76,27 @@ def run_sby(sby_file, task, work, limit):
     return (status[-1] if status else "no result"), text, time.time() - start
 
 
+def task_depth(sby_file, task):
+    """The depth that the task's [options] give, else the file's, else sby's 20."""
+    depth = None
+    section = None
+    for line in sby_file.read_text().splitlines():
+        header = re.match(r"^\[(\w+)\]", line)
+        if header:
+            section = header.group(1)
+            continue
+        if section != "options":
+            continue
+        found = re.match(rf"^(?:{re.escape(task)}: )?depth (\d+)", line)
+        if found and (depth is None or line.startswith(f"{task}:")):
+            depth = int(found.group(1))
+    return depth or 20
+
+
 def failed_properties(text):
-    names = re.findall(r"Assert failed in \S+: (?:\S+:\d+\.\d+-\d+\.\d+ )?\(?(\w+)\)?", text)
-    names += re.findall(r"failed assertion \S+\.(\w+) at", text)
-    return sorted(set(names))
+    """Names of the failed assertions in sby's summary, the last part of each
+    hierarchical name."""
+    return sorted(set(re.findall(r"failed assertion \S+\.(\w+) at", text)))
 
 
 def failing_step(text):
@@ -125,7 +142,7 @@ def main():
         names = ", ".join(failed_properties(text)) or "no property named"
         verdict = f"check {status} ({names}"
         if status == "UNKNOWN":
-            verdict += f", induction step {failing_step(text)}"
+            verdict += f", induction step of depth {task_depth(sby_source, task)}"
         elif status == "FAIL":
             verdict += f", base case step {failing_step(text)}"
         verdict += f", {seconds:.0f} s)"
