@@ -21,7 +21,9 @@ module ksc_formal_size
   import ksc_pkg::*;
   import ksc_tx_coder_pkg::*;
 #(
-    parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1
+    parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
+    // Totals checked: 0 all, 1 those of the independent codings, 2 PAIR's
+    parameter int unsigned TOTALS = 0
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -198,19 +200,22 @@ module ksc_formal_size
 
   logic sizes_exact;
 
+  logic alone_exact;
+  logic pair_exact;
+
   always_comb begin
-    sizes_exact = (count_q != '0) &&
-        (u_size.total_sparse_q == KSC_SIZE_BITS_W'(spec_bits[CODING_SPARSE])) &&
-        (u_size.total_new_sparse_q == KSC_SIZE_BITS_W'(spec_new_bits[CODING_SPARSE])) &&
+    alone_exact = (u_size.total_sparse_q == KSC_SIZE_BITS_W'(spec_bits[CODING_SPARSE]));
+    pair_exact = (u_size.total_new_sparse_q == KSC_SIZE_BITS_W'(spec_new_bits[CODING_SPARSE])) &&
         (u_size.total_mask_q == KSC_MASK_LEN_W'(ones(head_prev)));
     for (int unsigned k = 0; k < KSC_RICE_CODINGS; k++) begin
       if (u_size.total_rice_q[k] != KSC_SIZE_BITS_W'(spec_bits[CODING_RICE2+k])) begin
-        sizes_exact = 1'b0;
+        alone_exact = 1'b0;
       end
       if (u_size.total_new_rice_q[k] != KSC_SIZE_BITS_W'(spec_new_bits[CODING_RICE2+k])) begin
-        sizes_exact = 1'b0;
+        pair_exact = 1'b0;
       end
     end
+    sizes_exact = (count_q != '0) && (alone_exact || TOTALS == 2) && (pair_exact || TOTALS == 1);
   end
 
   // ---------------------------------------------------------------------------
