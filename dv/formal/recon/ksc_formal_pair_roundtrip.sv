@@ -10,7 +10,8 @@
 // (PairAllowed). A segment that is not PAIR is the independent one
 // (AloneWhenNotPair), whose round trip roundtrip-* proves for every event
 // set, so a check may be split by the PAIR_ONLY parameter into the PAIR
-// case, with the other case resting on those checks.
+// case, with the other case resting on those checks. INNER splits the PAIR
+// case further by the inner coding of the new events.
 `include "ksc_assert.svh"
 
 module ksc_formal_pair_roundtrip
@@ -18,7 +19,9 @@ module ksc_formal_pair_roundtrip
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     // Only the event pairs that the encoder sends as PAIR
-    parameter bit PAIR_ONLY = 1'b0
+    parameter bit PAIR_ONLY = 1'b0,
+    // Only the pairs whose new events take this inner coding (8: any)
+    parameter int unsigned INNER = 8
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -98,6 +101,9 @@ module ksc_formal_pair_roundtrip
   always_comb begin
     if (PAIR_ONLY) begin
       assume (is_pair);
+    end
+    if (INNER < 8) begin
+      assume (u_encode.inner == 3'(INNER));
     end
     PairRoundTrip : assert (round_trip);
     PairInLength : assert (in_length);
