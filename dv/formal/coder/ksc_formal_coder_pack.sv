@@ -1,18 +1,4 @@
-// Proof harness of the coder's bit packer (ksc_tx_coder_pack): the words of a
-// segment carry exactly the stream of its slices, run words included, with
-// the padding of its coding after the stream, in max(1, ceil(length / 8))
-// words whose flags, byte counts and descriptor are the segment's (WordExact).
-//
-// We track one stream position per segment, chosen freely when the segment
-// begins, and record its bit as the slice that holds it is taken. Slices
-// come from free inputs under the packer's input rules: a slice is held
-// until taken, its bits above its length are zero, every slice of a segment
-// carries the segment's descriptor and padding, and the stream of S bits
-// ends in the segment's last word (S > 64 (w - 1) unless w = 1) and within
-// its bytes (S <= 8 length), or within its words for RAW, whose last word
-// carries zeros above n.
-// The invariants tie the accumulator, its level and the segment registers to
-// our books, so the check closes by k-induction.
+// Proof harness of the coder's bit packer, one tracked stream position per segment
 `include "ksc_assert.svh"
 
 module ksc_formal_coder_pack
@@ -333,8 +319,8 @@ module ksc_formal_coder_pack
     end
   end
 
-  // The slice on offer belongs to the segment being taken in; its runs so
-  // far are in the packer unless a closing segment is still going out
+  // The slice on offer belongs to the segment being taken in, and no run of
+  // it is in the packer while a closing segment is still going out
   assign pending_matches = (!pend_valid_q || ((pend_q.desc == in_desc_q) &&
       (pend_q.pad_ones == in_pad_q) && (u_pack.runs_done_q <= pend_q.run_words) &&
       (pend_end <= limit_of(in_desc_q)) &&

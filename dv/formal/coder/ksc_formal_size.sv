@@ -1,20 +1,4 @@
-// Proof harness of the coder's pass one up to the round's totals
-// (ksc_tx_coder_size: input stage, both extractions and the bit counts)
-// against the specification's encoder. At every round's end the SPARSE and
-// RICE 2 to 6 totals are the stream bits of the round's events, and the PAIR
-// totals are those of its new events N(r) with a mask as long as D(r - 1)
-// (SizesExact). RAW needs no count, its length is the RAW bytes.
-//
-// Rounds come as the ingest sends them at d = 3 and 5: one beat holds the
-// whole round, with the events of round r - 1 beside it. The events, the
-// previous events, the mode and the times are free, and pass two returns
-// store words and round places at free times within what it holds. We keep
-// every accepted round in order and check the head at each round's end.
-//
-// SlicesInOrder is the extraction's input rule, proved here on the stage
-// that feeds it. RoundsInFlight ties our queue to the rounds in the
-// pipeline, and the induction runs deeper than the pipeline is long, so
-// every round whose totals it checks entered within the path.
+// Proof harness of the coder's pass one up to the round totals, PAIR's included
 `include "ksc_assert.svh"
 
 module ksc_formal_size

@@ -1,5 +1,4 @@
-// Random slices through the coder packer harness, with the framer's ready
-// random and every stream position tracked in turn
+// Random slices and ready through the coder packer harness
 `timescale 1ns / 1ps
 
 module tb_formal_coder_pack;

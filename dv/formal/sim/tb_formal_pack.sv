@@ -1,7 +1,4 @@
-// Random segments through the reconstruction packer harness with the
-// tracked record: contexts with room, ascending indices of one distance per
-// segment, up to four a cycle from lane 0, the end marker with or after the
-// last of them, and now and then a status segment
+// Random segments through the reconstruction packer harness with a tracked record
 `timescale 1ns / 1ps
 
 module tb_formal_pack;
