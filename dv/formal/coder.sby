@@ -9,7 +9,6 @@ extract_l6
 extract_l7
 select
 size_d3
-size_d5
 pack
 size_d5_alone
 size_d5_pair
@@ -26,7 +25,6 @@ extract_l6: depth 2
 extract_l7: depth 2
 select: depth 2
 size_d3: depth 10
-size_d5: depth 10
 size_d5_alone: depth 10
 size_d5_pair: depth 10
 pack: depth 3
@@ -57,23 +55,18 @@ select: proc
 select: cutpoint w:u_size.total_valid_q w:u_size.total_round_q w:u_size.total_sparse_q w:u_size.total_rice_q
 select: prep -top ksc_formal_select
 size_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
-size_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
 size_d5_alone: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G TOTALS=1 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
 size_d5_pair: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G TOTALS=2 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
 size_d3: hierarchy -top ksc_formal_size
-size_d5: hierarchy -top ksc_formal_size
 size_d5_alone: hierarchy -top ksc_formal_size
 size_d5_pair: hierarchy -top ksc_formal_size
 size_d3: proc
-size_d5: proc
 size_d5_alone: proc
 size_d5_pair: proc
 size_d3: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
-size_d5: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
 size_d5_alone: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
 size_d5_pair: cutpoint w:u_size.used_q w:u_size.rounds_q w:u_size.wptr_q
 size_d3: prep -top ksc_formal_size
-size_d5: prep -top ksc_formal_size
 size_d5_alone: prep -top ksc_formal_size
 size_d5_pair: prep -top ksc_formal_size
 pack: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_coder_pack ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_pack.sv ksc_formal_reset.sv ksc_formal_coder_pack.sv

@@ -61,7 +61,8 @@ FORMAL_OPEN_CHECKS := \
   roundtrip.d5_auto \
   roundtrip.d5_rice \
   roundtrip.pair_d5 \
-  coder.size_d5 \
+  coder.size_d5_alone \
+  coder.size_d5_pair \
   decode.d5_raw \
   decode.d5_sparse \
   decode.d5_rice
