@@ -13,9 +13,7 @@ pair_d5_none d5
 pair_d5_sparse d5
 pair_d5_rice2 d5
 pair_d5_rice3 d5
-pair_d5_rice4 d5
-pair_d5_rice5 d5
-pair_d5_rice6 d5
+pair_d5_inner d5
 
 [options]
 mode bmc
@@ -33,9 +31,7 @@ pair_d5_none: smtbmc bitwuzla
 pair_d5_sparse: smtbmc bitwuzla
 pair_d5_rice2: smtbmc bitwuzla
 pair_d5_rice3: smtbmc bitwuzla
-pair_d5_rice4: smtbmc bitwuzla
-pair_d5_rice5: smtbmc bitwuzla
-pair_d5_rice6: smtbmc bitwuzla
+pair_d5_inner: smtbmc bitwuzla
 
 [script]
 d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
@@ -49,9 +45,7 @@ pair_d5_none: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G
 pair_d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
 pair_d5_rice2: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=2 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
 pair_d5_rice3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=3 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
-pair_d5_rice4: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=4 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
-pair_d5_rice5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=5 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
-pair_d5_rice6: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=6 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
+pair_d5_inner: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
 d3: prep -top ksc_formal_roundtrip
 d5_auto: prep -top ksc_formal_roundtrip
 d5_raw: prep -top ksc_formal_roundtrip
@@ -63,9 +57,8 @@ pair_d5_none: prep -top ksc_formal_pair_roundtrip
 pair_d5_sparse: prep -top ksc_formal_pair_roundtrip
 pair_d5_rice2: prep -top ksc_formal_pair_roundtrip
 pair_d5_rice3: prep -top ksc_formal_pair_roundtrip
-pair_d5_rice4: prep -top ksc_formal_pair_roundtrip
-pair_d5_rice5: prep -top ksc_formal_pair_roundtrip
-pair_d5_rice6: prep -top ksc_formal_pair_roundtrip
+pair_d5_inner: prep -top ksc_formal_pair_roundtrip
+pair_d5_inner: chformal -remove ksc_formal_pair_roundtrip/PairRoundTrip ksc_formal_pair_roundtrip/PairInLength ksc_formal_pair_roundtrip/PairAllowed ksc_formal_pair_roundtrip/AloneWhenNotPair
 
 [files]
 rtl/common/ksc_assert.svh

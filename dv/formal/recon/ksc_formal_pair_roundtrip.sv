@@ -97,6 +97,14 @@ module ksc_formal_pair_roundtrip
   assign alone = is_pair || ((coding == alone_coding) && (length == alone_length) &&
       (payload == alone_payload));
 
+  // A RICE k code takes at least k + 1 bits and a SPARSE field the index
+  // width, and ties go to SPARSE, so the split by INNER needs only the RICE
+  // k with k + 1 below that width
+  logic inner_below_width;
+
+  assign inner_below_width = (u_encode.inner <= 3'(INNER_SPARSE)) ||
+      (32'(u_encode.inner) + 1 < $clog2(Stabilizers));
+
 `ifdef FORMAL
   always_comb begin
     if (PAIR_ONLY) begin
@@ -105,12 +113,14 @@ module ksc_formal_pair_roundtrip
     if (INNER < 8) begin
       assume (u_encode.inner == 3'(INNER));
     end
+    InnerBelowWidth : assert (inner_below_width);
     PairRoundTrip : assert (round_trip);
     PairInLength : assert (in_length);
     PairAllowed : assert (allowed);
     AloneWhenNotPair : assert (alone);
   end
 `else
+  `KSC_ASSERT(InnerBelowWidth, inner_below_width)
   `KSC_ASSERT(PairRoundTrip, round_trip)
   `KSC_ASSERT(PairInLength, in_length)
   `KSC_ASSERT(PairAllowed, allowed)
