@@ -60,7 +60,11 @@ FORMAL_OPEN_CHECKS := \
   recon.spec_d5 \
   roundtrip.d5_auto \
   roundtrip.d5_rice \
-  roundtrip.pair_d5 \
+  roundtrip.pair_d5_none \
+  roundtrip.pair_d5_sparse \
+  roundtrip.pair_d5_rice2 \
+  roundtrip.pair_d5_rice3 \
+  roundtrip.pair_d5_inner \
   coder.size_d5_alone \
   coder.size_d5_pair \
   decode.d5_raw \

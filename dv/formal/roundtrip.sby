@@ -8,7 +8,6 @@ d5_raw d5
 d5_sparse d5
 d5_rice d5
 pair_d3
-pair_d5 d5
 pair_d5_none d5
 pair_d5_sparse d5
 pair_d5_rice2 d5
@@ -26,7 +25,6 @@ d5_raw: smtbmc yices
 d5_sparse: smtbmc yices
 d5_rice: smtbmc bitwuzla
 pair_d3: smtbmc bitwuzla
-pair_d5: smtbmc bitwuzla
 pair_d5_none: smtbmc bitwuzla
 pair_d5_sparse: smtbmc bitwuzla
 pair_d5_rice2: smtbmc bitwuzla
@@ -40,7 +38,6 @@ d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=1 --top ksc_for
 d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=2 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
 d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MODE=3 --top ksc_formal_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_roundtrip.sv
 pair_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
-pair_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
 pair_d5_none: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=0 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
 pair_d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=1 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
 pair_d5_rice2: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR_ONLY=1 -G INNER=2 --top ksc_formal_pair_roundtrip ksc_pkg.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_decode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair_roundtrip.sv
@@ -52,7 +49,6 @@ d5_raw: prep -top ksc_formal_roundtrip
 d5_sparse: prep -top ksc_formal_roundtrip
 d5_rice: prep -top ksc_formal_roundtrip
 pair_d3: prep -top ksc_formal_pair_roundtrip
-pair_d5: prep -top ksc_formal_pair_roundtrip
 pair_d5_none: prep -top ksc_formal_pair_roundtrip
 pair_d5_sparse: prep -top ksc_formal_pair_roundtrip
 pair_d5_rice2: prep -top ksc_formal_pair_roundtrip
