@@ -116,7 +116,7 @@ Every test or check named here still runs where its target runs and is reported 
 | pair coding: reconstruction pace | A PAIR segment takes about twice as long in reconstruction as a plain one (a burst of 16 segments at d = 25, 1% takes 313 cycles as PAIR against 155 as RICE3), against the architecture's pace of about one cycle per mask word plus a quarter cycle per event. Where most rounds are PAIR at d = 25 the segment buffer fills and segments are lost (MISSING, LATE, no wrong data): `top_pair_d25_back_to_back`, `top_pair_auto_040_2l`, `top_pair_retx_then_pair` and `top_pair_failover_040` fail for that reason. The fix is to let the front end take the next head while a PAIR segment's merge and output run and to start the walk during the payload's collect. |
 | pair coding: long channel delay | `top_pair_long_delay` (D = 200, L = RTT + 384, RETRY_HORIZON 90) recovers 12 of 17 hit segments (70.6%, target 99%): pairing stops as intended, but segments that end 64 to 89 cycles after the strobe get neither a copy nor a retry in time, because their NAK arrives about 420 cycles after they end, past SEND_DEADLINE. With RETRY_HORIZON at 32 (`top_pair_long_delay_h32`, in `make pair-full`) every hit segment is recovered, so the replay budget's fit rule is too generous at this delay. |
 | pair coding: figures and use cases not yet measured | `make pairstats` (payload bytes per patch round with pair coding off and AUTO at 1%, 2% and 4% with half the events from measurement errors, the PAIR share and the highest density on each lane count) and the reruns of use cases 1 to 4 with pair mode AUTO (`make accept PAIR=auto`, `make sweep PAIR=auto`, `make latency PAIR=auto`) have not been run, and neither has `make pnr`. The use-case figures above are those of release 1.0. The nine tests of `make pair-full` passed on the merge of the pair-coding RTL before reconstruction's last change and were not rerun on this tree. |
-| pair coding: proofs | The specification's encoder and decoder include PAIR and the one-step round trip covers it (`dv/formal/README.rst`). Of the RTL, only the coder's sizing stage is proved for PAIR: the mask length and the SPARSE and RICE totals of the new events match the specification at d = 3 (`coder.size_d3`, `make formal`, commit 50ced17) and d = 5 (`coder.size_d5_pair`, `make formal-open`, commit fd193e4, 46 minutes on a loaded machine). The PAIR decision (the choice check holds pair-allowed low), pass two's PAIR slices (inner code, mask words, new events) and reconstruction's PAIR path (reference store and merge) have no proof and rest on the unit and top-level tests. |
+| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 and, split by the inner coding, at d = 5 (`make formal-open`, commit 9e4688c, `dv/formal/README.rst`). Of the RTL, only the coder's sizing stage is proved for PAIR: the mask length and the SPARSE and RICE totals of the new events match the specification at d = 3 (`coder.size_d3`, `make formal`, commit 50ced17) and d = 5 (`coder.size_d5_pair`, `make formal-open`, commit fd193e4, 46 minutes on a loaded machine). The PAIR decision (the choice check holds pair-allowed low), pass two's PAIR slices (inner code, mask words, new events) and reconstruction's PAIR path (reference store and merge) have no proof and rest on the unit and top-level tests. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The inner decoder of a PAIR segment is fed whole bytes, so a malformed SPARSE inner coding with no whole field could read index 0; a segment with a good CRC-32 from the transmitter never holds one. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
 | file sizes | `ksc_rx_segment_parse.sv` (672 lines of logic), `ksc_rx_recon.sv` (623), `ksc_rx_release_sched.sv` (615) and `ksc_rx_recon_decode.sv` (606) are past the split guide of about 600. `dv/coverage/report.py` now leaves the merge of the runs to Verilator's coverage tool but is still 637 lines, because the tool's line and branch totals differ from ours on the same data (it counts the line of a taken empty `else`), so the counting stays in the script. |
