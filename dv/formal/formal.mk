@@ -34,16 +34,18 @@ FORMAL_CHECKS := \
   coder.extract_l6 \
   coder.extract_l7 \
   coder.select \
+  coder.size_d3 \
+  coder.pack \
   decode.d3 \
   pack.queue \
   pack.inputs \
-  pack.reservation
+  pack.reservation \
+  pack.records
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
 # `make formal-open` and are listed as known issues.
 FORMAL_OPEN_CHECKS := \
-  coder.size_d3 \
   release.timing \
   release.timing_long \
   recon.d3 \
@@ -58,13 +60,25 @@ FORMAL_OPEN_CHECKS := \
   recon.spec_d5 \
   roundtrip.d5_auto \
   roundtrip.d5_rice \
-  roundtrip.pair_d5 \
-  coder.size_d5 \
+  roundtrip.pair_d5_none \
+  roundtrip.pair_d5_sparse \
+  roundtrip.pair_d5_rice2 \
+  roundtrip.pair_d5_rice3 \
+  roundtrip.pair_d5_inner \
+  coder.size_d5_alone \
+  coder.size_d5_pair \
   decode.d5_raw \
   decode.d5_sparse \
   decode.d5_rice
 
-.PHONY: formal formal-open
+.PHONY: formal formal-open formal-mutants
+
+# Planted faults, each in a copy of one stage, through that stage's check
+# (dv/formal/mutants.tsv). Not part of CI; it runs one proof at a time.
+FORMAL_MUTANTS ?= *
+
+formal-mutants:
+	@python3 dv/formal/mutants.py --build $(BUILD) --only '$(FORMAL_MUTANTS)' --timeout $(FORMAL_TIMEOUT)
 
 formal-open:
 	@$(MAKE) --no-print-directory formal FORMAL_CHECKS="$(FORMAL_OPEN_CHECKS)"

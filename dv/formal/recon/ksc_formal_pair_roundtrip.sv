@@ -10,7 +10,8 @@
 // (PairAllowed). A segment that is not PAIR is the independent one
 // (AloneWhenNotPair), whose round trip roundtrip-* proves for every event
 // set, so a check may be split by the PAIR_ONLY parameter into the PAIR
-// case, with the other case resting on those checks.
+// case, with the other case resting on those checks. INNER splits the PAIR
+// case further by the inner coding of the new events.
 `include "ksc_assert.svh"
 
 module ksc_formal_pair_roundtrip
@@ -18,7 +19,9 @@ module ksc_formal_pair_roundtrip
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     // Only the event pairs that the encoder sends as PAIR
-    parameter bit PAIR_ONLY = 1'b0
+    parameter bit PAIR_ONLY = 1'b0,
+    // Only the pairs whose new events take this inner coding (8: any)
+    parameter int unsigned INNER = 8
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -94,17 +97,30 @@ module ksc_formal_pair_roundtrip
   assign alone = is_pair || ((coding == alone_coding) && (length == alone_length) &&
       (payload == alone_payload));
 
+  // A RICE k code takes at least k + 1 bits and a SPARSE field the index
+  // width, and ties go to SPARSE, so the split by INNER needs only the RICE
+  // k with k + 1 below that width
+  logic inner_below_width;
+
+  assign inner_below_width = (u_encode.inner <= 3'(INNER_SPARSE)) ||
+      (32'(u_encode.inner) + 1 < $clog2(Stabilizers));
+
 `ifdef FORMAL
   always_comb begin
     if (PAIR_ONLY) begin
       assume (is_pair);
     end
+    if (INNER < 8) begin
+      assume (u_encode.inner == 3'(INNER));
+    end
+    InnerBelowWidth : assert (inner_below_width);
     PairRoundTrip : assert (round_trip);
     PairInLength : assert (in_length);
     PairAllowed : assert (allowed);
     AloneWhenNotPair : assert (alone);
   end
 `else
+  `KSC_ASSERT(InnerBelowWidth, inner_below_width)
   `KSC_ASSERT(PairRoundTrip, round_trip)
   `KSC_ASSERT(PairInLength, in_length)
   `KSC_ASSERT(PairAllowed, allowed)
