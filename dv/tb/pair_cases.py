@@ -133,14 +133,14 @@ def reference_cases():
         case("pair_retx_then_pair", 313, 60, "A retransmission of round r - 1 immediately followed on the "
              "lanes by the PAIR original of round r of the same patch, the return delay aimed so that the "
              "NAK arrives after round r's coding decision. The probe runs have a return delay of 400 cycles, "
-             "so that no retransmission moves the lanes ahead of round r's original before the aim is taken, "
-             "and the lead of 50 cycles covers the two segments and the STATUS that a retransmission was "
-             "seen to wait behind on one lane",
+             "so that no retransmission moves the lanes ahead of round r's original before the aim is taken. "
+             "A retransmission waits for the segment on the lane and at most one more that was taken before "
+             "its NAK, so a lead of 16 cycles puts it between the originals of patches 14 and 15",
              patch_list([25] * 16, ports=2), density=0.015, lanes=1, ports=2, measurement_share=1.0,
              nak_wait=100, write_cycles=1200, channel={"ret_delay": 400},
              events=[{"type": "segment_flip", "round": 20, "link": 0, "patch": 15, "byte": 6, "mask": 8,
                       "find_pair": 1}],
-             aim_nak={"link": 0, "patch": 15, "round": 21, "lead": 50},
+             aim_nak={"link": 0, "patch": 15, "round": 21, "lead": 16},
              checks={"back_to_back": [0, 15, 21], "reference_releases": [0, 0]}),
         case("pair_retx_then_pair_2l", 313, 60, "As pair_retx_then_pair on two lanes, where a retransmission "
              "starts about ten cycles after its NAK arrives, so a lead of 12 cycles puts it between the "
