@@ -71,6 +71,7 @@ CELL_MODELS = $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(CELL_MODEL_D
 GATE_SIM = poppy sim --timescale 1ns/1ps -nospecify --seed 1
 GATE_ROUNDS ?= 30
 GATE_CASE ?= dv/tests/cases/gate_2x2_raw.json
+GATE_PAIR_CASE ?= dv/tests/cases/gate_2x2_pair.json
 tx_GATE_DEFINES :=
 rx_GATE_DEFINES := +define+KSC_GATE_RX
 
@@ -83,8 +84,8 @@ GATE_NETLIST_CMD = sh -c 'mkdir -p $(call LAYOUT_DIR,$(1))/gate && \
   $(call LAYOUT_DIR,$(1))/synth/netlist.v > $(call GATE_NETLIST,$(1)) && \
   grep -q "^module $(2) \#" $(call GATE_NETLIST,$(1))'
 
-# $(call GATE_CASE_CMD,NAME): one back-to-back case, the other build from RTL
-GATE_CASE_CMD = python3 dv/tb/run_case.py --rounds $(GATE_ROUNDS) $(GATE_CASE) $(call LAYOUT_DIR,$(1))/gate/case -- \
+# $(call GATE_CASE_CMD,NAME,CASE,FOLDER): one back-to-back case, the other build from RTL
+GATE_CASE_CMD = python3 dv/tb/run_case.py --rounds $(GATE_ROUNDS) $(2) $(call LAYOUT_DIR,$(1))/gate/$(3) -- \
   $(GATE_SIM) -f dv/gate/tb_$(1)_netlist.f $(call GATE_NETLIST,$(1)) $(CELL_MODELS) \
   --top tb_ksc_top -GNUM_LINKS=2 -GNUM_PORTS=2
 
@@ -97,7 +98,8 @@ GATE_RESET_CMD = sh -c '$(GATE_SIM) $($(1)_GATE_DEFINES) -f dv/gate/tb_reset.f $
 # $(call GATE_CHECKS,NAME) on the synthesized netlist of a layout
 define GATE_CHECKS
 $(call check,pnr:$(1):gate:netlist,$(call LAYOUT_DIR,$(1))/gate/netlist.log,$(call GATE_NETLIST_CMD,$(1),$($(1)_TOP))) \
-$(call check,pnr:$(1):gate:case,$(call LAYOUT_DIR,$(1))/gate/case.log,$(call GATE_CASE_CMD,$(1))) \
+$(call check,pnr:$(1):gate:case,$(call LAYOUT_DIR,$(1))/gate/case.log,$(call GATE_CASE_CMD,$(1),$(GATE_CASE),case)) \
+$(call check,pnr:$(1):gate:pair,$(call LAYOUT_DIR,$(1))/gate/pair.log,$(call GATE_CASE_CMD,$(1),$(GATE_PAIR_CASE),pair)) \
 $(call check,pnr:$(1):gate:reset,$(call LAYOUT_DIR,$(1))/gate/reset.log,$(call GATE_RESET_CMD,$(1)))
 endef
 
