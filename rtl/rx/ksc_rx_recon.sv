@@ -1,13 +1,11 @@
 // Reconstruction engine of one link. The front end takes each segment's head,
 // looks the patch up in the map version of its round, reserves the segment's
-// cells in the VOQ store and feeds the payload to the decoder; the next
-// segment's head and reservation go ahead while the previous segment's last
-// codes, records and cells are still on their way. Status segments and
-// segments whose reservation fails become a single FINAL cell that follows the
-// earlier segments' cells in order. Bitmap segments run alone, because all of
-// their cells wait for the whole payload to be decoded. Every DATA segment in
-// the round window is decoded for the reference store, also when it gets no
-// cells, and a PAIR segment is first merged with its reference into RAW words.
+// cells in the VOQ store and feeds the payload to the decoder, or for a PAIR
+// segment to the PAIR engine, which merges it with its reference and feeds the
+// merged words to the decoder as RAW words by itself while the front end goes
+// on with the next segments. Status segments and failed reservations become a
+// single FINAL cell in segment order, bitmap segments run alone, and every DATA
+// segment in the round window is decoded for the reference store.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon
@@ -112,7 +110,8 @@ module ksc_rx_recon
     RECON_BITMAP_FINAL = 4'd8,
     RECON_PAIR_WAIT    = 4'd9,
     RECON_PAIR_SIZE    = 4'd10,
-    RECON_PAIR_IN      = 4'd11
+    RECON_PAIR_IN      = 4'd11,
+    RECON_PAIR_START   = 4'd12
   } recon_state_e;
 
   recon_state_e state_q;
@@ -153,13 +152,32 @@ module ksc_rx_recon
   logic capture_ready;
   logic reference_settled;
   logic patch_settled;
+  logic lookup_settled;
+  logic lookup_bypass;
   logic pair_start;
+  logic pair_ready;
+  logic pair_start_silent;
   logic pair_word_ready;
   logic pair_out_valid;
+  logic pair_out_ready;
   logic [KSC_WORD_W-1:0] pair_out_word;
   logic pair_out_last;
   logic pair_busy;
   logic reference_event;
+
+  // The PAIR engine's segment while it owns the decoder: its records (or its
+  // silent decoding for the reference store) come before any later segment's
+  logic pair_owns_q;
+  logic pair_fed_q;
+  logic pair_silent_q;
+  ksc_recon_layout_t pair_layout_q;
+  logic [KSC_PATCH_W-1:0] pair_patch_q;
+  logic [KSC_ROUND_W-1:0] pair_round_q;
+  logic [KSC_DIST_W-1:0] pair_distance_q;
+  logic [PendingW-1:0] pair_before_q;
+  logic pair_decode_start;
+  logic pair_feed;
+  logic fe_decode_start;
 
   // Word source: the segment, or the merged words of a PAIR segment
   logic source_valid;
@@ -198,9 +216,12 @@ module ksc_rx_recon
   logic status_inject;
   logic status_push;
 
-  // The decoder takes the next segment in the cycle it ends the previous one
-  assign status_inject = (status_pending_q != '0) && !decode_active_q;
-  assign start_ok = (!decode_active_q || decode_done) &&
+  // The decoder takes the next segment in the cycle it ends the previous one.
+  // Status markers queued behind a PAIR segment that still owns the decoder
+  // wait for its records.
+  assign status_inject = (status_pending_q != '0) && !decode_active_q &&
+      (!pair_owns_q || (pair_before_q != '0));
+  assign start_ok = (!decode_active_q || decode_done) && !pair_owns_q &&
       ((status_pending_q == '0) || ((status_pending_q == PendingW'(1)) && status_inject));
 
   // A bitmap segment waits for the back end, the decoder and the reference
@@ -209,7 +230,8 @@ module ksc_rx_recon
     if (!enabled_q) begin
       reserve_go = 1'b1;
     end else if (data_q && bitmap_q) begin
-      reserve_go = backend_idle && !decode_active_q && reference_settled;
+      reserve_go = backend_idle && !decode_active_q && reference_settled && !pair_busy &&
+          !pair_owns_q;
     end else begin
       reserve_go = context_ready;
     end
@@ -227,13 +249,15 @@ module ksc_rx_recon
   // registered
   always_comb begin
     unique case (state_q)
-      RECON_RESERVE: source_ready = (reserve_go && (!data_q || aged_q)) || decode_start;
-      RECON_START: source_ready = decode_start;
+      RECON_RESERVE: source_ready = (reserve_go && (!data_q || aged_q)) || fe_decode_start ||
+          pair_start;
+      RECON_START: source_ready = fe_decode_start;
       RECON_OVERFLOW: source_ready = !words_done_q && !data_q;
       RECON_DRAIN: source_ready = 1'b1;
       RECON_FEED: source_ready = decode_ready;
       RECON_BITMAP: source_ready = !words_done_q && (raw_q || decode_ready);
-      RECON_PAIR_IN: source_ready = pair_word_ready;
+      RECON_PAIR_IN: source_ready = 1'b1;
+      RECON_PAIR_START: source_ready = pair_start;
       default: source_ready = 1'b0;
     endcase
   end
@@ -243,25 +267,39 @@ module ksc_rx_recon
   assign last_taken  = take_word && source_last;
 
   always_comb begin
-    decode_start = 1'b0;
+    fe_decode_start = 1'b0;
     if (reserve_attempt && reserve_ok_i && data_q && !pair_q) begin
-      decode_start = bitmap_q ? !raw_q : (start_ok && capture_ready);
+      fe_decode_start = bitmap_q ? !raw_q : (start_ok && capture_ready);
     end else if (state_q == RECON_START) begin
-      decode_start = start_ok && capture_ready && source_valid;
+      fe_decode_start = start_ok && capture_ready && source_valid;
     end
   end
 
-  // A PAIR segment is merged whatever happens to its cells
+  // A PAIR segment is merged whatever happens to its cells. The engine takes
+  // it with its first word once it is free, in the cycle of the reservation
+  // or later.
   always_comb begin
     pair_start = 1'b0;
-    if (pair_q && data_q) begin
+    if (pair_q && data_q && pair_ready) begin
       if (state_q == RECON_RESERVE) begin
         pair_start = enabled_q ? (reserve_attempt && reserve_ok_i) : capture;
-      end else if (state_q == RECON_OVERFLOW) begin
+      end else if (state_q == RECON_PAIR_START) begin
         pair_start = 1'b1;
       end
     end
   end
+
+  // Cells of a bitmap PAIR segment are written by the front end from the
+  // merged words; every other PAIR segment feeds the decoder by itself
+  assign pair_start_silent = silent_q || !enabled_q;
+
+  // The engine's segment starts the decoder once its first word is out, in
+  // order behind the earlier segments and their status markers
+  assign pair_decode_start = pair_owns_q && !pair_fed_q && pair_out_valid &&
+      (!decode_active_q || decode_done) && capture_ready &&
+      ((pair_before_q == '0) || ((pair_before_q == PendingW'(1)) && status_inject));
+  assign pair_feed = pair_owns_q && (pair_fed_q || pair_decode_start);
+  assign decode_start = fe_decode_start || pair_decode_start;
 
   // A PAIR segment without its reference leaves as a REFERENCE erasure
   assign reference_event = (state_q == RECON_RESERVE) && pair_fail_q && reserve_go;
@@ -304,11 +342,30 @@ module ksc_rx_recon
   logic decode_word_valid;
   logic decode_silent_q;
   logic [2:0] decode_coding;
+  logic [KSC_DIST_W-1:0] decode_code;
+  logic [KSC_WORD_W-1:0] decode_word;
+  logic [3:0] decode_bytes;
+  logic decode_last;
 
-  // The first word goes in with the start
-  assign decode_word_valid = source_valid && (decode_start || (state_q == RECON_FEED) ||
-      ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
-  assign decode_coding = raw_q ? 3'(CODING_RAW) : desc_q.coding;
+  // The first word goes in with the start. The PAIR engine's words are RAW.
+  always_comb begin
+    if (pair_owns_q) begin
+      decode_word_valid = pair_out_valid && pair_feed;
+      decode_coding = 3'(CODING_RAW);
+      decode_code = pair_distance_q;
+      decode_word = pair_out_word;
+      decode_bytes = 4'(KSC_BYTES_PER_WORD);
+      decode_last = pair_out_last;
+    end else begin
+      decode_word_valid = source_valid && (fe_decode_start || (state_q == RECON_FEED) ||
+          ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
+      decode_coding = raw_q ? 3'(CODING_RAW) : desc_q.coding;
+      decode_code = desc_q.distance;
+      decode_word = source_data;
+      decode_bytes = source_bytes;
+      decode_last = source_last;
+    end
+  end
 
   logic [DecodeWidth-1:0][KSC_STAB_W-1:0] decode_raw_index;
 
@@ -319,12 +376,12 @@ module ksc_rx_recon
       .rst_ni       (rst_ni),
       .start_i      (decode_start),
       .coding_i     (decode_coding),
-      .code_i       (desc_q.distance),
+      .code_i       (decode_code),
       .word_valid_i (decode_word_valid),
       .word_ready_o (decode_ready),
-      .word_i       (source_data),
-      .word_bytes_i (source_bytes),
-      .word_last_i  (source_last),
+      .word_i       (decode_word),
+      .word_bytes_i (decode_bytes),
+      .word_last_i  (decode_last),
       .index_valid_o(decode_valid),
       .index_o      (decode_raw_index),
       .done_o       (decode_done)
@@ -440,16 +497,43 @@ module ksc_rx_recon
   // ---------------------------------------------------------------------------
 
   logic [KSC_ROUND_SLOT_W-1:0] reference_slot;
+  logic [KSC_PATCH_W-1:0] lookup_patch;
+  logic [KSC_ROUND_SLOT_W-1:0] lookup_slot;
+  logic lookup_patch_busy;
   ksc_recon_ref_tag_t lookup_tag;
   logic word_capture;
   logic pair_read;
+  logic [KSC_ROUND_SLOT_W-1:0] pair_read_slot;
+  logic [KSC_PATCH_W-1:0] pair_read_patch;
   logic [KSC_BEAT_W-1:0] pair_read_word;
   logic [KSC_WORD_W-1:0] pair_read_data;
   logic pair_match;
   logic [KSC_COUNT_W-1:0] pair_bound;
+  logic [KSC_PATCH_W-1:0] capture_patch;
+  logic [KSC_ROUND_W-1:0] capture_round;
+  logic [KSC_DIST_W-1:0] capture_distance;
 
   assign reference_slot = KSC_ROUND_SLOT_W'(desc_q.round - 1'b1);
   assign word_capture   = (state_q == RECON_BITMAP) && bitmap_enq;
+
+  // The head cycle looks up the segment on the input, so that a PAIR segment
+  // whose reference is settled is sized in the next cycle
+  assign lookup_patch = (state_q == RECON_HEAD) ? head.patch : desc_q.patch;
+  assign lookup_slot = (state_q == RECON_HEAD) ? KSC_ROUND_SLOT_W'(head.round - 1'b1) :
+      reference_slot;
+
+  // An earlier PAIR segment of the patch that has not started its decoding
+  assign lookup_patch_busy = (pair_busy || pair_owns_q) && !pair_fed_q &&
+      (pair_patch_q == lookup_patch);
+  assign lookup_settled = (patch_settled || lookup_bypass) && !lookup_patch_busy;
+
+  // The engine reads the reference of its own segment
+  assign pair_read_slot = pair_start ? reference_slot : KSC_ROUND_SLOT_W'(pair_round_q - 1'b1);
+  assign pair_read_patch = pair_start ? desc_q.patch : pair_patch_q;
+
+  assign capture_patch = pair_decode_start ? pair_patch_q : desc_q.patch;
+  assign capture_round = pair_decode_start ? pair_round_q : desc_q.round;
+  assign capture_distance = pair_decode_start ? pair_distance_q : desc_q.distance;
 
   ksc_rx_recon_ref #(
       .LANES(DecodeWidth)
@@ -460,9 +544,9 @@ module ksc_rx_recon
       .round_i              (round_i),
       .clear_i              (reference_clear_i),
       .capture_start_i      (decode_start),
-      .capture_patch_i      (desc_q.patch),
-      .capture_round_i      (desc_q.round),
-      .capture_distance_i   (desc_q.distance),
+      .capture_patch_i      (capture_patch),
+      .capture_round_i      (capture_round),
+      .capture_distance_i   (capture_distance),
       .capture_index_valid_i(decode_valid),
       .capture_index_i      (decode_index),
       .capture_end_i        (decode_done),
@@ -473,15 +557,19 @@ module ksc_rx_recon
       .capture_ready_o      (capture_ready),
       .settled_o            (reference_settled),
       .patch_settled_o      (patch_settled),
-      .lookup_patch_i       (desc_q.patch),
-      .lookup_slot_i        (reference_slot),
+      .lookup_patch_i       (lookup_patch),
+      .lookup_slot_i        (lookup_slot),
       .lookup_tag_o         (lookup_tag),
+      .lookup_bypass_o      (lookup_bypass),
       .read_i               (pair_read),
-      .read_slot_i          (reference_slot),
-      .read_patch_i         (desc_q.patch),
+      .read_slot_i          (pair_read_slot),
+      .read_patch_i         (pair_read_patch),
       .read_word_i          (pair_read_word),
       .read_data_o          (pair_read_data)
   );
+
+  assign pair_out_ready = pair_owns_q ? (pair_feed && decode_ready) :
+      (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
   ksc_rx_recon_pair u_pair (
       .clk_i       (clk_i),
@@ -493,9 +581,10 @@ module ksc_rx_recon
       .tag_i       (tag_q),
       .match_o     (pair_match),
       .bound_o     (pair_bound),
+      .ready_o     (pair_ready),
       .start_i     (pair_start),
-      .every_word_i(bitmap_q && enabled_q && !silent_q && !(state_q == RECON_OVERFLOW)),
-      .word_valid_i(seg_valid_i && (state_q == RECON_PAIR_IN)),
+      .every_word_i(bitmap_q && !pair_start_silent),
+      .word_valid_i(seg_valid_i && (pair_start || (state_q == RECON_PAIR_IN))),
       .word_ready_o(pair_word_ready),
       .word_i      (seg_i.data),
       .word_bytes_i(seg_i.bytes),
@@ -504,11 +593,11 @@ module ksc_rx_recon
       .read_word_o (pair_read_word),
       .read_data_i (pair_read_data),
       .out_valid_o (pair_out_valid),
-      .out_ready_i (from_pair_q && source_ready),
+      .out_ready_i (pair_out_ready),
       .out_word_o  (pair_out_word),
       .out_last_o  (pair_out_last),
       .feed_start_i(decode_start),
-      .feed_take_i (from_pair_q && take_word && (decode_start || state_q == RECON_FEED)),
+      .feed_take_i (pair_feed && pair_out_valid && decode_ready),
       .raw_index_i (decode_raw_index),
       .index_o     (decode_index),
       .count_o     (pair_count),
@@ -521,9 +610,23 @@ module ksc_rx_recon
 
   logic head_take;
   logic words_done_after;
+  recon_state_e pair_next;
 
   assign head_take = (state_q == RECON_HEAD) && seg_valid_i;
   assign words_done_after = words_done_q || last_taken;
+
+  // After the engine took a PAIR segment's first word: a bitmap segment's
+  // cells are written from the merged words, any other leaves the front end
+  // with its last word
+  always_comb begin
+    if (!last_taken) begin
+      pair_next = RECON_PAIR_IN;
+    end else if (bitmap_q && !pair_start_silent) begin
+      pair_next = RECON_BITMAP;
+    end else begin
+      pair_next = RECON_HEAD;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,6 +653,14 @@ module ksc_rx_recon
       inner_q <= '0;
       tag_q <= '0;
       status_pending_q <= '0;
+      pair_owns_q <= 1'b0;
+      pair_fed_q <= 1'b0;
+      pair_silent_q <= 1'b0;
+      pair_layout_q <= '0;
+      pair_patch_q <= '0;
+      pair_round_q <= '0;
+      pair_distance_q <= '0;
+      pair_before_q <= '0;
       bitmap_bits_q <= '0;
       bitmap_word_q <= '0;
       bitmap_total_q <= '0;
@@ -559,11 +670,18 @@ module ksc_rx_recon
       unique case (state_q)
         RECON_HEAD: begin
           if (head_take) begin
-            state_q <= (head_pair && !head_aged) ? RECON_PAIR_WAIT : RECON_RESERVE;
+            if (!head_pair || head_aged) begin
+              state_q <= RECON_RESERVE;
+            end else if (lookup_settled) begin
+              state_q <= RECON_PAIR_SIZE;
+              tag_q   <= lookup_tag;
+            end else begin
+              state_q <= RECON_PAIR_WAIT;
+            end
           end
         end
         RECON_PAIR_WAIT: begin
-          if (patch_settled) begin
+          if (lookup_settled) begin
             state_q <= RECON_PAIR_SIZE;
             tag_q   <= lookup_tag;
           end
@@ -579,18 +697,24 @@ module ksc_rx_recon
             bitmap_q <= 1'b0;
           end
         end
-        RECON_PAIR_IN: begin
-          if (last_taken) begin
-            state_q <= (bitmap_q && !silent_q) ? RECON_BITMAP : RECON_START;
-            from_pair_q <= 1'b1;
-            words_done_q <= 1'b0;
+        RECON_PAIR_START, RECON_PAIR_IN: begin
+          if ((state_q == RECON_PAIR_IN) || pair_start) begin
+            state_q <= pair_next;
+            if (pair_next == RECON_BITMAP) begin
+              from_pair_q  <= 1'b1;
+              words_done_q <= 1'b0;
+            end
           end
         end
         RECON_RESERVE: begin
           if (!enabled_q) begin
             if (capture) begin
-              state_q  <= pair_q ? RECON_PAIR_IN : RECON_START;
               silent_q <= 1'b1;
+              if (!pair_q) begin
+                state_q <= RECON_START;
+              end else begin
+                state_q <= pair_start ? pair_next : RECON_PAIR_START;
+              end
             end else begin
               state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
             end
@@ -600,11 +724,15 @@ module ksc_rx_recon
             end else if (!data_q) begin
               state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
             end else if (pair_q) begin
-              state_q <= RECON_PAIR_IN;
+              state_q <= pair_start ? pair_next : RECON_PAIR_START;
+              if (pair_start && (pair_next == RECON_BITMAP)) begin
+                from_pair_q  <= 1'b1;
+                words_done_q <= 1'b0;
+              end
             end else if (bitmap_q) begin
               state_q <= RECON_BITMAP;
             end else begin
-              if (!decode_start) begin
+              if (!fe_decode_start) begin
                 state_q <= RECON_START;
               end else begin
                 state_q <= last_taken ? RECON_HEAD : RECON_FEED;
@@ -614,14 +742,14 @@ module ksc_rx_recon
         end
         RECON_OVERFLOW: begin
           if (data_q) begin
-            state_q  <= pair_q ? RECON_PAIR_IN : RECON_START;
+            state_q  <= pair_q ? RECON_PAIR_START : RECON_START;
             silent_q <= 1'b1;
           end else begin
             state_q <= words_done_after ? RECON_HEAD : RECON_DRAIN;
           end
         end
         RECON_START: begin
-          if (decode_start) begin
+          if (fe_decode_start) begin
             state_q <= last_taken ? RECON_HEAD : RECON_FEED;
           end
         end
@@ -681,7 +809,12 @@ module ksc_rx_recon
         bitmap_total_q <= '0;
       end
 
-      if (decode_start) begin
+      if (pair_decode_start) begin
+        decode_active_q <= 1'b1;
+        decode_bitmap_q <= 1'b0;
+        decode_silent_q <= pair_silent_q;
+        decode_layout_q <= pair_layout_q;
+      end else if (fe_decode_start) begin
         decode_active_q <= 1'b1;
         decode_bitmap_q <= bitmap_q && !silent_q;
         decode_silent_q <= silent_q;
@@ -691,13 +824,35 @@ module ksc_rx_recon
       end
 
       status_pending_q <= status_pending_q + PendingW'(status_push) - PendingW'(status_inject);
+
+      // The PAIR engine's segment owns the decoder from its start to its last
+      // word, and the status markers queued before it go first
+      if (pair_feed && pair_out_valid && decode_ready && pair_out_last) begin
+        pair_owns_q <= 1'b0;
+      end
+      if (pair_decode_start) begin
+        pair_fed_q <= 1'b1;
+      end
+      if (status_inject && (pair_before_q != '0)) begin
+        pair_before_q <= pair_before_q - 1'b1;
+      end
+      if (pair_start) begin
+        pair_owns_q <= pair_start_silent || !bitmap_q;
+        pair_fed_q <= 1'b0;
+        pair_silent_q <= pair_start_silent;
+        pair_layout_q <= layout_q;
+        pair_patch_q <= desc_q.patch;
+        pair_round_q <= desc_q.round;
+        pair_distance_q <= desc_q.distance;
+        pair_before_q <= status_pending_q + PendingW'(status_push) - PendingW'(status_inject);
+      end
     end
   end
 
   logic unused;
 
   assign unused = ^{version_i.timing_old, version_i.timing_new, desc_q, entry_q.enable,
-                    entry_q.bitmap, pair_busy};
+                    entry_q.bitmap};
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})
@@ -707,7 +862,7 @@ module ksc_rx_recon
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
   `KSC_ASSERT(DecoderFree, decode_start |-> (!decode_active_q || decode_done))
-  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && source_valid))
+  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && decode_word_valid))
   `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
   `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
@@ -721,14 +876,23 @@ module ksc_rx_recon
 
   // Pair coding
   `KSC_ASSERT(PairMatchesTag, pair_start |-> pair_match)
-  `KSC_ASSERT(PairReadsSettled, pair_read |-> patch_settled)
-  `KSC_ASSERT(PairAlone, pair_start |-> !pair_busy)
+  `KSC_ASSERT(PairReadsSettled, (pair_read && pair_start) |-> patch_settled)
+  `KSC_ASSERT(PairReady, pair_start |-> pair_ready)
+  `KSC_ASSERT(PairTakesEveryWord, (state_q == RECON_PAIR_IN) |-> pair_word_ready)
+  `KSC_ASSERT(PairOwnerFeeds, pair_feed |-> pair_owns_q)
+  `KSC_ASSERT(OneDecoderStart, !(fe_decode_start && pair_decode_start))
+  `KSC_ASSERT(PairBeforeBounded, pair_before_q <= status_pending_q)
   `KSC_COVER(PairDecoded, pair_start)
   `KSC_COVER(PairSilent, pair_start && !enabled_q)
   `KSC_COVER(ReferenceErasure, reference_event && enabled_q)
-  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !patch_settled)
-  `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && patch_settled && !reference_settled)
+  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !lookup_settled)
+  `KSC_COVER(ReferenceBypass, (state_q inside {RECON_HEAD, RECON_PAIR_WAIT}) && lookup_bypass &&
+                              !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
+  `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
+  `KSC_COVER(PairBehindPair, pair_start && pair_owns_q)
+  `KSC_COVER(HeadWhilePairDecodes, head_take && (pair_busy || pair_owns_q))
+  `KSC_COVER(StatusBeforePair, status_inject && pair_owns_q)
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
-  `KSC_COVER(SilentDecode, decode_start && silent_q)
+  `KSC_COVER(SilentDecode, decode_start && (pair_decode_start ? pair_silent_q : silent_q))
 
 endmodule

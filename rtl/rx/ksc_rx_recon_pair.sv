@@ -1,9 +1,11 @@
-// PAIR decoder of one link. It sizes a PAIR segment from the reference tag,
-// then collects the payload, walks the reference words named in the tag's
-// mask while its own decoder reads the new events from bit 3 + m, and hands
-// the merged event words out in order, as a RAW payload for the RAW path.
-// The walk deposits the repeat mask onto each word's events in two stages
-// behind the RAM read, one word a cycle.
+// PAIR engine of one link: sizes a PAIR segment from its reference tag, then
+// merges the reference with the new events while the payload streams in. The
+// walk reads the words named in the tag's mask from the start, one a cycle,
+// and deposits the repeat mask bits onto their events; the inner decoder reads
+// the new events from bit 3 + m as soon as those payload words are in; and
+// every merged word goes out, in word order, as soon as both are past it, so
+// a segment costs about one cycle per mask word plus a quarter cycle per event
+// in the RAW decoder behind it.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_pair
@@ -21,6 +23,7 @@ module ksc_rx_recon_pair
     input  ksc_recon_ref_tag_t                                   tag_i,
     output logic                                                 match_o,
     output logic               [KSC_COUNT_W-1:0]                 bound_o,
+    output logic                                                 ready_o,
     input  logic                                                 start_i,
     input  logic                                                 every_word_i,
     input  logic                                                 word_valid_i,
@@ -46,7 +49,8 @@ module ksc_rx_recon_pair
   localparam int unsigned Words = KSC_MAX_BEATS;
   localparam int unsigned BitmapW = Words * KSC_WORD_W;
   localparam int unsigned BitW = $clog2(BitmapW + KSC_WORD_W + 8);
-  localparam int unsigned RankW = $clog2(KSC_WORD_W) + 1;
+  localparam int unsigned RankW = $clog2(KSC_WORD_W);
+  localparam int unsigned CountBitsW = RankW + 1;
   localparam int unsigned Levels = $clog2(KSC_WORD_W);
   localparam int unsigned BoundShift = 13;
   localparam int unsigned MaskStart = 3;
@@ -69,6 +73,17 @@ module ksc_rx_recon_pair
       total = total + 7'(word[b]);
     end
     return total;
+  endfunction
+
+  function automatic logic [KSC_BEAT_W-1:0] hot_word(input logic [Words-1:0] hot);
+    logic [KSC_BEAT_W-1:0] number;
+    number = '0;
+    for (int w = 0; w < Words; w++) begin
+      if (hot[w]) begin
+        number = number | KSC_BEAT_W'(w);
+      end
+    end
+    return number;
   endfunction
 
   // 64 bits of the payload from any bit on, by word select and one shift
@@ -125,59 +140,77 @@ module ksc_rx_recon_pair
   end
 
   // ---------------------------------------------------------------------------
-  // Segment state
+  // Segment state and payload
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    PAIR_IDLE    = 2'd0,
-    PAIR_COLLECT = 2'd1,
-    PAIR_MERGE   = 2'd2,
-    PAIR_OUT     = 2'd3
-  } pair_state_e;
-
-  pair_state_e state_q;
-  logic [BitmapW-1:0] payload_q;
-  logic [BitmapW-1:0] events_q;
-  logic [KSC_BEAT_W-1:0] in_word_q;
+  logic active_q;
+  logic every_q;
   logic [KSC_BEAT_W-1:0] beats_q;
   logic [2:0] inner_q;
   logic [KSC_DIST_W-1:0] distance_q;
-  logic [KSC_LEN_W+2:0] inner_bits_q;
   logic [KSC_COUNT_W-1:0] mask_length_q;
-  logic [Words-1:0] walk_left_q;
-  logic [KSC_COUNT_W-1:0] offset_q;
+  logic [Words-1:0] mask_q;
+  logic [BitmapW-1:0] payload_q;
+  logic [KSC_BEAT_W:0] in_words_q;
+  logic all_in_q;
   logic [KSC_COUNT_W-1:0] count_q;
-  logic merge_first_q;
+
+  logic finishing;
+  logic take_word;
+  logic [KSC_BEAT_W-1:0] word_at;
+
+  // The first word comes with the start
+  assign word_ready_o = start_i || (active_q && !all_in_q);
+  assign take_word = word_valid_i && word_ready_o;
+  assign word_at = start_i ? '0 : KSC_BEAT_W'(in_words_q);
+
+  // Payload bits below a bit position have all arrived
+  function automatic logic payload_has(input logic [BitW-1:0] end_bit);
+    return all_in_q || ({1'b0, end_bit} <= (BitW + 1)'({in_words_q, 6'b000000}));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Inner decoder, fed from a word register
+  // ---------------------------------------------------------------------------
+
+  logic [KSC_LEN_W+2:0] inner_bits_q;
+  logic [KSC_BEAT_W-1:0] inner_index_q;
+  logic [BitW-1:0] inner_at_q;
+  logic inner_fed_q;
+  logic inner_started_q;
   logic inner_done_q;
+  logic inner_high_valid_q;
+  logic [KSC_BEAT_W-1:0] inner_high_q;
+  logic feed_valid_q;
+  logic [KSC_WORD_W-1:0] feed_word_q;
+  logic [3:0] feed_bytes_q;
+  logic feed_last_q;
 
-  // ---------------------------------------------------------------------------
-  // New events from the inner coding
-  // ---------------------------------------------------------------------------
-
-  logic inner_start;
-  logic inner_valid;
-  logic inner_ready;
+  logic [KSC_BEAT_W-1:0] inner_words;
+  logic [KSC_LEN_W+2:0] inner_left;
+  logic inner_rice;
   logic [KSC_WORD_W-1:0] inner_word;
   logic [3:0] inner_bytes;
   logic inner_last;
-  logic [KSC_LEN_W+2:0] inner_left;
-  logic [KSC_BEAT_W-1:0] inner_index_q;
-  logic [KSC_BEAT_W-1:0] inner_words;
-  logic inner_fed_q;
-  logic inner_rice;
+  logic [BitW-1:0] inner_end;
+  logic feed_load;
+  logic inner_start;
+  logic inner_ready;
+  logic feed_take;
   logic [Lanes-1:0] new_valid;
   logic [Lanes-1:0][KSC_STAB_W-1:0] new_index;
   logic inner_done;
 
   assign inner_words = KSC_BEAT_W'((inner_bits_q + (KSC_LEN_W + 3)'(63)) >> 6);
-  assign inner_left  = inner_bits_q - (KSC_LEN_W + 3)'({inner_index_q, 6'b000000});
-  assign inner_rice  = inner_q != 3'(INNER_SPARSE);
+  assign inner_left = inner_bits_q - (KSC_LEN_W + 3)'({inner_index_q, 6'b000000});
+  assign inner_rice = inner_q != 3'(INNER_SPARSE);
+  assign inner_end = (inner_left < (KSC_LEN_W + 3)'(KSC_WORD_W)) ?
+      inner_at_q + BitW'(inner_left) : inner_at_q + BitW'(KSC_WORD_W);
 
   // RICE pads with ones and SPARSE with zeros, so the bits that the byte
   // count adds past the stream's end read like more padding
   always_comb begin
-    inner_word = bits_from(
-        payload_q, BitW'(MaskStart) + BitW'(mask_length_q) + BitW'({inner_index_q, 6'b000000}));
+    inner_word = bits_from(payload_q, inner_at_q);
     inner_bytes = 4'd8;
     inner_last = (inner_index_q + 1'b1 == inner_words);
     if (inner_left < (KSC_LEN_W + 3)'(KSC_WORD_W)) begin
@@ -188,8 +221,33 @@ module ksc_rx_recon_pair
     end
   end
 
-  assign inner_start = (state_q == PAIR_MERGE) && merge_first_q && !inner_done_q;
-  assign inner_valid = (state_q == PAIR_MERGE) && !inner_done_q && !inner_fed_q;
+  // The word register keeps the payload's shift out of the decoder's cycle
+  assign inner_start = feed_valid_q && !inner_started_q;
+  assign feed_take = feed_valid_q && inner_ready;
+  assign feed_load = active_q && !inner_fed_q && payload_has(inner_end) &&
+      (!feed_valid_q || feed_take);
+
+  // A short inner stream that ends in the first payload word is loaded from
+  // that word in the start cycle
+  logic [KSC_LEN_W+2:0] first_inner_bits;
+  logic [6:0] first_at;
+  logic first_load;
+  logic [KSC_WORD_W-1:0] first_word;
+  logic [3:0] first_bytes;
+
+  assign first_inner_bits = inner_bits;
+  assign first_at = 7'(MaskStart) + 7'(tag_i.count);
+  assign first_load = start_i && inner_coded && (inner_bits != '0) &&
+      ((KSC_LEN_W + 4)'(needed_bits) + (KSC_LEN_W + 4)'(first_inner_bits) <=
+       (KSC_LEN_W + 4)'(KSC_WORD_W));
+
+  always_comb begin
+    first_word = (word_i & byte_mask(word_bytes_i)) >> first_at[5:0];
+    first_bytes = 4'((first_inner_bits + (KSC_LEN_W + 3)'(7)) >> 3);
+    if (inner_i != 3'(INNER_SPARSE)) begin
+      first_word = first_word | ~((KSC_WORD_W'(1) << first_inner_bits) - 1'b1);
+    end
+  end
 
   ksc_rx_recon_decode #(
       .IndexPerCycle(Lanes)
@@ -199,64 +257,76 @@ module ksc_rx_recon_pair
       .start_i      (inner_start),
       .coding_i     (inner_q),
       .code_i       (distance_q),
-      .word_valid_i (inner_valid),
+      .word_valid_i (feed_valid_q),
       .word_ready_o (inner_ready),
-      .word_i       (inner_word),
-      .word_bytes_i (inner_bytes),
-      .word_last_i  (inner_last),
+      .word_i       (feed_word_q),
+      .word_bytes_i (feed_bytes_q),
+      .word_last_i  (feed_last_q),
       .index_valid_o(new_valid),
       .index_o      (new_index),
       .done_o       (inner_done)
   );
 
+  // New events as a bitmap, with the word of the highest one so far
+  logic [BitmapW-1:0] new_q;
+  logic [Words-1:0] new_nonzero_q;
   logic [BitmapW-1:0] new_bits;
+  logic [Words-1:0] new_words;
+  logic [KSC_BEAT_W-1:0] new_high;
 
   always_comb begin
-    new_bits = '0;
+    new_bits  = '0;
+    new_words = '0;
+    new_high  = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (new_valid[lane]) begin
         new_bits[new_index[lane]] = 1'b1;
+        new_words[new_index[lane][KSC_STAB_W-1-:KSC_BEAT_W]] = 1'b1;
+        new_high = new_index[lane][KSC_STAB_W-1-:KSC_BEAT_W];
       end
     end
   end
+
+  // Every new event of word w is in once a later one is out or the stream ended
+  function automatic logic inner_past(input logic [KSC_BEAT_W-1:0] word);
+    return inner_done_q || (inner_high_valid_q && (inner_high_q > word));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference walk: read, rank the events, deposit the mask bits
   // ---------------------------------------------------------------------------
 
-  logic [Words-1:0] walk_pick;
-  logic [KSC_BEAT_W-1:0] walk_word;
-  logic read_valid_q;
-  logic [KSC_BEAT_W-1:0] read_word_q;
-  logic [Levels:0][KSC_WORD_W-1:0][RankW-1:0] scan;
-  logic [KSC_WORD_W-1:0][RankW-1:0] rank;
-  logic [KSC_WORD_W-1:0] repeat_bits;
+  // The RAM holds its read data until the next read, so the rank stage holds a
+  // word by reading nothing new. A word moves on into the deposit register once
+  // its mask bits are in the payload.
+  logic [Words-1:0] walk_left_q;
+  logic rank_valid_q;
+  logic [KSC_BEAT_W-1:0] rank_word_q;
+  logic [KSC_COUNT_W-1:0] offset_q;
   logic deposit_valid_q;
   logic [KSC_BEAT_W-1:0] deposit_word_q;
   logic [KSC_WORD_W-1:0] deposit_data_q;
   logic [KSC_WORD_W-1:0][RankW-1:0] deposit_rank_q;
   logic [KSC_WORD_W-1:0] deposit_repeat_q;
+
+  logic [Words-1:0] walk_from;
+  logic [Words-1:0] walk_pick;
+  logic [Levels:0][KSC_WORD_W-1:0][CountBitsW-1:0] scan;
+  logic [KSC_WORD_W-1:0][RankW-1:0] rank;
+  logic [CountBitsW-1:0] rank_events;
+  logic [KSC_COUNT_W-1:0] mask_left;
+  logic [BitW-1:0] mask_end;
+  logic rank_move;
+  logic deposit_take;
   logic [KSC_WORD_W-1:0] kept;
-  logic [BitmapW-1:0] kept_bits;
-  logic walk_done;
 
-  assign walk_pick = walk_left_q & (~walk_left_q + 1'b1);
-
-  always_comb begin
-    walk_word = '0;
-    for (int w = 0; w < Words; w++) begin
-      if (walk_pick[w]) begin
-        walk_word = walk_word | KSC_BEAT_W'(w);
-      end
-    end
-  end
-
-  assign read_o = (state_q == PAIR_MERGE) && (walk_left_q != '0);
-  assign read_word_o = walk_word;
+  assign walk_from = start_i ? tag_i.mask : walk_left_q;
+  assign walk_pick = walk_from & (~walk_from + 1'b1);
+  assign read_word_o = hot_word(walk_pick);
 
   // Events below each bit, in log depth
   for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_leaf
-    assign scan[0][b] = RankW'(read_data_i[b]);
+    assign scan[0][b] = CountBitsW'(read_data_i[b]);
   end
 
   for (genvar level = 0; level < Levels; level++) begin : gen_level
@@ -272,170 +342,267 @@ module ksc_rx_recon_pair
   always_comb begin
     rank[0] = '0;
     for (int b = 1; b < KSC_WORD_W; b++) begin
-      rank[b] = scan[Levels][b-1];
+      rank[b] = RankW'(scan[Levels][b-1]);
     end
   end
 
-  assign repeat_bits = bits_from(payload_q, BitW'(MaskStart) + BitW'(offset_q));
+  assign rank_events = scan[Levels][KSC_WORD_W-1];
+
+  // A word's mask bits end at most 64 bits past its offset, and never past m
+  assign mask_left = mask_length_q - offset_q;
+  assign mask_end = BitW'(MaskStart) + BitW'(offset_q) +
+      ((mask_left < KSC_COUNT_W'(KSC_WORD_W)) ? BitW'(mask_left) : BitW'(KSC_WORD_W));
+
+  assign rank_move = rank_valid_q && payload_has(mask_end) && (!deposit_valid_q || deposit_take);
+  assign read_o = (start_i ? (tag_i.mask != '0) : (active_q && (walk_left_q != '0))) &&
+      (!rank_valid_q || rank_move);
 
   always_comb begin
     for (int b = 0; b < KSC_WORD_W; b++) begin
-      kept[b] = deposit_data_q[b] && deposit_repeat_q[deposit_rank_q[b][RankW-2:0]];
-    end
-    kept_bits = '0;
-    if (deposit_valid_q) begin
-      kept_bits[deposit_word_q*KSC_WORD_W+:KSC_WORD_W] = kept;
+      kept[b] = deposit_data_q[b] && deposit_repeat_q[deposit_rank_q[b]];
     end
   end
 
-  logic inner_finished;
-
-  assign walk_done = (walk_left_q == '0) && !read_valid_q && !deposit_valid_q;
-  assign inner_finished = inner_done_q || inner_done;
-
   // ---------------------------------------------------------------------------
-  // Output
+  // Merged words out, in word order
   // ---------------------------------------------------------------------------
 
-  // Records need only the words with an event, and a round without any
-  // still gives one word. Bitmap cells take every word.
-  logic out_take;
-  logic every_q;
+  // Records take the words with an event, and a round without any still gives
+  // one word. Bitmap cells take every word of the round.
+  typedef struct packed {
+    logic [KSC_WORD_W-1:0] data;
+    logic [KSC_BEAT_W-1:0] number;
+    logic                  last;
+  } out_entry_t;
+
   logic [Words-1:0] sent_q;
-  logic [Words-1:0] out_candidates;
-  logic [Words-1:0] out_left;
-  logic [Words-1:0] out_pick;
-  logic [KSC_BEAT_W-1:0] out_number;
+  logic sent_any_q;
+  out_entry_t [1:0] out_q;
+  logic [1:0] out_count_q;
+
+  logic [Words-1:0] below_beats;
+  logic [Words-1:0] mask_rest;
+  logic [Words-1:0] new_rest;
+  logic [Words-1:0] mask_hot;
+  logic [Words-1:0] new_hot;
+  logic from_mask;
+  logic [Words-1:0] next_hot;
+  logic [KSC_BEAT_W-1:0] next_word;
+  logic walk_clear;
+  logic empty_round;
+  logic emit;
+  logic emit_last;
+  logic [KSC_WORD_W-1:0] emit_data;
+  logic out_take;
 
   always_comb begin
     for (int w = 0; w < Words; w++) begin
-      out_candidates[w] = every_q ? (KSC_BEAT_W'(w) < beats_q) :
-          (events_q[w*KSC_WORD_W+:KSC_WORD_W] != '0);
-    end
-    if (out_candidates == '0) begin
-      out_candidates[0] = 1'b1;
+      below_beats[w] = KSC_BEAT_W'(w) < beats_q;
     end
   end
 
-  assign out_left = out_candidates & ~sent_q;
-  assign out_pick = out_left & (~out_left + 1'b1);
+  assign mask_rest = mask_q & ~sent_q;
+  assign new_rest = (every_q ? below_beats : new_nonzero_q) & ~mask_q & ~sent_q;
+  assign mask_hot = mask_rest & (~mask_rest + 1'b1);
+  assign new_hot = new_rest & (~new_rest + 1'b1);
+
+  // The lower of the next mask word and the next word of new events alone
+  assign from_mask = (mask_rest != '0) && ((new_rest == '0) || ((mask_hot & (new_hot - 1'b1)) != '0));
+  assign next_hot = from_mask ? mask_hot : new_hot;
+  assign next_word = hot_word(next_hot);
+
+  // Nothing left of the reference and no new event at all
+  assign walk_clear = (walk_left_q == '0) && !rank_valid_q && !deposit_valid_q;
+  assign empty_round = !every_q && !sent_any_q && (mask_rest == '0) && (new_rest == '0) &&
+      inner_done_q && walk_clear;
+
+  // Two output entries, so that a word can go out in every cycle without the
+  // RAW decoder's ready reaching back into the walk
+  assign out_take = (out_count_q != '0) && out_ready_i;
 
   always_comb begin
-    out_number = '0;
-    for (int w = 0; w < Words; w++) begin
-      if (out_pick[w]) begin
-        out_number = out_number | KSC_BEAT_W'(w);
+    emit = 1'b0;
+    if (active_q && (out_count_q != 2'd2)) begin
+      if (empty_round) begin
+        emit = 1'b1;
+      end else if (next_hot != '0) begin
+        emit = inner_past(next_word) && (!from_mask || deposit_valid_q);
       end
     end
   end
 
-  assign word_ready_o = (state_q == PAIR_COLLECT);
-  assign out_valid_o = (state_q == PAIR_OUT);
-  assign out_word_o = events_q[out_number*KSC_WORD_W+:KSC_WORD_W];
-  assign out_last_o = (out_left & (out_left - 1'b1)) == '0;
-  assign out_take = out_valid_o && out_ready_i;
+  assign deposit_take = emit && from_mask;
+
+  always_comb begin
+    if (every_q) begin
+      emit_last = (next_word + 1'b1 == beats_q);
+    end else begin
+      emit_last = empty_round ||
+          (inner_done_q && (((mask_rest | new_rest) & ~next_hot) == '0));
+    end
+  end
+
+  assign emit_data = (from_mask ? kept : '0) | new_q[next_word*KSC_WORD_W+:KSC_WORD_W];
+
+  assign out_valid_o = (out_count_q != '0);
+  assign out_word_o = out_q[0].data;
+  assign out_last_o = out_q[0].last;
   assign count_o = count_q;
-  assign busy_o = (state_q != PAIR_IDLE);
+  assign busy_o = active_q;
+
+  // A new segment may start in the cycle its predecessor's last word leaves
+  assign finishing = out_take && out_q[0].last;
+  assign ready_o = !active_q || finishing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= PAIR_IDLE;
-      payload_q <= '0;
-      events_q <= '0;
-      in_word_q <= '0;
-      beats_q <= '0;
+      active_q <= 1'b0;
       every_q <= 1'b0;
-      sent_q <= '0;
+      beats_q <= '0;
       inner_q <= '0;
       distance_q <= '0;
-      inner_bits_q <= '0;
       mask_length_q <= '0;
-      walk_left_q <= '0;
-      offset_q <= '0;
+      mask_q <= '0;
+      payload_q <= '0;
+      in_words_q <= '0;
+      all_in_q <= 1'b0;
       count_q <= '0;
-      merge_first_q <= 1'b0;
-      inner_done_q <= 1'b0;
+      inner_bits_q <= '0;
       inner_index_q <= '0;
-      inner_fed_q <= 1'b0;
-      read_valid_q <= 1'b0;
-      read_word_q <= '0;
+      inner_at_q <= '0;
+      inner_fed_q <= 1'b1;
+      inner_started_q <= 1'b0;
+      inner_done_q <= 1'b1;
+      inner_high_valid_q <= 1'b0;
+      inner_high_q <= '0;
+      feed_valid_q <= 1'b0;
+      feed_word_q <= '0;
+      feed_bytes_q <= '0;
+      feed_last_q <= 1'b0;
+      new_q <= '0;
+      new_nonzero_q <= '0;
+      walk_left_q <= '0;
+      rank_valid_q <= 1'b0;
+      rank_word_q <= '0;
+      offset_q <= '0;
       deposit_valid_q <= 1'b0;
       deposit_word_q <= '0;
       deposit_data_q <= '0;
       deposit_rank_q <= '0;
       deposit_repeat_q <= '0;
+      sent_q <= '0;
+      sent_any_q <= 1'b0;
+      out_q <= '0;
+      out_count_q <= '0;
     end else begin
-      read_valid_q <= read_o;
-      read_word_q <= walk_word;
-      deposit_valid_q <= read_valid_q;
-      if (read_valid_q) begin
-        deposit_word_q <= read_word_q;
-        deposit_data_q <= read_data_i;
-        deposit_rank_q <= rank;
-        deposit_repeat_q <= repeat_bits;
-        offset_q <= offset_q + KSC_COUNT_W'(scan[Levels][KSC_WORD_W-1]);
+      // Output entries
+      if (out_take) begin
+        out_q[0] <= out_q[1];
+      end
+      if (emit) begin
+        if (out_count_q == 2'd0 || (out_count_q == 2'd1 && out_take)) begin
+          out_q[0] <= '{data: emit_data, number: next_word, last: emit_last};
+        end else begin
+          out_q[1] <= '{data: emit_data, number: next_word, last: emit_last};
+        end
+        sent_q     <= sent_q | next_hot;
+        sent_any_q <= 1'b1;
+        count_q    <= count_q + KSC_COUNT_W'(word_events(emit_data));
+      end
+      out_count_q <= out_count_q + 2'(emit) - 2'(out_take);
+      if (finishing) begin
+        active_q <= 1'b0;
       end
 
-      unique case (state_q)
-        PAIR_IDLE: begin
-          if (start_i) begin
-            state_q <= PAIR_COLLECT;
-            payload_q <= '0;
-            events_q <= '0;
-            in_word_q <= '0;
-            beats_q <= ksc_beats(distance_i);
-            every_q <= every_word_i;
-            sent_q <= '0;
-            inner_q <= inner_i;
-            distance_q <= distance_i;
-            inner_bits_q <= inner_bits;
-            mask_length_q <= tag_i.count;
-            walk_left_q <= tag_i.mask;
-            offset_q <= '0;
-            count_q <= '0;
-            inner_index_q <= '0;
-            inner_fed_q <= 1'b0;
-            inner_done_q <= !inner_coded || (inner_bits == '0);
-          end
+      // Walk
+      if (read_o) begin
+        walk_left_q <= walk_from & ~walk_pick;
+        rank_valid_q <= 1'b1;
+        rank_word_q <= read_word_o;
+      end else begin
+        if (start_i) begin
+          walk_left_q <= tag_i.mask;
         end
-        PAIR_COLLECT: begin
-          if (word_valid_i) begin
-            payload_q[in_word_q*KSC_WORD_W+:KSC_WORD_W] <= word_i & byte_mask(word_bytes_i);
-            in_word_q <= in_word_q + 1'b1;
-            if (word_last_i) begin
-              state_q <= PAIR_MERGE;
-              merge_first_q <= 1'b1;
-            end
-          end
+        if (rank_move) begin
+          rank_valid_q <= 1'b0;
         end
-        PAIR_MERGE: begin
-          merge_first_q <= 1'b0;
-          walk_left_q <= walk_left_q & ~walk_pick;
-          events_q <= events_q | new_bits | kept_bits;
-          if (inner_valid && (inner_start || inner_ready)) begin
-            inner_index_q <= inner_index_q + 1'b1;
-            if (inner_last) begin
-              inner_fed_q <= 1'b1;
-            end
-          end
-          if (inner_done) begin
-            inner_done_q <= 1'b1;
-          end
-          if (walk_done && inner_finished && !merge_first_q) begin
-            state_q <= PAIR_OUT;
-          end
+      end
+      if (deposit_take) begin
+        deposit_valid_q <= 1'b0;
+      end
+      if (rank_move) begin
+        deposit_valid_q <= 1'b1;
+        deposit_word_q <= rank_word_q;
+        deposit_data_q <= read_data_i;
+        deposit_rank_q <= rank;
+        deposit_repeat_q <= bits_from(payload_q, BitW'(MaskStart) + BitW'(offset_q));
+        offset_q <= offset_q + KSC_COUNT_W'(rank_events);
+      end
+
+      // Payload
+      if (take_word) begin
+        payload_q[word_at*KSC_WORD_W+:KSC_WORD_W] <= word_i & byte_mask(word_bytes_i);
+        in_words_q <= (KSC_BEAT_W + 1)'(word_at) + 1'b1;
+        if (word_last_i) begin
+          all_in_q <= 1'b1;
         end
-        PAIR_OUT: begin
-          if (out_take) begin
-            sent_q  <= sent_q | out_pick;
-            count_q <= count_q + KSC_COUNT_W'(word_events(out_word_o));
-            if (out_last_o) begin
-              state_q <= PAIR_IDLE;
-            end
-          end
+      end
+
+      // Inner words
+      if (feed_take) begin
+        feed_valid_q <= 1'b0;
+        inner_started_q <= 1'b1;
+      end
+      if (feed_load) begin
+        feed_valid_q <= 1'b1;
+        feed_word_q <= inner_word;
+        feed_bytes_q <= inner_bytes;
+        feed_last_q <= inner_last;
+        inner_index_q <= inner_index_q + 1'b1;
+        inner_at_q <= inner_at_q + BitW'(KSC_WORD_W);
+        if (inner_last) begin
+          inner_fed_q <= 1'b1;
         end
-        default: state_q <= PAIR_IDLE;
-      endcase
+      end
+      if (inner_done) begin
+        inner_done_q <= 1'b1;
+      end
+      if (new_valid != '0) begin
+        new_q <= new_q | new_bits;
+        new_nonzero_q <= new_nonzero_q | new_words;
+        inner_high_valid_q <= 1'b1;
+        inner_high_q <= new_high;
+      end
+
+      if (start_i) begin
+        active_q <= 1'b1;
+        every_q <= every_word_i;
+        beats_q <= ksc_beats(distance_i);
+        inner_q <= inner_i;
+        distance_q <= distance_i;
+        mask_length_q <= tag_i.count;
+        mask_q <= tag_i.mask;
+        count_q <= '0;
+        all_in_q <= take_word && word_last_i;
+        inner_bits_q <= inner_bits;
+        inner_index_q <= first_load ? KSC_BEAT_W'(1) : '0;
+        inner_at_q <= BitW'(MaskStart) + BitW'(tag_i.count);
+        inner_fed_q <= !inner_coded || (inner_bits == '0) || first_load;
+        inner_started_q <= 1'b0;
+        inner_done_q <= !inner_coded || (inner_bits == '0);
+        inner_high_valid_q <= 1'b0;
+        feed_valid_q <= first_load;
+        feed_word_q <= first_word;
+        feed_bytes_q <= first_bytes;
+        feed_last_q <= 1'b1;
+        new_q <= '0;
+        new_nonzero_q <= '0;
+        offset_q <= '0;
+        sent_q <= '0;
+        sent_any_q <= 1'b0;
+        payload_q <= '0;
+        payload_q[KSC_WORD_W-1:0] <= word_i & byte_mask(word_bytes_i);
+      end
     end
   end
 
@@ -469,7 +636,7 @@ module ksc_rx_recon_pair
         fed_q <= '0;
       end
       if (feed_take_i) begin
-        fed_number_q[fed_at] <= out_number;
+        fed_number_q[fed_at] <= out_q[0].number;
         fed_q <= fed_at + 1'b1;
       end
     end
@@ -477,15 +644,25 @@ module ksc_rx_recon_pair
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {start_i, word_valid_i, out_ready_i})
-  `KSC_ASSERT(StartWhenIdle, start_i |-> (state_q == PAIR_IDLE))
+  `KSC_ASSERT(StartWhenReady, start_i |-> ready_o)
   `KSC_ASSERT(StartMatches, start_i |-> match_o)
-  `KSC_ASSERT(PayloadFits,
-              (state_q == PAIR_COLLECT && word_valid_i) |-> (in_word_q < KSC_BEAT_W'(Words)))
-  `KSC_ASSERT(InnerWordsFit, inner_valid |-> (inner_index_q < inner_words))
-  `KSC_ASSERT(RanksWithinMask, deposit_valid_q |-> (32'(offset_q) <= 32'(mask_length_q)))
-  `KSC_ASSERT(OutAfterMerge, out_valid_o |-> (walk_done && inner_done_q))
-  `KSC_ASSERT(OutWordInRound, out_valid_o |-> (out_number < beats_q))
-  `KSC_COVER(MergeBoth, state_q == PAIR_MERGE && deposit_valid_q && (new_valid != '0))
+  `KSC_ASSERT(StartTakesWord, start_i |-> word_valid_i)
+  `KSC_ASSERT(FirstInnerInWord, first_load |-> (word_last_i || (word_bytes_i == 4'd8)))
+  `KSC_ASSERT(FeedFreeAtStart, start_i |-> (!feed_valid_q && inner_fed_q))
+  `KSC_ASSERT(PayloadFits, (take_word && !start_i) |-> (in_words_q < (KSC_BEAT_W + 1)'(Words)))
+  `KSC_ASSERT(FeedWordsFit, feed_load |-> (inner_index_q < inner_words))
+  `KSC_ASSERT(RanksWithinMask, rank_move |-> (32'(offset_q) + 32'(rank_events) <= 32'(mask_length_q)))
+  `KSC_ASSERT(DepositInOrder, deposit_take |-> (deposit_word_q == next_word))
+  `KSC_ASSERT(WalkBeforeFinish, finishing |-> (walk_clear && inner_done_q))
+  `KSC_ASSERT(OutWordInRound, out_valid_o |-> (out_q[0].number < beats_q))
+  `KSC_ASSERT(OutFits, !(emit && out_count_q == 2'd2))
+  `KSC_ASSERT(NewEventsNotSent, (new_valid != '0) |-> ((new_words & sent_q) == '0))
+  `KSC_COVER(MergeBoth, deposit_take && ((kept != '0) && (new_q[next_word*KSC_WORD_W+:KSC_WORD_W] != '0)))
   `KSC_COVER(NoReferenceWords, start_i && tag_i.mask == '0)
+  `KSC_COVER(NewWordAlone, emit && !from_mask && !every_q && !empty_round)
+  `KSC_COVER(WalkWaitsForPayload, rank_valid_q && !payload_has(mask_end))
+  `KSC_COVER(WalkWaitsForInner, active_q && from_mask && deposit_valid_q && !inner_past(next_word))
+  `KSC_COVER(StartOnFinish, start_i && active_q)
+  `KSC_COVER(InnerFromFirstWord, first_load)
 
 endmodule

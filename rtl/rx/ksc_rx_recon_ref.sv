@@ -1,8 +1,10 @@
 // Reference store of one link for pair coding. Each decoded DATA segment
 // fills one of two event bitmaps, from the decoder's indices or from RAW
 // words, and a full bitmap is then written into slot round mod 4 of its patch,
-// one word with an event per cycle, before its tag is set. The tags sit in
-// flops, and the strobe of round q or a round counter write clears them.
+// one word with an event per cycle through a write register, and its tag is
+// set with the last word. The tags sit in flops, the strobe of round q or a
+// round counter write clears them, and a lookup in the cycle a tag is set
+// gets the new tag.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_ref
@@ -33,6 +35,7 @@ module ksc_rx_recon_ref
     input  logic               [     KSC_PATCH_W-1:0]                 lookup_patch_i,
     input  logic               [KSC_ROUND_SLOT_W-1:0]                 lookup_slot_i,
     output ksc_recon_ref_tag_t                                        lookup_tag_o,
+    output logic                                                      lookup_bypass_o,
     input  logic                                                      read_i,
     input  logic               [KSC_ROUND_SLOT_W-1:0]                 read_slot_i,
     input  logic               [     KSC_PATCH_W-1:0]                 read_patch_i,
@@ -84,6 +87,8 @@ module ksc_rx_recon_ref
   logic [Buffers-1:0] cancel_q;
   logic [Buffers-1:0][KSC_BEAT_W-1:0] word_q;
   logic [Buffers-1:0][Words-1:0] written_q;
+  logic [Buffers-1:0][Words-1:0] nonzero_q;
+  logic [Buffers-1:0][AddrW-1:0] base_q;
   logic next_q;
   logic fill_q;
   logic drain_q;
@@ -93,6 +98,7 @@ module ksc_rx_recon_ref
   logic [BitmapW-1:0] index_bits;
   logic [KSC_COUNT_W-1:0] index_count;
   logic [KSC_COUNT_W-1:0] word_count;
+  logic [Words-1:0] index_words;
 
   // Indices belong to the capture that is filling, also in the cycle that
   // starts the next one. A word capture starts with its first word.
@@ -102,10 +108,12 @@ module ksc_rx_recon_ref
   always_comb begin
     index_bits  = '0;
     index_count = '0;
+    index_words = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (capture_index_valid_i[lane]) begin
         index_bits[capture_index_i[lane]] = 1'b1;
         index_count = index_count + 1'b1;
+        index_words[capture_index_i[lane][KSC_STAB_W-1-:KSC_BEAT_W]] = 1'b1;
       end
     end
   end
@@ -126,12 +134,13 @@ module ksc_rx_recon_ref
   logic ram_write;
   logic [AddrW-1:0] ram_waddr;
   logic [KSC_WORD_W-1:0] ram_wdata;
+  logic write_q;
+  logic [AddrW-1:0] write_addr_q;
+  logic [KSC_WORD_W-1:0] write_data_q;
 
-  always_comb begin
-    for (int w = 0; w < Words; w++) begin
-      nonzero[w] = bits_q[drain_q][w*KSC_WORD_W+:KSC_WORD_W] != '0;
-    end
-  end
+  // Words with an event are flagged as they fill, so the drain's pick and
+  // address come from flags and the row's base address
+  assign nonzero = nonzero_q[drain_q];
 
   assign remaining = nonzero & ~written_q[drain_q];
   assign pick = remaining & (~remaining + 1'b1);
@@ -152,10 +161,24 @@ module ksc_rx_recon_ref
       (strobe_i && (round_q[drain_q][KSC_ROUND_SLOT_W-1:0] == round_i[KSC_ROUND_SLOT_W-1:0]));
 
   assign ram_write = draining && (remaining != '0);
-  assign ram_waddr = word_address(
-      round_q[drain_q][KSC_ROUND_SLOT_W-1:0], patch_q[drain_q], pick_word
-  );
+  assign ram_waddr = base_q[drain_q] + AddrW'(pick_word);
   assign ram_wdata = bits_q[drain_q][pick_word*KSC_WORD_W+:KSC_WORD_W];
+
+  // The write register keeps the pick out of the RAM's address path. A word is
+  // read at the earliest two cycles after its tag is set, so it is in the RAM.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_addr_q <= '0;
+      write_data_q <= '0;
+    end else begin
+      write_q <= ram_write;
+      if (ram_write) begin
+        write_addr_q <= ram_waddr;
+        write_data_q <= ram_wdata;
+      end
+    end
+  end
 
   ksc_ram_1r1w #(
       .DEPTH(Depth),
@@ -163,9 +186,9 @@ module ksc_rx_recon_ref
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (ram_write),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
+      .we_i   (write_q),
+      .waddr_i(write_addr_q),
+      .wdata_i(write_data_q),
       .re_i   (read_i),
       .raddr_i(word_address(read_slot_i, read_patch_i, read_word_i)),
       .rdata_o(read_data_o)
@@ -209,6 +232,8 @@ module ksc_rx_recon_ref
         cancel_q[b] <= 1'b0;
         word_q[b] <= '0;
         written_q[b] <= '0;
+        nonzero_q[b] <= '0;
+        base_q[b] <= '0;
       end else begin
         if (drain_q == 1'(b) && draining) begin
           written_q[b] <= written_q[b] | pick;
@@ -232,10 +257,13 @@ module ksc_rx_recon_ref
           written_q[b] <= '0;
           bits_q[b] <= '0;
           count_q[b] <= '0;
+          nonzero_q[b] <= '0;
+          base_q[b] <= word_address(capture_round_i[KSC_ROUND_SLOT_W-1:0], capture_patch_i, '0);
         end
 
         if (index_hit) begin
           bits_q[b]  <= bits_q[b] | index_bits;
+          nonzero_q[b] <= nonzero_q[b] | index_words;
           count_q[b] <= count_q[b] + index_count;
           if (capture_end_i) begin
             state_q[b] <= BUFFER_FULL;
@@ -244,6 +272,7 @@ module ksc_rx_recon_ref
 
         if (word_hit) begin
           bits_q[b][word_at*KSC_WORD_W+:KSC_WORD_W] <= capture_word_i;
+          nonzero_q[b][word_at] <= capture_word_i != '0;
           word_q[b] <= word_at + 1'b1;
           count_q[b] <= (take ? '0 : count_q[b]) + word_count;
           if (capture_word_last_i) begin
@@ -309,7 +338,25 @@ module ksc_rx_recon_ref
     end
   end
 
-  assign lookup_tag_o = tags_q[lookup_slot_i][lookup_patch_i];
+  // Bypass: the tag set in this cycle, once no other capture holds the patch
+  logic lookup_written;
+
+  assign lookup_written = drain_done && (patch_q[drain_q] == lookup_patch_i) &&
+      (round_q[drain_q][KSC_ROUND_SLOT_W-1:0] == lookup_slot_i) &&
+      !(clear_i || (strobe_i && round_i[KSC_ROUND_SLOT_W-1:0] == lookup_slot_i));
+  assign lookup_bypass_o = drain_done && (patch_q[drain_q] == lookup_patch_i) &&
+      ((state_q[!drain_q] == BUFFER_IDLE) || (patch_q[!drain_q] != lookup_patch_i));
+
+  always_comb begin
+    lookup_tag_o = tags_q[lookup_slot_i][lookup_patch_i];
+    if (lookup_written) begin
+      lookup_tag_o.valid = !drain_cancel;
+      lookup_tag_o.round = round_q[drain_q];
+      lookup_tag_o.distance = distance_q[drain_q];
+      lookup_tag_o.count = count_q[drain_q];
+      lookup_tag_o.mask = nonzero;
+    end
+  end
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {strobe_i, clear_i, capture_start_i, capture_end_i,
@@ -325,5 +372,11 @@ module ksc_rx_recon_ref
   `KSC_ASSERT(OneFilling, !(state_q[0] == BUFFER_FILL && state_q[1] == BUFFER_FILL))
   `KSC_COVER(BothBuffersBusy, state_q[0] != BUFFER_IDLE && state_q[1] != BUFFER_IDLE)
   `KSC_COVER(EmptyRound, drain_done && nonzero == '0)
+  `KSC_COVER(TagBypass, lookup_written && lookup_bypass_o)
+
+  for (genvar w = 0; w < Words; w++) begin : gen_flag_checks
+    `KSC_ASSERT(NonzeroFlags, (state_q[drain_q] == BUFFER_FULL) |->
+                (nonzero_q[drain_q][w] == (bits_q[drain_q][w*KSC_WORD_W+:KSC_WORD_W] != '0)))
+  end
 
 endmodule
