@@ -165,10 +165,12 @@ module ksc_rx_recon
   logic pair_busy;
   logic reference_event;
 
-  // The PAIR engine's segment while it owns the decoder: its records (or its
-  // silent decoding for the reference store) come before any later segment's
-  logic pair_owns_q;
-  logic pair_fed_q;
+  // PAIR segments that own the decoder: the engine's segment until its decoder
+  // run starts, and the one whose merged words go in. Their records (or their
+  // silent decoding for the reference store) come before any later segment's.
+  logic pair_pending_q;
+  logic pair_feeding_q;
+  logic pair_owns;
   logic pair_silent_q;
   ksc_recon_layout_t pair_layout_q;
   logic [KSC_PATCH_W-1:0] pair_patch_q;
@@ -220,8 +222,8 @@ module ksc_rx_recon
   // Status markers queued behind a PAIR segment that still owns the decoder
   // wait for its records.
   assign status_inject = (status_pending_q != '0) && !decode_active_q &&
-      (!pair_owns_q || (pair_before_q != '0));
-  assign start_ok = (!decode_active_q || decode_done) && !pair_owns_q &&
+      (!pair_owns || (pair_before_q != '0));
+  assign start_ok = (!decode_active_q || decode_done) && !pair_owns &&
       ((status_pending_q == '0) || ((status_pending_q == PendingW'(1)) && status_inject));
 
   // A bitmap segment waits for the back end, the decoder and the reference
@@ -231,7 +233,7 @@ module ksc_rx_recon
       reserve_go = 1'b1;
     end else if (data_q && bitmap_q) begin
       reserve_go = backend_idle && !decode_active_q && reference_settled && !pair_busy &&
-          !pair_owns_q;
+          !pair_owns;
     end else begin
       reserve_go = context_ready;
     end
@@ -280,7 +282,7 @@ module ksc_rx_recon
   // or later.
   always_comb begin
     pair_start = 1'b0;
-    if (pair_q && data_q && pair_ready) begin
+    if (pair_q && data_q && pair_ready && (!pair_pending_q || pair_decode_start)) begin
       if (state_q == RECON_RESERVE) begin
         pair_start = enabled_q ? (reserve_attempt && reserve_ok_i) : capture;
       end else if (state_q == RECON_PAIR_START) begin
@@ -295,10 +297,11 @@ module ksc_rx_recon
 
   // The engine's segment starts the decoder once its first word is out, in
   // order behind the earlier segments and their status markers
-  assign pair_decode_start = pair_owns_q && !pair_fed_q && pair_out_valid &&
+  assign pair_owns = pair_pending_q || pair_feeding_q;
+  assign pair_decode_start = pair_pending_q && !pair_feeding_q && pair_out_valid &&
       (!decode_active_q || decode_done) && capture_ready &&
       ((pair_before_q == '0) || ((pair_before_q == PendingW'(1)) && status_inject));
-  assign pair_feed = pair_owns_q && (pair_fed_q || pair_decode_start);
+  assign pair_feed = pair_feeding_q || pair_decode_start;
   assign decode_start = fe_decode_start || pair_decode_start;
 
   // A PAIR segment without its reference leaves as a REFERENCE erasure
@@ -349,7 +352,7 @@ module ksc_rx_recon
 
   // The first word goes in with the start. The PAIR engine's words are RAW.
   always_comb begin
-    if (pair_owns_q) begin
+    if (pair_owns) begin
       decode_word_valid = pair_out_valid && pair_feed;
       decode_coding = 3'(CODING_RAW);
       decode_code = pair_distance_q;
@@ -523,8 +526,7 @@ module ksc_rx_recon
       reference_slot;
 
   // An earlier PAIR segment of the patch that has not started its decoding
-  assign lookup_patch_busy = (pair_busy || pair_owns_q) && !pair_fed_q &&
-      (pair_patch_q == lookup_patch);
+  assign lookup_patch_busy = pair_pending_q && (pair_patch_q == lookup_patch);
   assign lookup_settled = (patch_settled || lookup_bypass) && !lookup_patch_busy;
 
   // The engine reads the reference of its own segment
@@ -568,7 +570,7 @@ module ksc_rx_recon
       .read_data_o          (pair_read_data)
   );
 
-  assign pair_out_ready = pair_owns_q ? (pair_feed && decode_ready) :
+  assign pair_out_ready = pair_owns ? (pair_feed && decode_ready) :
       (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
   ksc_rx_recon_pair u_pair (
@@ -653,8 +655,8 @@ module ksc_rx_recon
       inner_q <= '0;
       tag_q <= '0;
       status_pending_q <= '0;
-      pair_owns_q <= 1'b0;
-      pair_fed_q <= 1'b0;
+      pair_pending_q <= 1'b0;
+      pair_feeding_q <= 1'b0;
       pair_silent_q <= 1'b0;
       pair_layout_q <= '0;
       pair_patch_q <= '0;
@@ -827,18 +829,18 @@ module ksc_rx_recon
 
       // The PAIR engine's segment owns the decoder from its start to its last
       // word, and the status markers queued before it go first
-      if (pair_feed && pair_out_valid && decode_ready && pair_out_last) begin
-        pair_owns_q <= 1'b0;
-      end
       if (pair_decode_start) begin
-        pair_fed_q <= 1'b1;
+        pair_pending_q <= 1'b0;
+        pair_feeding_q <= 1'b1;
+      end
+      if (pair_feed && pair_out_valid && decode_ready && pair_out_last) begin
+        pair_feeding_q <= 1'b0;
       end
       if (status_inject && (pair_before_q != '0)) begin
         pair_before_q <= pair_before_q - 1'b1;
       end
       if (pair_start) begin
-        pair_owns_q <= pair_start_silent || !bitmap_q;
-        pair_fed_q <= 1'b0;
+        pair_pending_q <= pair_start_silent || !bitmap_q;
         pair_silent_q <= pair_start_silent;
         pair_layout_q <= layout_q;
         pair_patch_q <= desc_q.patch;
@@ -879,7 +881,7 @@ module ksc_rx_recon
   `KSC_ASSERT(PairReadsSettled, (pair_read && pair_start) |-> patch_settled)
   `KSC_ASSERT(PairReady, pair_start |-> pair_ready)
   `KSC_ASSERT(PairTakesEveryWord, (state_q == RECON_PAIR_IN) |-> pair_word_ready)
-  `KSC_ASSERT(PairOwnerFeeds, pair_feed |-> pair_owns_q)
+  `KSC_ASSERT(PairOwnerFeeds, pair_feed |-> pair_owns)
   `KSC_ASSERT(OneDecoderStart, !(fe_decode_start && pair_decode_start))
   `KSC_ASSERT(PairBeforeBounded, pair_before_q <= status_pending_q)
   `KSC_COVER(PairDecoded, pair_start)
@@ -889,9 +891,9 @@ module ksc_rx_recon
   `KSC_COVER(ReferenceBypass, (state_q inside {RECON_HEAD, RECON_PAIR_WAIT}) && lookup_bypass &&
                               !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
   `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
-  `KSC_COVER(PairBehindPair, pair_start && pair_owns_q)
-  `KSC_COVER(HeadWhilePairDecodes, head_take && (pair_busy || pair_owns_q))
-  `KSC_COVER(StatusBeforePair, status_inject && pair_owns_q)
+  `KSC_COVER(PairBehindPair, pair_start && pair_owns)
+  `KSC_COVER(HeadWhilePairDecodes, head_take && (pair_busy || pair_owns))
+  `KSC_COVER(StatusBeforePair, status_inject && pair_owns)
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
   `KSC_COVER(SilentDecode, decode_start && (pair_decode_start ? pair_silent_q : silent_q))
 

@@ -227,8 +227,10 @@ module ksc_rx_recon_pair
   assign feed_load = active_q && !inner_fed_q && payload_has(inner_end) &&
       (!feed_valid_q || feed_take);
 
-  // A short inner stream that ends in the first payload word is loaded from
-  // that word in the start cycle
+  // A short inner stream that ends in the first payload word goes into the
+  // inner decoder from that word in the start cycle. The word register is
+  // empty then, so its valid bit picks the source and the start, which
+  // follows the reservation's answer, selects nothing.
   logic [KSC_LEN_W+2:0] first_inner_bits;
   logic [6:0] first_at;
   logic first_load;
@@ -254,14 +256,14 @@ module ksc_rx_recon_pair
   ) u_inner (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (inner_start),
-      .coding_i     (inner_q),
-      .code_i       (distance_q),
-      .word_valid_i (feed_valid_q),
+      .start_i      (inner_start || first_load),
+      .coding_i     (feed_valid_q ? inner_q : inner_i),
+      .code_i       (feed_valid_q ? distance_q : distance_i),
+      .word_valid_i (feed_valid_q || first_load),
       .word_ready_o (inner_ready),
-      .word_i       (feed_word_q),
-      .word_bytes_i (feed_bytes_q),
-      .word_last_i  (feed_last_q),
+      .word_i       (feed_valid_q ? feed_word_q : first_word),
+      .word_bytes_i (feed_valid_q ? feed_bytes_q : first_bytes),
+      .word_last_i  (feed_valid_q ? feed_last_q : 1'b1),
       .index_valid_o(new_valid),
       .index_o      (new_index),
       .done_o       (inner_done)
@@ -448,10 +450,11 @@ module ksc_rx_recon_pair
   assign out_word_o = out_q[0].data;
   assign out_last_o = out_q[0].last;
   assign count_o = count_q;
-  assign busy_o = active_q;
+  assign busy_o = active_q || (out_count_q != '0);
 
-  // A new segment may start in the cycle its predecessor's last word leaves
-  assign finishing = out_take && out_q[0].last;
+  // A new segment may start in the cycle its predecessor's last word is
+  // merged; that word and the one before may still wait in the output entries
+  assign finishing = emit && emit_last;
   assign ready_o = !active_q || finishing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,13 +591,10 @@ module ksc_rx_recon_pair
         inner_index_q <= first_load ? KSC_BEAT_W'(1) : '0;
         inner_at_q <= BitW'(MaskStart) + BitW'(tag_i.count);
         inner_fed_q <= !inner_coded || (inner_bits == '0) || first_load;
-        inner_started_q <= 1'b0;
+        inner_started_q <= first_load;
         inner_done_q <= !inner_coded || (inner_bits == '0);
         inner_high_valid_q <= 1'b0;
-        feed_valid_q <= first_load;
-        feed_word_q <= first_word;
-        feed_bytes_q <= first_bytes;
-        feed_last_q <= 1'b1;
+        feed_valid_q <= 1'b0;
         new_q <= '0;
         new_nonzero_q <= '0;
         offset_q <= '0;
@@ -653,8 +653,8 @@ module ksc_rx_recon_pair
   `KSC_ASSERT(FeedWordsFit, feed_load |-> (inner_index_q < inner_words))
   `KSC_ASSERT(RanksWithinMask, rank_move |-> (32'(offset_q) + 32'(rank_events) <= 32'(mask_length_q)))
   `KSC_ASSERT(DepositInOrder, deposit_take |-> (deposit_word_q == next_word))
-  `KSC_ASSERT(WalkBeforeFinish, finishing |-> (walk_clear && inner_done_q))
-  `KSC_ASSERT(OutWordInRound, out_valid_o |-> (out_q[0].number < beats_q))
+  `KSC_ASSERT(WalkBeforeFinish, finishing |-> (inner_done_q && (walk_left_q == '0) && !rank_valid_q))
+  `KSC_ASSERT(OutWordInRound, emit |-> (next_word < beats_q))
   `KSC_ASSERT(OutFits, !(emit && out_count_q == 2'd2))
   `KSC_ASSERT(NewEventsNotSent, (new_valid != '0) |-> ((new_words & sent_q) == '0))
   `KSC_COVER(MergeBoth, deposit_take && ((kept != '0) && (new_q[next_word*KSC_WORD_W+:KSC_WORD_W] != '0)))

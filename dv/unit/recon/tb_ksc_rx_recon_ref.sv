@@ -849,6 +849,74 @@ module tb_ksc_rx_recon_ref;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Pace rule: a burst of PAIR segments on record ports against the
+  // architecture's pace, one cycle per word in the reference's mask plus a
+  // quarter cycle per event, from the model's own events
+  // ---------------------------------------------------------------------------
+
+  // Cycles of the burst's first head, sizing and reservation and of the last
+  // segment's records through the mapper and packer, which no later segment
+  // overlaps, and the cycle per segment that the rule does not count: a word
+  // that holds new events only goes through the decoder in a cycle of its own
+  localparam int PaceFill = 20;
+  localparam int PaceSlack = 1;
+
+  function automatic int mask_words(index_list_t events);
+    bit [KSC_MAX_BEATS-1:0] words;
+    int total;
+    words = '0;
+    foreach (events[i]) words[events[i]/64] = 1'b1;
+    total = 0;
+    foreach (words[w]) total += int'(words[w]);
+    return total;
+  endfunction
+
+  task automatic pace_rule(int code, int fresh_permille, int repeat_percent);
+    index_list_t first[16];
+    index_list_t second[16];
+    ksc_map_entry_t saved[KSC_MAX_PATCHES];
+    longint start;
+    longint cycles;
+    int budget;
+    int words_total;
+    int events_total;
+    int pairs_before;
+    foreach (saved[p]) saved[p] = map[p];
+    for (int p = 0; p < 16; p++) map[p].bitmap = 1'b0;
+    set_round(int'(current_round) + 100);
+    for (int p = 0; p < 16; p++) begin
+      first[p]  = next_events(code, first[p], 0, fresh_permille);
+      second[p] = next_events(code, first[p], repeat_percent, fresh_permille / 2);
+    end
+    for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
+    next_round();
+    budget = PaceFill;
+    words_total = 0;
+    events_total = 0;
+    for (int p = 0; p < 16; p++) begin
+      budget += mask_words(first[p]) + (second[p].size() + 3) / 4 + PaceSlack;
+      words_total += mask_words(first[p]);
+      events_total += second[p].size();
+    end
+    pairs_before = expect_pairs;
+    start = cycle_count;
+    for (int p = 0; p < 16; p++) begin
+      send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
+    end
+    wait (expected.size() == 0 && expect_release.size() == 0);
+    cycles = cycle_count - start;
+    tb_check(expect_pairs - pairs_before == 16, $sformatf(
+             "pace rule: %0d of 16 segments sent as PAIR", expect_pairs - pairs_before));
+    tb_check(cycles <= budget, $sformatf(
+             "pace rule d = %0d: 16 PAIR segments took %0d cycles, the pace gives %0d (%0d mask words, %0d events, %0d cycles of fill and %0d per segment)",
+             2 * code + 1, cycles, budget, words_total, events_total, PaceFill, PaceSlack));
+    $display("pace rule d = %0d: 16 PAIR segments %0d cycles against %0d (%0d mask words, %0d events)",
+             2 * code + 1, cycles, budget, words_total, events_total);
+    settle();
+    foreach (saved[p]) map[p] = saved[p];
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random rounds
   // ---------------------------------------------------------------------------
 
@@ -931,7 +999,14 @@ module tb_ksc_rx_recon_ref;
     @(posedge clk);
     ref_clear_all();
 
-    directed();
+    if ($test$plusargs("rule_pace")) begin
+      // d = 25 at about 1% and 3%, half of the events repeats
+      pace_rule(12, 10, 50);
+      pace_rule(12, 30, 50);
+      pace_rule(12, 30, 90);
+    end else begin
+      directed();
+    end
     if ($test$plusargs("pace")) begin
       pace_burst(12, 10);
       pace_burst(12, 40);
@@ -957,7 +1032,9 @@ module tb_ksc_rx_recon_ref;
              "%0d aged pulses, expected %0d", aged_seen, expect_aged));
     tb_check(overflow_seen == expect_overflow, $sformatf(
              "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
-    tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
+    if (!$test$plusargs("rule_pace")) begin
+      tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
+    end
 
     $display("PAIR decoded %0d, erased %0d, from the older slot %0d, cells %0d", pair_decoded,
              pair_erased, older_slot_decodes, cells_seen);
