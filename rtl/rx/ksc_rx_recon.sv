@@ -48,7 +48,6 @@ module ksc_rx_recon
   localparam int unsigned CellsW = KSC_RECON_CELLS_W;
   localparam int unsigned BitmapW = KSC_MAX_BEATS * KSC_WORD_W;
   localparam int unsigned BoundShift = 13;
-  localparam int unsigned PendingW = 3;
   localparam int unsigned AgeLimit = 3;
 
   // ---------------------------------------------------------------------------
@@ -165,21 +164,15 @@ module ksc_rx_recon
   logic pair_busy;
   logic reference_event;
 
-  // PAIR segments that own the decoder: the engine's segment until its decoder
-  // run starts, and the one whose merged words go in. Their records (or their
-  // silent decoding for the reference store) come before any later segment's.
-  logic pair_pending_q;
-  logic pair_feeding_q;
+  // PAIR segments that own the decoder (ksc_rx_recon_feed)
   logic pair_owns;
-  logic pair_silent_q;
-  ksc_recon_layout_t pair_layout_q;
-  logic [KSC_PATCH_W-1:0] pair_patch_q;
-  logic [KSC_ROUND_W-1:0] pair_round_q;
-  logic [KSC_DIST_W-1:0] pair_distance_q;
-  logic [PendingW-1:0] pair_before_q;
+  logic pair_pending;
+  logic pair_free;
+  logic [KSC_PATCH_W-1:0] pair_patch;
+  logic pair_take;
   logic pair_decode_start;
-  logic pair_feed;
   logic fe_decode_start;
+  logic decode_active;
 
   // Word source: the segment, or the merged words of a PAIR segment
   logic source_valid;
@@ -210,21 +203,7 @@ module ksc_rx_recon
     end
   end
 
-  // Decoder and status marker bookkeeping
-  logic decode_active_q;
-  logic decode_bitmap_q;
-  ksc_recon_layout_t decode_layout_q;
-  logic [PendingW-1:0] status_pending_q;
-  logic status_inject;
   logic status_push;
-
-  // The decoder takes the next segment in the cycle it ends the previous one.
-  // Status markers queued behind a PAIR segment that still owns the decoder
-  // wait for its records.
-  assign status_inject = (status_pending_q != '0) && !decode_active_q &&
-      (!pair_owns || (pair_before_q != '0));
-  assign start_ok = (!decode_active_q || decode_done) && !pair_owns &&
-      ((status_pending_q == '0) || ((status_pending_q == PendingW'(1)) && status_inject));
 
   // A bitmap segment waits for the back end, the decoder and the reference
   // store to empty, since it writes its cells and its reference words itself
@@ -232,7 +211,7 @@ module ksc_rx_recon
     if (!enabled_q) begin
       reserve_go = 1'b1;
     end else if (data_q && bitmap_q) begin
-      reserve_go = backend_idle && !decode_active_q && reference_settled && !pair_busy &&
+      reserve_go = backend_idle && !decode_active && reference_settled && !pair_busy &&
           !pair_owns;
     end else begin
       reserve_go = context_ready;
@@ -282,7 +261,7 @@ module ksc_rx_recon
   // or later.
   always_comb begin
     pair_start = 1'b0;
-    if (pair_q && data_q && pair_ready && (!pair_pending_q || pair_decode_start)) begin
+    if (pair_q && data_q && pair_ready && pair_free) begin
       if (state_q == RECON_RESERVE) begin
         pair_start = enabled_q ? (reserve_attempt && reserve_ok_i) : capture;
       end else if (state_q == RECON_PAIR_START) begin
@@ -294,15 +273,6 @@ module ksc_rx_recon
   // Cells of a bitmap PAIR segment are written by the front end from the
   // merged words; every other PAIR segment feeds the decoder by itself
   assign pair_start_silent = silent_q || !enabled_q;
-
-  // The engine's segment starts the decoder once its first word is out, in
-  // order behind the earlier segments and their status markers
-  assign pair_owns = pair_pending_q || pair_feeding_q;
-  assign pair_decode_start = pair_pending_q && !pair_feeding_q && pair_out_valid &&
-      (!decode_active_q || decode_done) && capture_ready &&
-      ((pair_before_q == '0) || ((pair_before_q == PendingW'(1)) && status_inject));
-  assign pair_feed = pair_feeding_q || pair_decode_start;
-  assign decode_start = fe_decode_start || pair_decode_start;
 
   // A PAIR segment without its reference leaves as a REFERENCE erasure
   assign reference_event = (state_q == RECON_RESERVE) && pair_fail_q && reserve_go;
@@ -339,69 +309,71 @@ module ksc_rx_recon
   assign status_push = context_valid && segment.status_only;
 
   // ---------------------------------------------------------------------------
-  // Decoder
+  // Decoder stage
   // ---------------------------------------------------------------------------
 
-  logic decode_word_valid;
-  logic decode_silent_q;
-  logic [2:0] decode_coding;
-  logic [KSC_DIST_W-1:0] decode_code;
-  logic [KSC_WORD_W-1:0] decode_word;
-  logic [3:0] decode_bytes;
-  logic decode_last;
-
-  // The first word goes in with the start. The PAIR engine's words are RAW.
-  always_comb begin
-    if (pair_owns) begin
-      decode_word_valid = pair_out_valid && pair_feed;
-      decode_coding = 3'(CODING_RAW);
-      decode_code = pair_distance_q;
-      decode_word = pair_out_word;
-      decode_bytes = 4'(KSC_BYTES_PER_WORD);
-      decode_last = pair_out_last;
-    end else begin
-      decode_word_valid = source_valid && (fe_decode_start || (state_q == RECON_FEED) ||
-          ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
-      decode_coding = raw_q ? 3'(CODING_RAW) : desc_q.coding;
-      decode_code = desc_q.distance;
-      decode_word = source_data;
-      decode_bytes = source_bytes;
-      decode_last = source_last;
-    end
-  end
-
   logic [DecodeWidth-1:0][KSC_STAB_W-1:0] decode_raw_index;
+  logic [DecodeWidth-1:0] record_valid;
+  logic record_end;
+  ksc_recon_layout_t decode_layout;
+  logic [KSC_PATCH_W-1:0] capture_patch;
+  logic [KSC_ROUND_W-1:0] capture_round;
+  logic [KSC_DIST_W-1:0] capture_distance;
 
-  ksc_rx_recon_decode #(
-      .IndexPerCycle(DecodeWidth)
-  ) u_decode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (decode_start),
-      .coding_i     (decode_coding),
-      .code_i       (decode_code),
-      .word_valid_i (decode_word_valid),
-      .word_ready_o (decode_ready),
-      .word_i       (decode_word),
-      .word_bytes_i (decode_bytes),
-      .word_last_i  (decode_last),
-      .index_valid_o(decode_valid),
-      .index_o      (decode_raw_index),
-      .done_o       (decode_done)
+  ksc_rx_recon_feed #(
+      .DecodeWidth(DecodeWidth)
+  ) u_feed (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fe_start_i         (fe_decode_start),
+      .fe_coding_i        (raw_q ? 3'(CODING_RAW) : desc_q.coding),
+      .fe_code_i          (desc_q.distance),
+      .fe_word_valid_i    (source_valid && (fe_decode_start || (state_q == RECON_FEED) ||
+                           ((state_q == RECON_BITMAP) && !raw_q && !words_done_q))),
+      .fe_word_i          (source_data),
+      .fe_bytes_i         (source_bytes),
+      .fe_last_i          (source_last),
+      .fe_bitmap_i        (bitmap_q && !silent_q),
+      .fe_silent_i        (silent_q),
+      .fe_layout_i        (layout_q),
+      .fe_patch_i         (desc_q.patch),
+      .fe_round_i         (desc_q.round),
+      .status_push_i      (status_push),
+      .start_ok_o         (start_ok),
+      .active_o           (decode_active),
+      .pair_start_i       (pair_start),
+      .pair_owner_i       (pair_start_silent || !bitmap_q),
+      .pair_silent_i      (pair_start_silent),
+      .pair_valid_i       (pair_out_valid),
+      .pair_word_i        (pair_out_word),
+      .pair_last_i        (pair_out_last),
+      .pair_take_o        (pair_take),
+      .pair_owns_o        (pair_owns),
+      .pair_pending_o     (pair_pending),
+      .pair_free_o        (pair_free),
+      .pair_patch_o       (pair_patch),
+      .capture_ready_i    (capture_ready),
+      .start_o            (decode_start),
+      .pair_decode_start_o(pair_decode_start),
+      .capture_patch_o    (capture_patch),
+      .capture_round_o    (capture_round),
+      .capture_distance_o (capture_distance),
+      .word_ready_o       (decode_ready),
+      .index_valid_o      (decode_valid),
+      .index_o            (decode_raw_index),
+      .done_o             (decode_done),
+      .record_valid_o     (record_valid),
+      .record_end_o       (record_end),
+      .layout_o           (decode_layout)
   );
 
   // ---------------------------------------------------------------------------
   // Record mapper and packer
   // ---------------------------------------------------------------------------
 
-  logic [DecodeWidth-1:0] record_valid;
-  logic record_end;
   logic pack_enq_valid;
   logic [KSC_PORT_W-1:0] pack_enq_port;
   ksc_cell_t pack_enq_cell;
-
-  assign record_valid = (decode_bitmap_q || decode_silent_q) ? '0 : decode_valid;
-  assign record_end   = (decode_done && !decode_bitmap_q && !decode_silent_q) || status_inject;
 
   ksc_rx_recon_pack #(
       .LINK        (LINK),
@@ -415,7 +387,7 @@ module ksc_rx_recon
       .index_valid_i  (record_valid),
       .index_i        (decode_index),
       .end_i          (record_end),
-      .layout_i       (decode_layout_q),
+      .layout_i       (decode_layout),
       .enq_valid_o    (pack_enq_valid),
       .enq_port_o     (pack_enq_port),
       .enq_cell_o     (pack_enq_cell),
@@ -512,9 +484,6 @@ module ksc_rx_recon
   logic [KSC_WORD_W-1:0] pair_read_data;
   logic pair_match;
   logic [KSC_COUNT_W-1:0] pair_bound;
-  logic [KSC_PATCH_W-1:0] capture_patch;
-  logic [KSC_ROUND_W-1:0] capture_round;
-  logic [KSC_DIST_W-1:0] capture_distance;
 
   assign reference_slot = KSC_ROUND_SLOT_W'(desc_q.round - 1'b1);
   assign word_capture   = (state_q == RECON_BITMAP) && bitmap_enq;
@@ -526,16 +495,15 @@ module ksc_rx_recon
       reference_slot;
 
   // An earlier PAIR segment of the patch that has not started its decoding
-  assign lookup_patch_busy = pair_pending_q && (pair_patch_q == lookup_patch);
+  assign lookup_patch_busy = pair_pending && (pair_patch == lookup_patch);
   assign lookup_settled = (patch_settled || lookup_bypass) && !lookup_patch_busy;
 
-  // The engine reads the reference of its own segment
-  assign pair_read_slot = pair_start ? reference_slot : KSC_ROUND_SLOT_W'(pair_round_q - 1'b1);
-  assign pair_read_patch = pair_start ? desc_q.patch : pair_patch_q;
+  // The engine reads the reference of its own segment, which it keeps
+  logic [KSC_ROUND_SLOT_W-1:0] pair_slot_q;
+  logic [KSC_PATCH_W-1:0] pair_read_patch_q;
 
-  assign capture_patch = pair_decode_start ? pair_patch_q : desc_q.patch;
-  assign capture_round = pair_decode_start ? pair_round_q : desc_q.round;
-  assign capture_distance = pair_decode_start ? pair_distance_q : desc_q.distance;
+  assign pair_read_slot = pair_start ? reference_slot : pair_slot_q;
+  assign pair_read_patch = pair_start ? desc_q.patch : pair_read_patch_q;
 
   ksc_rx_recon_ref #(
       .LANES(DecodeWidth)
@@ -570,7 +538,7 @@ module ksc_rx_recon
       .read_data_o          (pair_read_data)
   );
 
-  assign pair_out_ready = pair_owns ? (pair_feed && decode_ready) :
+  assign pair_out_ready = pair_owns ? pair_take :
       (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
   ksc_rx_recon_pair u_pair (
@@ -599,7 +567,7 @@ module ksc_rx_recon
       .out_word_o  (pair_out_word),
       .out_last_o  (pair_out_last),
       .feed_start_i(decode_start),
-      .feed_take_i (pair_feed && pair_out_valid && decode_ready),
+      .feed_take_i (pair_take),
       .raw_index_i (decode_raw_index),
       .index_o     (decode_index),
       .count_o     (pair_count),
@@ -643,10 +611,6 @@ module ksc_rx_recon
       defects_q <= '0;
       layout_q <= '0;
       words_done_q <= 1'b0;
-      decode_active_q <= 1'b0;
-      decode_bitmap_q <= 1'b0;
-      decode_silent_q <= 1'b0;
-      decode_layout_q <= '0;
       pair_q <= 1'b0;
       pair_fail_q <= 1'b0;
       silent_q <= 1'b0;
@@ -654,15 +618,8 @@ module ksc_rx_recon
       word_first_q <= 1'b0;
       inner_q <= '0;
       tag_q <= '0;
-      status_pending_q <= '0;
-      pair_pending_q <= 1'b0;
-      pair_feeding_q <= 1'b0;
-      pair_silent_q <= 1'b0;
-      pair_layout_q <= '0;
-      pair_patch_q <= '0;
-      pair_round_q <= '0;
-      pair_distance_q <= '0;
-      pair_before_q <= '0;
+      pair_slot_q <= '0;
+      pair_read_patch_q <= '0;
       bitmap_bits_q <= '0;
       bitmap_word_q <= '0;
       bitmap_total_q <= '0;
@@ -811,42 +768,9 @@ module ksc_rx_recon
         bitmap_total_q <= '0;
       end
 
-      if (pair_decode_start) begin
-        decode_active_q <= 1'b1;
-        decode_bitmap_q <= 1'b0;
-        decode_silent_q <= pair_silent_q;
-        decode_layout_q <= pair_layout_q;
-      end else if (fe_decode_start) begin
-        decode_active_q <= 1'b1;
-        decode_bitmap_q <= bitmap_q && !silent_q;
-        decode_silent_q <= silent_q;
-        decode_layout_q <= layout_q;
-      end else if (decode_done) begin
-        decode_active_q <= 1'b0;
-      end
-
-      status_pending_q <= status_pending_q + PendingW'(status_push) - PendingW'(status_inject);
-
-      // The PAIR engine's segment owns the decoder from its start to its last
-      // word, and the status markers queued before it go first
-      if (pair_decode_start) begin
-        pair_pending_q <= 1'b0;
-        pair_feeding_q <= 1'b1;
-      end
-      if (pair_feed && pair_out_valid && decode_ready && pair_out_last) begin
-        pair_feeding_q <= 1'b0;
-      end
-      if (status_inject && (pair_before_q != '0)) begin
-        pair_before_q <= pair_before_q - 1'b1;
-      end
       if (pair_start) begin
-        pair_pending_q <= pair_start_silent || !bitmap_q;
-        pair_silent_q <= pair_start_silent;
-        pair_layout_q <= layout_q;
-        pair_patch_q <= desc_q.patch;
-        pair_round_q <= desc_q.round;
-        pair_distance_q <= desc_q.distance;
-        pair_before_q <= status_pending_q + PendingW'(status_push) - PendingW'(status_inject);
+        pair_slot_q <= reference_slot;
+        pair_read_patch_q <= desc_q.patch;
       end
     end
   end
@@ -863,17 +787,12 @@ module ksc_rx_recon
   `KSC_ASSERT(HeadFirst, head_take |-> seg_i.first)
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
-  `KSC_ASSERT(DecoderFree, decode_start |-> (!decode_active_q || decode_done))
-  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && decode_word_valid))
   `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
-  `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
   `KSC_ASSERT(
       BitmapAlone,
-      (state_q inside {RECON_BITMAP, RECON_BITMAP_OUT, RECON_BITMAP_FINAL}) |-> (backend_idle && !decode_active_q || decode_bitmap_q))
-  `KSC_ASSERT(PendingBounded, !(status_pending_q == '1 && status_push))
-  `KSC_COVER(StatusBehindDecode, status_push && decode_active_q)
-  `KSC_COVER(HeadDuringDecode, head_take && decode_active_q)
+      (state_q inside {RECON_BITMAP, RECON_BITMAP_OUT, RECON_BITMAP_FINAL}) |-> (backend_idle && !pair_owns))
+  `KSC_COVER(HeadDuringDecode, head_take && decode_active)
   `KSC_COVER(AgedSegment, aged_o)
 
   // Pair coding
@@ -881,9 +800,7 @@ module ksc_rx_recon
   `KSC_ASSERT(PairReadsSettled, (pair_read && pair_start) |-> patch_settled)
   `KSC_ASSERT(PairReady, pair_start |-> pair_ready)
   `KSC_ASSERT(PairTakesEveryWord, (state_q == RECON_PAIR_IN) |-> pair_word_ready)
-  `KSC_ASSERT(PairOwnerFeeds, pair_feed |-> pair_owns)
   `KSC_ASSERT(OneDecoderStart, !(fe_decode_start && pair_decode_start))
-  `KSC_ASSERT(PairBeforeBounded, pair_before_q <= status_pending_q)
   `KSC_COVER(PairDecoded, pair_start)
   `KSC_COVER(PairSilent, pair_start && !enabled_q)
   `KSC_COVER(ReferenceErasure, reference_event && enabled_q)
@@ -891,10 +808,8 @@ module ksc_rx_recon
   `KSC_COVER(ReferenceBypass, (state_q inside {RECON_HEAD, RECON_PAIR_WAIT}) && lookup_bypass &&
                               !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
   `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
-  `KSC_COVER(PairBehindPair, pair_start && pair_owns)
   `KSC_COVER(HeadWhilePairDecodes, head_take && (pair_busy || pair_owns))
-  `KSC_COVER(StatusBeforePair, status_inject && pair_owns)
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
-  `KSC_COVER(SilentDecode, decode_start && (pair_decode_start ? pair_silent_q : silent_q))
+
 
 endmodule
