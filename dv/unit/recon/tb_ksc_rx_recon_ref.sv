@@ -10,6 +10,8 @@ module tb_ksc_rx_recon_ref;
   import tb_ksc_common_pkg::*;
 
   localparam int unsigned Link = 2;
+  // Quiet cycles before a round change
+  localparam int SettleCycles = 4;
 
   logic clk;
   logic rst_n;
@@ -622,9 +624,24 @@ module tb_ksc_rx_recon_ref;
     seq_next = (seq_next + 1) % 128;
   endtask
 
-  // Round change once reconstruction has gone quiet
+  // Round change once reconstruction has gone quiet: every expected cell,
+  // reservation, release and report seen, nothing offered, the front end
+  // waiting for a head, and the PAIR engine and the reference store empty.
+  // Waiting a fixed 60 cycles instead made most of the run idle cycles, which
+  // Verilator's unoptimized unit-test build spends as much time on as busy ones.
   task automatic settle();
-    repeat (60) @(posedge clk);
+    int quiet;
+    quiet = 0;
+    while (quiet < SettleCycles) begin
+      @(posedge clk);
+      if (expected.size() == 0 && expect_reserve.size() == 0 && expect_release.size() == 0 &&
+          expect_report.size() == 0 && answers.size() == 0 && !seg_valid &&
+          dut.state_q == 0 && !dut.pair_busy && !dut.pair_owns && dut.reference_settled) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
   endtask
 
   task automatic next_round();
@@ -1036,8 +1053,8 @@ module tb_ksc_rx_recon_ref;
       tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
     end
 
-    $display("PAIR decoded %0d, erased %0d, from the older slot %0d, cells %0d", pair_decoded,
-             pair_erased, older_slot_decodes, cells_seen);
+    $display("PAIR decoded %0d, erased %0d, from the older slot %0d, cells %0d, %0d cycles",
+             pair_decoded, pair_erased, older_slot_decodes, cells_seen, cycle_count);
     tb_finish();
   end
 
