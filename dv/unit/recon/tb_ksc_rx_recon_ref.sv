@@ -628,7 +628,7 @@ module tb_ksc_rx_recon_ref;
   // reservation, release and report seen, nothing offered, the front end
   // waiting for a head, and the PAIR engine and the reference store empty.
   // Waiting a fixed 60 cycles instead made most of the run idle cycles, which
-  // Verilator's unoptimized unit-test build spends as much time on as busy ones.
+  // the unoptimized unit-test build of the coverage simulator spends much time on.
   task automatic settle();
     int quiet;
     quiet = 0;
