@@ -19,6 +19,7 @@ rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon_ref.sv
 rtl/rx/ksc_rx_recon_pair.sv
 rtl/rx/ksc_rx_recon_feed.sv
+rtl/rx/ksc_rx_recon_bitmap.sv
 rtl/rx/ksc_rx_recon.sv
 rtl/rx/ksc_rx_voq.sv
 rtl/rx/ksc_rx_xbar.sv

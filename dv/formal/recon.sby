@@ -32,16 +32,16 @@ spec_d5: depth 32
 abc bmc3
 
 [script]
-d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G MAX_CYCLES=30 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
-d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
-d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=1 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
-d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=2 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
-d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=3 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
+d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G MAX_CYCLES=30 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon_bitmap.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
+d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon_bitmap.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
+d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=1 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon_bitmap.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
+d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=2 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon_bitmap.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
+d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=40 -G MODE=3 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon_bitmap.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
 coder_d5_raw: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=1 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_coder.sv
 coder_d5_sparse: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=2 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_coder.sv
 coder_d5_rice: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=3 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_coder.sv
 coder_d5_auto: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 -G MODE=0 --top ksc_formal_coder ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_coder.sv
-spec_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=30 -G SPEC_SOURCE=1 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
+spec_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G MAX_CYCLES=30 -G SPEC_SOURCE=1 -G FIRST_CYCLE=13 -G LAST_CYCLE=15 --top ksc_formal_recon ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pack.sv ksc_rx_recon_ref.sv ksc_rx_recon_pair.sv ksc_rx_recon_feed.sv ksc_rx_recon_bitmap.sv ksc_rx_recon.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_coder_round.sv ksc_formal_expect.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_recon.sv
 d3: prep -top ksc_formal_recon
 d5: prep -top ksc_formal_recon
 d5_raw: prep -top ksc_formal_recon
@@ -71,6 +71,7 @@ rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon_ref.sv
 rtl/rx/ksc_rx_recon_pair.sv
 rtl/rx/ksc_rx_recon_feed.sv
+rtl/rx/ksc_rx_recon_bitmap.sv
 rtl/rx/ksc_rx_recon.sv
 dv/formal/common/ksc_formal_reset.sv
 dv/formal/common/ksc_formal_choice.sv

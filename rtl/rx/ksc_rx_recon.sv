@@ -46,8 +46,6 @@ module ksc_rx_recon
 
   localparam int unsigned DecodeWidth = 4;
   localparam int unsigned CellsW = KSC_RECON_CELLS_W;
-  localparam int unsigned BitmapW = KSC_MAX_BEATS * KSC_WORD_W;
-  localparam int unsigned BoundShift = 13;
   localparam int unsigned AgeLimit = 3;
 
   // ---------------------------------------------------------------------------
@@ -59,10 +57,6 @@ module ksc_rx_recon
   ksc_map_entry_t head_entry;
   logic head_enabled;
   logic head_data;
-  logic [3:0] head_divisor;
-  logic [KSC_LEN_W+2:0] head_length_bits;
-  logic [KSC_LEN_W+14:0] head_product;
-  logic [KSC_COUNT_W-1:0] head_bound;
   logic [KSC_COUNT_W-1:0] head_defects;
   logic [KSC_ROUND_W-1:0] head_age;
   logic head_aged;
@@ -83,15 +77,8 @@ module ksc_rx_recon
   assign head_age = round_i - head.round;
   assign head_aged = head_age >= KSC_ROUND_W'(AgeLimit);
 
-  // SPARSE fields are index-width bits, a RICE k code at least k + 1 bits
-  assign head_divisor = (head.coding == CODING_SPARSE) ? ksc_index_width(
-      head.distance
-  ) : (4'(head.coding) + 4'd1);
-  assign head_length_bits = {head.length, 3'b000};
-  assign head_product = (KSC_LEN_W + 15)'(head_length_bits) *
-      (KSC_LEN_W + 15)'(KSC_RECON_BOUND_RECIPROCAL[head_divisor]);
-  assign head_bound = KSC_COUNT_W'(head_product >> BoundShift);
-  assign head_defects = (head.coding == CODING_RAW) ? head.raw_count : head_bound;
+  assign head_defects = (head.coding == CODING_RAW) ? head.raw_count :
+      ksc_recon_code_bound(head.coding, head.distance, {head.length, 3'b000});
 
   // ---------------------------------------------------------------------------
   // Front end
@@ -142,7 +129,6 @@ module ksc_rx_recon
   logic reserve_go;
   logic reserve_attempt;
   logic start_ok;
-  logic decode_start;
   logic context_valid;
   logic context_ready;
   ksc_recon_context_t segment;
@@ -173,6 +159,27 @@ module ksc_rx_recon
   logic pair_decode_start;
   logic fe_decode_start;
   logic decode_active;
+
+  logic [KSC_WORD_W-1:0] raw_word;
+  logic [KSC_COUNT_W-1:0] pair_count;
+  logic bitmap_enq;
+  ksc_cell_t bitmap_cell;
+  logic bitmap_sent_last;
+
+  logic [KSC_ROUND_SLOT_W-1:0] reference_slot;
+  logic [KSC_PATCH_W-1:0] lookup_patch;
+  logic [KSC_ROUND_SLOT_W-1:0] lookup_slot;
+  logic lookup_patch_busy;
+  ksc_recon_ref_tag_t lookup_tag;
+  logic pair_read;
+  logic [KSC_ROUND_SLOT_W-1:0] pair_read_slot;
+  logic [KSC_PATCH_W-1:0] pair_read_patch;
+  logic [KSC_BEAT_W-1:0] pair_read_word;
+  logic [KSC_WORD_W-1:0] pair_read_data;
+  logic pair_match;
+  logic [KSC_COUNT_W-1:0] pair_bound;
+
+  logic head_take;
 
   // Word source: the segment, or the merged words of a PAIR segment
   logic source_valid;
@@ -205,14 +212,14 @@ module ksc_rx_recon
 
   logic status_push;
 
-  // A bitmap segment waits for the back end, the decoder and the reference
-  // store to empty, since it writes its cells and its reference words itself
+  // A bitmap segment waits for the back end, the decoder and the PAIR engine
+  // to empty and for a free reference bitmap, since it writes its cells and
+  // starts its reference capture itself
   always_comb begin
     if (!enabled_q) begin
       reserve_go = 1'b1;
     end else if (data_q && bitmap_q) begin
-      reserve_go = backend_idle && !decode_active && reference_settled && !pair_busy &&
-          !pair_owns;
+      reserve_go = backend_idle && !decode_active && capture_ready && !pair_busy && !pair_owns;
     end else begin
       reserve_go = context_ready;
     end
@@ -312,13 +319,10 @@ module ksc_rx_recon
   // Decoder stage
   // ---------------------------------------------------------------------------
 
-  logic [DecodeWidth-1:0][KSC_STAB_W-1:0] decode_raw_index;
   logic [DecodeWidth-1:0] record_valid;
   logic record_end;
   ksc_recon_layout_t decode_layout;
-  logic [KSC_PATCH_W-1:0] capture_patch;
-  logic [KSC_ROUND_W-1:0] capture_round;
-  logic [KSC_DIST_W-1:0] capture_distance;
+  logic [KSC_BEAT_W-1:0] pair_out_number;
 
   ksc_rx_recon_feed #(
       .DecodeWidth(DecodeWidth)
@@ -347,20 +351,35 @@ module ksc_rx_recon
       .pair_valid_i       (pair_out_valid),
       .pair_word_i        (pair_out_word),
       .pair_last_i        (pair_out_last),
+      .pair_number_i      (pair_out_number),
       .pair_take_o        (pair_take),
       .pair_owns_o        (pair_owns),
       .pair_pending_o     (pair_pending),
       .pair_free_o        (pair_free),
       .pair_patch_o       (pair_patch),
-      .capture_ready_i    (capture_ready),
-      .start_o            (decode_start),
+      .strobe_i           (strobe_i),
+      .round_i            (round_i),
+      .clear_i            (reference_clear_i),
+      .word_capture_i     ((state_q == RECON_BITMAP) && bitmap_enq),
+      .word_first_i       (word_first_q),
+      .word_last_i        (source_last),
+      .word_i             (raw_word),
+      .capture_ready_o    (capture_ready),
+      .settled_o          (reference_settled),
+      .patch_settled_o    (patch_settled),
+      .lookup_patch_i     (lookup_patch),
+      .lookup_slot_i      (lookup_slot),
+      .lookup_tag_o       (lookup_tag),
+      .lookup_bypass_o    (lookup_bypass),
+      .read_i             (pair_read),
+      .read_slot_i        (pair_read_slot),
+      .read_patch_i       (pair_read_patch),
+      .read_word_i        (pair_read_word),
+      .read_data_o        (pair_read_data),
       .pair_decode_start_o(pair_decode_start),
-      .capture_patch_o    (capture_patch),
-      .capture_round_o    (capture_round),
-      .capture_distance_o (capture_distance),
       .word_ready_o       (decode_ready),
       .index_valid_o      (decode_valid),
-      .index_o            (decode_raw_index),
+      .index_o            (decode_index),
       .done_o             (decode_done),
       .record_valid_o     (record_valid),
       .record_end_o       (record_end),
@@ -401,67 +420,31 @@ module ksc_rx_recon
   // Bitmap cells
   // ---------------------------------------------------------------------------
 
-  logic [BitmapW-1:0] bitmap_bits_q;
-  logic [KSC_BEAT_W-1:0] bitmap_word_q;
-  logic [KSC_COUNT_W-1:0] bitmap_total_q;
-  logic [KSC_COUNT_W-1:0] bitmap_arriving;
-  logic [KSC_WORD_W-1:0] raw_word;
-  logic [KSC_COUNT_W-1:0] pair_count;
-  ksc_final_info_t bitmap_info;
-  logic bitmap_enq;
-  ksc_cell_t bitmap_cell;
-
-  always_comb begin
-    bitmap_arriving = '0;
-    for (int i = 0; i < DecodeWidth; i++) begin
-      bitmap_arriving = bitmap_arriving + KSC_COUNT_W'(decode_valid[i]);
-    end
-  end
-
-  always_comb begin
-    raw_word = source_data;
-    for (int b = 0; b < KSC_BYTES_PER_WORD; b++) begin
-      if (4'(b) >= source_bytes) begin
-        raw_word[8*b+:8] = 8'h00;
-      end
-    end
-  end
-
-  always_comb begin
-    bitmap_info = '0;
-    bitmap_info.status = desc_q.status;
-    bitmap_info.count = pair_q ? pair_count : (raw_q ? desc_q.raw_count : bitmap_total_q);
-    bitmap_info.distance = desc_q.distance;
-    bitmap_info.reset = desc_q.reset;
-  end
-
-  always_comb begin
-    bitmap_enq = 1'b0;
-    bitmap_cell = '0;
-    bitmap_cell.tag.link = KSC_LINK_W'(LINK);
-    bitmap_cell.tag.patch = desc_q.patch;
-    bitmap_cell.tag.slot = entry_q.slot;
-    bitmap_cell.tag.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
-    bitmap_cell.tag.kind = CELL_BITMAP;
-    unique case (state_q)
-      RECON_BITMAP: begin
-        bitmap_enq = raw_q && source_valid && !words_done_q;
-        bitmap_cell.data = raw_word;
-      end
-      RECON_BITMAP_OUT: begin
-        bitmap_enq = 1'b1;
-        bitmap_cell.data = bitmap_bits_q[KSC_WORD_W-1:0];
-      end
-      RECON_BITMAP_FINAL: begin
-        bitmap_enq = 1'b1;
-        bitmap_cell.tag.kind = CELL_FINAL;
-        bitmap_cell.tag.last = 1'b1;
-        bitmap_cell.data = {bitmap_info, {(KSC_WORD_W - $bits(ksc_final_info_t)) {1'b0}}};
-      end
-      default: begin
-      end
-    endcase
-  end
+  ksc_rx_recon_bitmap #(
+      .LINK       (LINK),
+      .DecodeWidth(DecodeWidth)
+  ) u_bitmap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (head_take),
+      .collect_i    (state_q == RECON_BITMAP),
+      .send_i       (state_q == RECON_BITMAP_OUT),
+      .final_i      (state_q == RECON_BITMAP_FINAL),
+      .raw_i        (raw_q),
+      .word_valid_i (source_valid && !words_done_q),
+      .word_i       (source_data),
+      .word_bytes_i (source_bytes),
+      .index_valid_i(decode_valid),
+      .index_i      (decode_index),
+      .desc_i       (desc_q),
+      .slot_i       (entry_q.slot),
+      .pair_i       (pair_q),
+      .pair_count_i (pair_count),
+      .enq_o        (bitmap_enq),
+      .cell_o       (bitmap_cell),
+      .raw_word_o   (raw_word),
+      .sent_last_o  (bitmap_sent_last)
+  );
 
   assign enq_valid_o = pack_enq_valid || bitmap_enq;
   assign enq_port_o  = bitmap_enq ? entry_q.port : pack_enq_port;
@@ -471,22 +454,7 @@ module ksc_rx_recon
   // Reference store and PAIR decoder
   // ---------------------------------------------------------------------------
 
-  logic [KSC_ROUND_SLOT_W-1:0] reference_slot;
-  logic [KSC_PATCH_W-1:0] lookup_patch;
-  logic [KSC_ROUND_SLOT_W-1:0] lookup_slot;
-  logic lookup_patch_busy;
-  ksc_recon_ref_tag_t lookup_tag;
-  logic word_capture;
-  logic pair_read;
-  logic [KSC_ROUND_SLOT_W-1:0] pair_read_slot;
-  logic [KSC_PATCH_W-1:0] pair_read_patch;
-  logic [KSC_BEAT_W-1:0] pair_read_word;
-  logic [KSC_WORD_W-1:0] pair_read_data;
-  logic pair_match;
-  logic [KSC_COUNT_W-1:0] pair_bound;
-
   assign reference_slot = KSC_ROUND_SLOT_W'(desc_q.round - 1'b1);
-  assign word_capture   = (state_q == RECON_BITMAP) && bitmap_enq;
 
   // The head cycle looks up the segment on the input, so that a PAIR segment
   // whose reference is settled is sized in the next cycle
@@ -498,46 +466,6 @@ module ksc_rx_recon
   assign lookup_patch_busy = pair_pending && (pair_patch == lookup_patch);
   assign lookup_settled = (patch_settled || lookup_bypass) && !lookup_patch_busy;
 
-  // The engine reads the reference of its own segment, which it keeps
-  logic [KSC_ROUND_SLOT_W-1:0] pair_slot_q;
-  logic [KSC_PATCH_W-1:0] pair_read_patch_q;
-
-  assign pair_read_slot = pair_start ? reference_slot : pair_slot_q;
-  assign pair_read_patch = pair_start ? desc_q.patch : pair_read_patch_q;
-
-  ksc_rx_recon_ref #(
-      .LANES(DecodeWidth)
-  ) u_ref (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .strobe_i             (strobe_i),
-      .round_i              (round_i),
-      .clear_i              (reference_clear_i),
-      .capture_start_i      (decode_start),
-      .capture_patch_i      (capture_patch),
-      .capture_round_i      (capture_round),
-      .capture_distance_i   (capture_distance),
-      .capture_index_valid_i(decode_valid),
-      .capture_index_i      (decode_index),
-      .capture_end_i        (decode_done),
-      .capture_word_valid_i (word_capture),
-      .capture_word_first_i (word_first_q),
-      .capture_word_last_i  (source_last),
-      .capture_word_i       (raw_word),
-      .capture_ready_o      (capture_ready),
-      .settled_o            (reference_settled),
-      .patch_settled_o      (patch_settled),
-      .lookup_patch_i       (lookup_patch),
-      .lookup_slot_i        (lookup_slot),
-      .lookup_tag_o         (lookup_tag),
-      .lookup_bypass_o      (lookup_bypass),
-      .read_i               (pair_read),
-      .read_slot_i          (pair_read_slot),
-      .read_patch_i         (pair_read_patch),
-      .read_word_i          (pair_read_word),
-      .read_data_o          (pair_read_data)
-  );
-
   assign pair_out_ready = pair_owns ? pair_take :
       (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
@@ -545,6 +473,7 @@ module ksc_rx_recon
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .inner_i     (inner_q),
+      .patch_i     (desc_q.patch),
       .length_i    (desc_q.length),
       .distance_i  (desc_q.distance),
       .round_i     (desc_q.round),
@@ -560,16 +489,15 @@ module ksc_rx_recon
       .word_bytes_i(seg_i.bytes),
       .word_last_i (seg_i.last),
       .read_o      (pair_read),
+      .read_slot_o (pair_read_slot),
+      .read_patch_o(pair_read_patch),
       .read_word_o (pair_read_word),
       .read_data_i (pair_read_data),
       .out_valid_o (pair_out_valid),
       .out_ready_i (pair_out_ready),
       .out_word_o  (pair_out_word),
       .out_last_o  (pair_out_last),
-      .feed_start_i(decode_start),
-      .feed_take_i (pair_take),
-      .raw_index_i (decode_raw_index),
-      .index_o     (decode_index),
+      .out_number_o(pair_out_number),
       .count_o     (pair_count),
       .busy_o      (pair_busy)
   );
@@ -578,7 +506,6 @@ module ksc_rx_recon
   // State
   // ---------------------------------------------------------------------------
 
-  logic head_take;
   logic words_done_after;
   recon_state_e pair_next;
 
@@ -618,11 +545,6 @@ module ksc_rx_recon
       word_first_q <= 1'b0;
       inner_q <= '0;
       tag_q <= '0;
-      pair_slot_q <= '0;
-      pair_read_patch_q <= '0;
-      bitmap_bits_q <= '0;
-      bitmap_word_q <= '0;
-      bitmap_total_q <= '0;
     end else begin
       words_done_q <= words_done_after;
 
@@ -724,17 +646,9 @@ module ksc_rx_recon
           if (raw_q ? last_taken : decode_done) begin
             state_q <= raw_q ? RECON_BITMAP_FINAL : RECON_BITMAP_OUT;
           end
-          bitmap_total_q <= bitmap_total_q + bitmap_arriving;
-          for (int i = 0; i < DecodeWidth; i++) begin
-            if (decode_valid[i] && !raw_q) begin
-              bitmap_bits_q[decode_index[i]] <= 1'b1;
-            end
-          end
         end
         RECON_BITMAP_OUT: begin
-          bitmap_bits_q <= bitmap_bits_q >> KSC_WORD_W;
-          bitmap_word_q <= bitmap_word_q + 1'b1;
-          if (bitmap_word_q + 1'b1 == ksc_beats(desc_q.distance)) begin
+          if (bitmap_sent_last) begin
             state_q <= RECON_BITMAP_FINAL;
           end
         end
@@ -763,15 +677,8 @@ module ksc_rx_recon
         from_pair_q <= 1'b0;
         word_first_q <= 1'b1;
         inner_q <= seg_i.data[2:0];
-        bitmap_bits_q <= '0;
-        bitmap_word_q <= '0;
-        bitmap_total_q <= '0;
       end
 
-      if (pair_start) begin
-        pair_slot_q <= reference_slot;
-        pair_read_patch_q <= desc_q.patch;
-      end
     end
   end
 
@@ -808,7 +715,6 @@ module ksc_rx_recon
   `KSC_COVER(ReferenceBypass, (state_q inside {RECON_HEAD, RECON_PAIR_WAIT}) && lookup_bypass &&
                               !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
   `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
-  `KSC_COVER(HeadWhilePairDecodes, head_take && (pair_busy || pair_owns))
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
 
 

@@ -1,10 +1,10 @@
-// Decoder stage of reconstruction: the link's one decoder and the order in
-// which it takes segments. The front end starts the decoder for its own
-// segments; a PAIR segment's merged words come from the PAIR engine, which
-// claims the decoder when it takes the segment and starts it once its first
-// merged word is out. Status segments put an end marker into the record path
-// once the decoder holds no earlier segment, so every segment's records and
-// final cell keep the segment order.
+// Decoder stage of reconstruction: the link's one decoder, the order in which
+// it takes segments, and the reference store that every decoded DATA segment
+// fills. The front end starts the decoder for its own segments; a PAIR
+// segment's merged words come from the PAIR engine, which claims the decoder
+// when it takes the segment and starts it once its first merged word is out.
+// Status segments put an end marker into the record path once the decoder
+// holds no earlier segment, so records and final cells keep the segment order.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_feed
@@ -38,18 +38,33 @@ module ksc_rx_recon_feed
     input  logic                                                       pair_valid_i,
     input  logic               [ KSC_WORD_W-1:0]                       pair_word_i,
     input  logic                                                       pair_last_i,
+    input  logic               [ KSC_BEAT_W-1:0]                       pair_number_i,
     output logic                                                       pair_take_o,
     output logic                                                       pair_owns_o,
     output logic                                                       pair_pending_o,
     output logic                                                       pair_free_o,
     output logic               [KSC_PATCH_W-1:0]                       pair_patch_o,
-    // Reference capture
-    input  logic                                                       capture_ready_i,
-    output logic                                                       start_o,
+    // Reference store: round, bitmap words, lookups and the engine's reads
+    input  logic                                                       strobe_i,
+    input  logic               [KSC_ROUND_W-1:0]                       round_i,
+    input  logic                                                       clear_i,
+    input  logic                                                       word_capture_i,
+    input  logic                                                       word_first_i,
+    input  logic                                                       word_last_i,
+    input  logic               [ KSC_WORD_W-1:0]                       word_i,
+    output logic                                                       capture_ready_o,
+    output logic                                                       settled_o,
+    output logic                                                       patch_settled_o,
+    input  logic               [KSC_PATCH_W-1:0]                       lookup_patch_i,
+    input  logic               [KSC_ROUND_SLOT_W-1:0]                  lookup_slot_i,
+    output ksc_recon_ref_tag_t                                         lookup_tag_o,
+    output logic                                                       lookup_bypass_o,
+    input  logic                                                       read_i,
+    input  logic               [KSC_ROUND_SLOT_W-1:0]                  read_slot_i,
+    input  logic               [KSC_PATCH_W-1:0]                       read_patch_i,
+    input  logic               [ KSC_BEAT_W-1:0]                       read_word_i,
+    output logic               [ KSC_WORD_W-1:0]                       read_data_o,
     output logic                                                       pair_decode_start_o,
-    output logic               [KSC_PATCH_W-1:0]                       capture_patch_o,
-    output logic               [KSC_ROUND_W-1:0]                       capture_round_o,
-    output logic               [ KSC_DIST_W-1:0]                       capture_distance_o,
     // Decoder outputs and the record path
     output logic                                                       word_ready_o,
     output logic               [DecodeWidth-1:0]                       index_valid_o,
@@ -87,6 +102,8 @@ module ksc_rx_recon_feed
   logic decode_done;
   logic decode_ready;
   logic [DecodeWidth-1:0] decode_valid;
+  logic [DecodeWidth-1:0][KSC_STAB_W-1:0] raw_index;
+  logic capture_ready;
 
   // The decoder takes the next segment in the cycle it ends the previous one.
   // Status markers queued behind a PAIR segment that owns the decoder wait for
@@ -100,7 +117,7 @@ module ksc_rx_recon_feed
   // The engine's segment starts the decoder once its first word is out, in
   // order behind the earlier segments and their status markers
   assign pair_decode_start = pair_pending_q && !pair_feeding_q && pair_valid_i &&
-      (!decode_active_q || decode_done) && capture_ready_i &&
+      (!decode_active_q || decode_done) && capture_ready &&
       ((pair_before_q == '0) || ((pair_before_q == PendingW'(1)) && status_inject));
   assign pair_feed = pair_feeding_q || pair_decode_start;
   assign decode_start = fe_start_i || pair_decode_start;
@@ -113,11 +130,8 @@ module ksc_rx_recon_feed
   assign pair_patch_o = pair_patch_q;
   assign active_o = decode_active_q;
 
-  assign start_o = decode_start;
   assign pair_decode_start_o = pair_decode_start;
-  assign capture_patch_o = pair_decode_start ? pair_patch_q : fe_patch_i;
-  assign capture_round_o = pair_decode_start ? pair_round_q : fe_round_i;
-  assign capture_distance_o = pair_decode_start ? pair_distance_q : fe_code_i;
+  assign capture_ready_o = capture_ready;
 
   // ---------------------------------------------------------------------------
   // Decoder
@@ -163,8 +177,81 @@ module ksc_rx_recon_feed
       .word_bytes_i (decode_bytes),
       .word_last_i  (decode_last),
       .index_valid_o(decode_valid),
-      .index_o      (index_o),
+      .index_o      (raw_index),
       .done_o       (decode_done)
+  );
+
+  // The decoder numbers the words it was given, so its indices of a PAIR
+  // segment get back the word number each merged word came with
+  logic feed_pair_q;
+  logic [KSC_BEAT_W-1:0] fed_q;
+  logic [KSC_MAX_BEATS-1:0][KSC_BEAT_W-1:0] fed_number_q;
+  logic [KSC_BEAT_W-1:0] fed_at;
+
+  assign fed_at = decode_start ? '0 : fed_q;
+
+  always_comb begin
+    index_o = raw_index;
+    if (feed_pair_q) begin
+      for (int lane = 0; lane < DecodeWidth; lane++) begin
+        index_o[lane][KSC_STAB_W-1-:KSC_BEAT_W] =
+            fed_number_q[raw_index[lane][KSC_STAB_W-1-:KSC_BEAT_W]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_pair_q <= 1'b0;
+      fed_q <= '0;
+      fed_number_q <= '0;
+    end else begin
+      if (decode_start) begin
+        feed_pair_q <= pair_decode_start;
+        fed_q <= '0;
+      end
+      if (pair_take_o) begin
+        fed_number_q[fed_at] <= pair_number_i;
+        fed_q <= fed_at + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference store, filled by every decoded DATA segment
+  // ---------------------------------------------------------------------------
+
+  ksc_rx_recon_ref #(
+      .LANES(DecodeWidth)
+  ) u_ref (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .strobe_i             (strobe_i),
+      .round_i              (round_i),
+      .clear_i              (clear_i),
+      .capture_start_i      (decode_start),
+      .capture_patch_i      (pair_decode_start ? pair_patch_q : fe_patch_i),
+      .capture_round_i      (pair_decode_start ? pair_round_q : fe_round_i),
+      .capture_distance_i   (pair_decode_start ? pair_distance_q : fe_code_i),
+      .capture_index_valid_i(decode_valid),
+      .capture_index_i      (index_o),
+      .capture_end_i        (decode_done),
+      .capture_word_valid_i (word_capture_i),
+      .capture_word_first_i (word_first_i),
+      .capture_word_last_i  (word_last_i),
+      .capture_word_i       (word_i),
+      .capture_ready_o      (capture_ready),
+      .settled_o            (settled_o),
+      .patch_settled_o      (patch_settled_o),
+      .lookup_patch_i       (lookup_patch_i),
+      .lookup_slot_i        (lookup_slot_i),
+      .lookup_tag_o         (lookup_tag_o),
+      .lookup_bypass_o      (lookup_bypass_o),
+      .read_i               (read_i),
+      .read_slot_i          (read_slot_i),
+      .read_patch_i         (read_patch_i),
+      .read_word_i          (read_word_i),
+      .read_data_o          (read_data_o)
   );
 
   assign word_ready_o = decode_ready;

@@ -17,6 +17,7 @@ module ksc_rx_recon_pair
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  logic               [            2:0]                 inner_i,
+    input  logic               [KSC_PATCH_W-1:0]                 patch_i,
     input  logic               [  KSC_LEN_W-1:0]                 length_i,
     input  logic               [ KSC_DIST_W-1:0]                 distance_i,
     input  logic               [KSC_ROUND_W-1:0]                 round_i,
@@ -32,16 +33,15 @@ module ksc_rx_recon_pair
     input  logic               [            3:0]                 word_bytes_i,
     input  logic                                                 word_last_i,
     output logic                                                 read_o,
+    output logic               [KSC_ROUND_SLOT_W-1:0]            read_slot_o,
+    output logic               [KSC_PATCH_W-1:0]                 read_patch_o,
     output logic               [ KSC_BEAT_W-1:0]                 read_word_o,
     input  logic               [ KSC_WORD_W-1:0]                 read_data_i,
     output logic                                                 out_valid_o,
     input  logic                                                 out_ready_i,
     output logic               [ KSC_WORD_W-1:0]                 out_word_o,
     output logic                                                 out_last_o,
-    input  logic                                                 feed_start_i,
-    input  logic                                                 feed_take_i,
-    input  logic               [      Lanes-1:0][KSC_STAB_W-1:0] raw_index_i,
-    output logic               [      Lanes-1:0][KSC_STAB_W-1:0] index_o,
+    output logic               [ KSC_BEAT_W-1:0]                 out_number_o,
     output logic               [KSC_COUNT_W-1:0]                 count_o,
     output logic                                                 busy_o
 );
@@ -52,7 +52,6 @@ module ksc_rx_recon_pair
   localparam int unsigned RankW = $clog2(KSC_WORD_W);
   localparam int unsigned CountBitsW = RankW + 1;
   localparam int unsigned Levels = $clog2(KSC_WORD_W);
-  localparam int unsigned BoundShift = 13;
   localparam int unsigned MaskStart = 3;
 
   function automatic logic [KSC_WORD_W-1:0] byte_mask(input logic [3:0] bytes);
@@ -112,8 +111,6 @@ module ksc_rx_recon_pair
   logic [KSC_LEN_W+3:0] needed_bits;
   logic [KSC_LEN_W+2:0] inner_bits;
   logic inner_coded;
-  logic [3:0] shortest;
-  logic [KSC_LEN_W+15:0] product;
   logic [KSC_COUNT_W:0] bound_wide;
   logic [KSC_STAB_W-1:0] stabilizers;
 
@@ -121,10 +118,6 @@ module ksc_rx_recon_pair
   assign needed_bits = (KSC_LEN_W + 4)'(MaskStart) + (KSC_LEN_W + 4)'(tag_i.count);
   assign inner_bits = length_bits - (KSC_LEN_W + 3)'(needed_bits);
   assign inner_coded = (inner_i != 3'(INNER_NONE)) && (inner_i != 3'd7);
-  assign shortest = (inner_i == 3'(INNER_SPARSE)) ? ksc_index_width(
-      distance_i
-  ) : (4'(inner_i) + 4'd1);
-  assign product = (KSC_LEN_W + 16)'(inner_bits) * (KSC_LEN_W + 16)'(KSC_RECON_BOUND_RECIPROCAL[shortest]);
   assign stabilizers = ksc_stabilizers(distance_i);
 
   assign match_o = tag_i.valid && (tag_i.round == round_i - 1'b1) &&
@@ -133,7 +126,8 @@ module ksc_rx_recon_pair
   always_comb begin
     bound_wide = (KSC_COUNT_W + 1)'(tag_i.count);
     if (inner_coded) begin
-      bound_wide = bound_wide + (KSC_COUNT_W + 1)'(product >> BoundShift);
+      bound_wide = bound_wide + (KSC_COUNT_W + 1)'(ksc_recon_code_bound(inner_i, distance_i,
+                                                                        inner_bits));
     end
     bound_o = (bound_wide > (KSC_COUNT_W + 1)'(stabilizers)) ? KSC_COUNT_W'(stabilizers) :
         KSC_COUNT_W'(bound_wide);
@@ -322,6 +316,12 @@ module ksc_rx_recon_pair
   logic deposit_take;
   logic [KSC_WORD_W-1:0] kept;
 
+  // The walk reads the reference of its own segment, round r - 1 of its patch
+  logic [KSC_ROUND_SLOT_W-1:0] read_slot_q;
+  logic [KSC_PATCH_W-1:0] read_patch_q;
+
+  assign read_slot_o = start_i ? KSC_ROUND_SLOT_W'(round_i - 1'b1) : read_slot_q;
+  assign read_patch_o = start_i ? patch_i : read_patch_q;
   assign walk_from = start_i ? tag_i.mask : walk_left_q;
   assign walk_pick = walk_from & (~walk_from + 1'b1);
   assign read_word_o = hot_word(walk_pick);
@@ -449,6 +449,7 @@ module ksc_rx_recon_pair
   assign out_valid_o = (out_count_q != '0);
   assign out_word_o = out_q[0].data;
   assign out_last_o = out_q[0].last;
+  assign out_number_o = out_q[0].number;
   assign count_o = count_q;
   assign busy_o = active_q || (out_count_q != '0);
 
@@ -460,6 +461,8 @@ module ksc_rx_recon_pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      read_slot_q <= '0;
+      read_patch_q <= '0;
       every_q <= 1'b0;
       beats_q <= '0;
       inner_q <= '0;
@@ -579,6 +582,8 @@ module ksc_rx_recon_pair
 
       if (start_i) begin
         active_q <= 1'b1;
+        read_slot_q <= read_slot_o;
+        read_patch_q <= patch_i;
         every_q <= every_word_i;
         beats_q <= ksc_beats(distance_i);
         inner_q <= inner_i;
@@ -602,42 +607,6 @@ module ksc_rx_recon_pair
         sent_any_q <= 1'b0;
         payload_q <= '0;
         payload_q[KSC_WORD_W-1:0] <= word_i & byte_mask(word_bytes_i);
-      end
-    end
-  end
-
-  // The RAW decoder numbers the words it was given, so its indices of a
-  // merged PAIR segment get back the word number each word came with
-  logic feed_pair_q;
-  logic [KSC_BEAT_W-1:0] fed_q;
-  logic [Words-1:0][KSC_BEAT_W-1:0] fed_number_q;
-  logic [KSC_BEAT_W-1:0] fed_at;
-
-  assign fed_at = feed_start_i ? '0 : fed_q;
-
-  always_comb begin
-    index_o = raw_index_i;
-    if (feed_pair_q) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        index_o[lane][KSC_STAB_W-1-:KSC_BEAT_W] =
-            fed_number_q[raw_index_i[lane][KSC_STAB_W-1-:KSC_BEAT_W]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      feed_pair_q <= 1'b0;
-      fed_q <= '0;
-      fed_number_q <= '0;
-    end else begin
-      if (feed_start_i) begin
-        feed_pair_q <= feed_take_i;
-        fed_q <= '0;
-      end
-      if (feed_take_i) begin
-        fed_number_q[fed_at] <= out_q[0].number;
-        fed_q <= fed_at + 1'b1;
       end
     end
   end

@@ -47,6 +47,18 @@ package ksc_rx_recon_pkg;
     12'd0
   };
 
+  // Most defects that bits of SPARSE or RICE k codes can hold: SPARSE fields
+  // are index-width bits and a RICE k code at least k + 1 bits
+  function automatic logic [KSC_COUNT_W-1:0] ksc_recon_code_bound(
+      input logic [2:0] coding, input logic [KSC_DIST_W-1:0] distance,
+      input logic [KSC_LEN_W+2:0] bits);
+    logic [3:0] shortest;
+    logic [KSC_LEN_W+14:0] product;
+    shortest = (coding == 3'(CODING_SPARSE)) ? ksc_index_width(distance) : (4'(coding) + 4'd1);
+    product = (KSC_LEN_W + 15)'(bits) * (KSC_LEN_W + 15)'(KSC_RECON_BOUND_RECIPROCAL[shortest]);
+    return KSC_COUNT_W'(product >> 13);
+  endfunction
+
   // What the packer needs to close one segment
   typedef struct packed {
     logic                         status_only;

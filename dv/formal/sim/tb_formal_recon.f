@@ -15,6 +15,7 @@ rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon_ref.sv
 rtl/rx/ksc_rx_recon_pair.sv
 rtl/rx/ksc_rx_recon_feed.sv
+rtl/rx/ksc_rx_recon_bitmap.sv
 rtl/rx/ksc_rx_recon.sv
 dv/formal/common/ksc_formal_reset.sv
 dv/formal/common/ksc_formal_choice.sv

@@ -758,11 +758,11 @@ module tb_ksc_rx_recon_ref;
     send_plain(7, base + 5000, 3, list_of('{6}), 1, 0);
     for (int i = 0; i < 3; i++) next_round();
     settle();
-    tb_check(dut.u_ref.tags_q[(base+5000)%4][0].valid && dut.u_ref.tags_q[(base+5000)%4][7].valid,
+    tb_check(dut.u_feed.u_ref.tags_q[(base+5000)%4][0].valid && dut.u_feed.u_ref.tags_q[(base+5000)%4][7].valid,
              "slot of round r invalid in round r + 3");
     next_round();
     repeat (2) @(posedge clk);
-    tb_check(!dut.u_ref.tags_q[(base+5000)%4][0].valid && !dut.u_ref.tags_q[(base+5000)%4][7].valid,
+    tb_check(!dut.u_feed.u_ref.tags_q[(base+5000)%4][0].valid && !dut.u_feed.u_ref.tags_q[(base+5000)%4][7].valid,
              "slot of round r still valid after the strobe of round r + 4");
 
     // A round counter write clears every slot

@@ -8,6 +8,7 @@ rtl/rx/ksc_rx_recon_pack.sv
 rtl/rx/ksc_rx_recon_ref.sv
 rtl/rx/ksc_rx_recon_pair.sv
 rtl/rx/ksc_rx_recon_feed.sv
+rtl/rx/ksc_rx_recon_bitmap.sv
 rtl/rx/ksc_rx_recon.sv
 dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_clock.sv
