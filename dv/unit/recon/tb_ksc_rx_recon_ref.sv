@@ -848,7 +848,7 @@ module tb_ksc_rx_recon_ref;
     settle();
     start = cycle_count;
     for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
-    wait (expected.size() == 0);
+    while (expected.size() != 0) @(posedge clk);
     plain_cycles = cycle_count - start;
     next_round();
     start = cycle_count;
@@ -858,7 +858,7 @@ module tb_ksc_rx_recon_ref;
       bytes_total += bytes.size();
       send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
     end
-    wait (expected.size() == 0);
+    while (expected.size() != 0) @(posedge clk);
     pair_cycles = cycle_count - start;
     $display(
         "pace d = %0d: 16 RICE3 segments %0d cycles, 16 PAIR segments %0d cycles (%0d events, %0d payload bytes)",
@@ -920,7 +920,7 @@ module tb_ksc_rx_recon_ref;
     for (int p = 0; p < 16; p++) begin
       send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
     end
-    wait (expected.size() == 0 && expect_release.size() == 0);
+    while (expected.size() != 0 || expect_release.size() != 0) @(posedge clk);
     cycles = cycle_count - start;
     tb_check(expect_pairs - pairs_before == 16, $sformatf(
              "pace rule: %0d of 16 segments sent as PAIR", expect_pairs - pairs_before));
