@@ -282,12 +282,12 @@ The architecture's section on pair coding was reviewed the same way before any d
      - Patches 0 and 1 at d = 25 back to back, both paired: pass one of patch 1 fills the one mask buffer while pass two of patch 0 has yet to emit its mask, and pass two has no copy of D(r − 1). Patch 0 goes out with patch 1's mask and a good CRC-32.
      - high
      - Two 32 x 64 rings beside the event ring, for the previous round's events and the mask bits, addressed like it.
-     - ``coder_pair`` (16 paired d = 25 patches back to back at full rate, each payload its own; ring assertions in every run), ``top_pair_d25_back_to_back``. The transmit side of that top-level test is exact, but the receiver loses segments to its segment buffer because reconstruction decodes PAIR too slowly (known issues)
+     - ``coder_pair`` (16 paired d = 25 patches back to back at full rate, each payload its own; ring assertions in every run), ``top_pair_d25_back_to_back``, which is exact at both ends since reconstruction decodes PAIR at the architecture's pace (``recon_ref_pace``)
    * - P6
      - NAK_WAIT counted from the last original that ended lets round r pair while round r − 1 still waits in the store, so a later DROP or NAK of r − 1 erases the intact round r. A lane change or a full NAK queue hides losses the same way.
      - medium
      - Pair-ready is cleared when the patch's DATA segment is built and set NAK_WAIT after its original ends; a LANE message or a NAK that finds the NAK queue full sets every patch's key-needed flag.
-     - ``txlink_pair_keys`` (each cause, DROP notices, a full NAK queue, the return lane unlocked), ``top_pair_1lane_limit`` (``make pair-full``), ``top_pair_drop`` (``make pair-full``). ``top_pair_failover_040`` fails for the reconstruction pace (known issues)
+     - ``txlink_pair_keys`` (each cause, DROP notices, a full NAK queue, the return lane unlocked), ``top_pair_1lane_limit`` (``make pair-full``), ``top_pair_drop`` (``make pair-full``), ``top_pair_failover_040``
    * - P7
      - A patch enabled at the receiver alone: its earlier segments were discarded without writing the reference, so its first PAIR round is erased although it arrived intact.
      - medium

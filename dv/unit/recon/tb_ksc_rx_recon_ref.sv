@@ -458,6 +458,15 @@ module tb_ksc_rx_recon_ref;
       @(posedge clk);
       while (!seg_ready) @(posedge clk);
     end
+  endtask
+
+  // The next segment follows in the same time step, so the valid drops only
+  // where the testbench waits (settle and the end of a burst). Dropping it at
+  // the end of every segment put two non-blocking assignments to it into one
+  // time step, and Verilator's timing build kept the drop over the next
+  // segment's raise: that segment was never offered, and the run waited for
+  // its ready for ever.
+  task automatic idle_words();
     seg_valid <= 1'b0;
   endtask
 
@@ -631,6 +640,7 @@ module tb_ksc_rx_recon_ref;
   // the unoptimized unit-test build of the coverage simulator spends much time on.
   task automatic settle();
     int quiet;
+    idle_words();
     quiet = 0;
     while (quiet < SettleCycles) begin
       @(posedge clk);
@@ -848,6 +858,7 @@ module tb_ksc_rx_recon_ref;
     settle();
     start = cycle_count;
     for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
+    idle_words();
     while (expected.size() != 0) @(posedge clk);
     plain_cycles = cycle_count - start;
     next_round();
@@ -858,6 +869,7 @@ module tb_ksc_rx_recon_ref;
       bytes_total += bytes.size();
       send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
     end
+    idle_words();
     while (expected.size() != 0) @(posedge clk);
     pair_cycles = cycle_count - start;
     $display(
@@ -920,6 +932,7 @@ module tb_ksc_rx_recon_ref;
     for (int p = 0; p < 16; p++) begin
       send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
     end
+    idle_words();
     while (expected.size() != 0 || expect_release.size() != 0) @(posedge clk);
     cycles = cycle_count - start;
     tb_check(expect_pairs - pairs_before == 16, $sformatf(

@@ -40,7 +40,7 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 - 8 x 8 VOQ store and crossbar with the SBRG scheduler, a guaranteed slot for every link-to-port pair every 8 cycles while the port's release store has credit.
 - Release unit with one release word per port at exactly T(r) = ts(r) + L, erasure causes per slot, a port beat budget, late beats and the decoder-stall rule, with every release word lost to a stall of more than four periods counted.
 - APB4 control with a staged patch map committed by round, slot-clash refusal, forwarded transmit writes with acknowledgement and retry, counters and interrupts, and a C register header checked against the RTL.
-- Pair coding across rounds (`doc/interface.rst`, *Pair coding*; `doc/replay.rst`, *Key rounds*): a second 160 x 64 history RAM keeps each patch's previous events, the coder sizes PAIR (a repeat mask over round r - 1's events plus the new events in SPARSE or RICE, or NONE) beside the seven independent codings and sends it under the per-patch pair mode, and a per-patch key-needed flag and pair-ready state with KEY_INTERVAL and NAK_WAIT decide when a round may pair. The receiver keeps a 4-round reference store per link, decodes PAIR into ordinary records or bitmap words, releases REFERENCE when it holds no reference, and reports every loss it will not retry in a report-only NAK (NAK_REPORT), which makes the patch's next round a key round. Reconstruction decodes PAIR segments at about half the rate of the other codings, which is short of the pace the architecture asks for (known issues).
+- Pair coding across rounds (`doc/interface.rst`, *Pair coding*; `doc/replay.rst`, *Key rounds*): a second 160 x 64 history RAM keeps each patch's previous events, the coder sizes PAIR (a repeat mask over round r - 1's events plus the new events in SPARSE or RICE, or NONE) beside the seven independent codings and sends it under the per-patch pair mode, and a per-patch key-needed flag and pair-ready state with KEY_INTERVAL and NAK_WAIT decide when a round may pair. The receiver keeps a 4-round reference store per link, decodes PAIR into ordinary records or bitmap words, releases REFERENCE when it holds no reference, and reports every loss it will not retry in a report-only NAK (NAK_REPORT), which makes the patch's next round a key round. Reconstruction merges a PAIR segment with its reference while the payload streams in and feeds the merged words to the decoder by itself while the front end takes the next segments, so a burst of PAIR segments at d = 25 costs about one cycle per mask word plus a quarter cycle per event, within a cycle per segment (`recon_ref_pace`).
 - SEND_DEADLINE is capped at 965 cycles, what the transmit store keeps for replays on two busy lanes, and a larger value is refused.
 
 ## Running the checks
@@ -96,7 +96,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | current tree with pair coding: transmit build 90,861 cells, 19,299 registers, 12 macros, +17.5 ps (ideal clock +144.5 ps), 3 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, +9.5 ps (ideal clock -430.8 ps), 66 minutes on a loaded machine. Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` for release 1.0 only | `make synth` |
 | pair coding, transmit side, current tree | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
-| pair coding, receive side, current tree | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` |
+| pair coding, receive side, current tree | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (140, 235 and 248 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and one cycle per segment more); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
 | pair coding, both builds back to back against the model, current tree | 15 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker. Exact: AUTO at 1% on two lanes and 2% on one, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a ROUND write, a patch disabled and enabled at the receiver, and use case 1 at 300 rounds with pair mode AUTO (38,180 patch rounds exact, 13.9% pair-coded, 40 of 40 hit segments recovered). Five fail and are known issues | `make test TESTS='top_pair_*'`, `make pair-full` |
 | layout, transmit build whole | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +676.5 / +1,771.6 ps and hold +68.9 / +14.9 ps at WC / BC on extracted parasitics, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 61,404 cells and macros, 46.9% utilization. Commit a918853 | `make pnr` |
 | layout, receive build at 2 x 2 | every net routed, no DRC violation, all 315 ports with a minimum and a maximum delay, setup +405.1 / +1,280.0 ps and hold +50.7 / +15.6 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 24 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 285,839 cells and macros, 41.6% utilization. Commit a918853 | `make pnr` |
