@@ -112,6 +112,10 @@ module ksc_rx_recon_bitmap
     end
   end
 
+  logic unused;
+
+  assign unused = ^desc_i;
+
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {clear_i, collect_i, send_i, final_i})
   `KSC_ASSERT(OnePhase, $onehot0({collect_i, send_i, final_i}))

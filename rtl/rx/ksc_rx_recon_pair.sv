@@ -226,19 +226,19 @@ module ksc_rx_recon_pair
   // empty then, so its valid bit picks the source and the start, which
   // follows the reservation's answer, selects nothing.
   logic [KSC_LEN_W+2:0] first_inner_bits;
-  logic [6:0] first_at;
+  logic [5:0] first_at;
   logic first_load;
   logic [KSC_WORD_W-1:0] first_word;
   logic [3:0] first_bytes;
 
   assign first_inner_bits = inner_bits;
-  assign first_at = 7'(MaskStart) + 7'(tag_i.count);
+  assign first_at = 6'(KSC_COUNT_W'(MaskStart) + tag_i.count);
   assign first_load = start_i && inner_coded && (inner_bits != '0) &&
       ((KSC_LEN_W + 4)'(needed_bits) + (KSC_LEN_W + 4)'(first_inner_bits) <=
        (KSC_LEN_W + 4)'(KSC_WORD_W));
 
   always_comb begin
-    first_word = (word_i & byte_mask(word_bytes_i)) >> first_at[5:0];
+    first_word = (word_i & byte_mask(word_bytes_i)) >> first_at;
     first_bytes = 4'((first_inner_bits + (KSC_LEN_W + 3)'(7)) >> 3);
     if (inner_i != 3'(INNER_SPARSE)) begin
       first_word = first_word | ~((KSC_WORD_W'(1) << first_inner_bits) - 1'b1);
