@@ -29,10 +29,6 @@ COVERAGE_LEAVE_OUT += \
   top_recon_voq_store top_rx_reset top_stall_long_bitmap top_wrap txlink_top_density xbar_n2 \
   xbar_n4 xbar_n8 xbar_n8_random_init xbar_n8_seed2
 
-# The reference-store testbench did not finish in the coverage build (over 30 minutes, against
-# about 30 s in the simulator), and the cause is not found yet; make test runs all three
-COVERAGE_LEAVE_OUT += recon_ref_mixed recon_ref_refusals recon_ref_random_init
-
 # Pair-coding tests left out for the time they take, not because they were measured to add
 # nothing; the ones that stay reach PAIR decoding, REFERENCE, the older slot and NAK_REPORTs
 # at the top level, and make test runs every one of them
