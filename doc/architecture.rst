@@ -73,7 +73,7 @@ A full cell waits in the packer until the next record or the end marker shows wh
 
 A status segment (any status other than DATA and DATA_RESET), a disabled entry and a failed reservation cost the front end two cycles each, the head and the reservation, and the payload word is dropped in the second. A status segment or an OVERFLOW answer puts its context in the queue and an end marker without records into the mapper as soon as the decoder holds no earlier segment, so its FINAL cell follows the earlier segment's cells. A DATA segment behind it starts at the earliest in the cycle that marker goes in. For example, with a RICE segment still decoding, an ERASURE segment and a SPARSE segment can both be looked up and reserved. The ERASURE marker enters the mapper one cycle behind the RICE segment's end marker, and the SPARSE segment starts in that same cycle, one cycle later than it would without the ERASURE segment.
 
-A bitmap segment runs alone. It waits until the back end is empty, then decodes into a 640-bit register and writes its bitmap cells and FINAL cell itself, since none of its cells can leave before the whole payload is decoded.
+A bitmap segment runs alone. It waits until the back end, the decoder and the PAIR engine are empty and a reference bitmap is free, then decodes into a 640-bit register and writes its bitmap cells and FINAL cell itself (``ksc_rx_recon_bitmap``), since none of its cells can leave before the whole payload is decoded. A RAW payload or a PAIR segment's merged words go out as bitmap cells as they come.
 
 A PAIR segment goes to the **PAIR engine** (``ksc_rx_recon_pair``) instead of the decoder. In the head cycle the front end also looks up the reference tag of round r − 1 of the patch, unless an earlier segment of the same patch is still on its way into the reference store, in which case it waits. A tag that the store sets in the cycle of the lookup is taken at once, which is the bypass for a retransmission of round r − 1 followed at once by the original of round r. The next cycle sizes the reservation from the tag, and the engine takes the segment with its first word in the reservation's cycle, or as soon as it is free. Three things then run side by side. The payload streams into a 640-bit register at one word a cycle. The walk reads the reference words named in the tag's mask, one a cycle, ranks each word's events and deposits the repeat mask bits on them as soon as those payload bits are in. A second decoder reads the new events from bit 3 + m into a 640-bit bitmap as soon as their payload words are in, and an inner stream that ends in the first word starts with that word. The engine merges the words in order, each as soon as the walk and the new events are both past it, and hands them to the link's decoder as RAW words, which become records; on a bitmap port the front end writes them as the bitmap cells. The front end is free for the next segment once the payload is in.
 
