@@ -101,7 +101,10 @@ def reference_cases():
              lanes=1, ports=2, measurement_share=1.0, nak_wait=100, write_cycles=1200,
              events=[{"type": "segment_flip", "round": 20, "link": 0, "patch": 15, "byte": 6, "mask": 8,
                       "find_pair": 1}],
-             aim_nak={"link": 0, "patch": 15, "round": 21, "lead": 30},
+             # The NAK must reach the transmitter before the segments ahead of round r's original
+             # are committed to the lane, and a status segment may move between the probe run and
+             # the final one: 80 cycles cover both, where 30 and 50 left the retransmission behind
+             aim_nak={"link": 0, "patch": 15, "round": 21, "lead": 80},
              checks={"back_to_back": [0, 15, 21], "reference_releases": [0, 0]}),
         case("pair_nak_lost", 314, 60, "A NAK lost on the return lane: the hit round is CORRUPTED, the next "
              "round is released as REFERENCE, its NAK_REPORT makes the round after a key round", four,

@@ -97,7 +97,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | synthesis at the slow corner, 2.78 ns, layout estimate | current tree with pair coding: transmit build 90,861 cells, 19,299 registers, 12 macros, +17.5 ps (ideal clock +144.5 ps), 3 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, +9.5 ps (ideal clock -430.8 ps), 66 minutes on a loaded machine. Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` for release 1.0 only | `make synth` |
 | pair coding, transmit side, current tree | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
 | pair coding, receive side, current tree | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (140, 235 and 248 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and one cycle per segment more); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
-| pair coding, both builds back to back against the model, current tree | 15 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker. Exact: AUTO at 1% on two lanes and 2% on one, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a ROUND write, a patch disabled and enabled at the receiver, use case 1 at 300 rounds with pair mode AUTO (38,180 patch rounds exact, 13.9% pair-coded, 40 of 40 hit segments recovered), and since reconstruction decodes PAIR at the architecture's pace, 16 paired patches at d = 25 back to back at 3%, AUTO at 4% on record and bitmap ports, and a lane lost and returned at 4%, with no segment lost to the segment buffer. Two fail and are known issues (`top_pair_retx_then_pair`, `top_pair_long_delay`) | `make test TESTS='top_pair_*'`, `make pair-full` |
+| pair coding, both builds back to back against the model, current tree | 15 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker. Exact: AUTO at 1% on two lanes and 2% on one, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a ROUND write, a patch disabled and enabled at the receiver, use case 1 at 300 rounds with pair mode AUTO (38,180 patch rounds exact, 13.9% pair-coded, 40 of 40 hit segments recovered), and since reconstruction decodes PAIR at the architecture's pace, 16 paired patches at d = 25 back to back at 3%, AUTO at 4% on record and bitmap ports, a lane lost and returned at 4%, and a retransmission of round r − 1 followed at once by the PAIR original of round r, with no segment lost to the segment buffer. One fails and is a known issue (`top_pair_long_delay`) | `make test TESTS='top_pair_*'`, `make pair-full` |
 | layout, transmit build whole | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +676.5 / +1,771.6 ps and hold +68.9 / +14.9 ps at WC / BC on extracted parasitics, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 61,404 cells and macros, 46.9% utilization. Commit a918853 | `make pnr` |
 | layout, receive build at 2 x 2 | every net routed, no DRC violation, all 315 ports with a minimum and a maximum delay, setup +405.1 / +1,280.0 ps and hold +50.7 / +15.6 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 24 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 285,839 cells and macros, 41.6% utilization. Commit a918853 | `make pnr` |
 
@@ -113,7 +113,6 @@ Every test or check named here still runs where its target runs and is reported 
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
 | forced RAW at 4% (design review row 5) | No test drives forced RAW at 4% density on one port. The exact RAW reservation is checked at d = 25 on one lane (`top_raw_d25`) and at 3% with forced codings on two lanes (`top_forced_modes`), so the review row stays open. |
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
-| pair coding: retransmission right before a PAIR round | `top_pair_retx_then_pair` misses its corner: its return delay is aimed from a probe run in which a CONTROL segment went before round 21's original, and in the final run that segment went after it, so the retransmission of round 20 followed round 21's original and round 21 was released as REFERENCE (1, the case wants 0). Reconstruction keeps up there now (no segment lost to the segment buffer). The back-to-back path itself is checked by `recon_ref_mixed`, and `ReferenceBypass` covers a tag taken in the cycle it is set. |
 | pair coding: long channel delay | `top_pair_long_delay` (D = 200, L = RTT + 384, RETRY_HORIZON 90) recovers 12 of 17 hit segments (70.6%, target 99%): pairing stops as intended, but segments that end 64 to 89 cycles after the strobe get neither a copy nor a retry in time, because their NAK arrives about 420 cycles after they end, past SEND_DEADLINE. With RETRY_HORIZON at 32 (`top_pair_long_delay_h32`, in `make pair-full`) every hit segment is recovered, so the replay budget's fit rule is too generous at this delay. |
 | pair coding: figures and use cases not yet measured | `make pairstats` (payload bytes per patch round with pair coding off and AUTO at 1%, 2% and 4% with half the events from measurement errors, the PAIR share and the highest density on each lane count) and the reruns of use cases 1 to 4 with pair mode AUTO (`make accept PAIR=auto`, `make sweep PAIR=auto`, `make latency PAIR=auto`) have not been run, and neither has `make pnr`. The use-case figures above are those of release 1.0. The nine tests of `make pair-full` passed on the merge of the pair-coding RTL before reconstruction's last change and were not rerun on this tree. |
 | pair coding: proofs | The specification's encoder and decoder include PAIR and the one-step round trip covers it (`dv/formal/README.rst`), but no stage of the coder or of reconstruction is proved for PAIR against the RTL. |
