@@ -727,6 +727,22 @@ module tb_ksc_rx_recon_ref;
       send_pair(4, base + 100 * code + 1, code, first, second, -1, 0);
     end
 
+    // A reference of 100 events at d = 25: the mask runs into the second
+    // payload word, and the walk waits for it (record and bitmap ports)
+    set_round(base + 1500);
+    many.delete();
+    for (int i = 0; i < 100; i++) many.push_back(6 * i + 1);
+    events.delete();
+    for (int i = 0; i < 100; i += 2) events.push_back(6 * i + 1);
+    events.push_back(602);
+    events.push_back(610);
+    send_plain(4, base + 1500, 12, many, 1, 0);
+    send_plain(1, base + 1500, 12, many, 3, 0);
+    next_round();
+    send_pair(4, base + 1501, 12, many, events, -1, 0);
+    send_pair(1, base + 1501, 12, many, events, -1, 0);
+    many.delete();
+
     // NONE at d = 3 to 11: every second of up to six events repeats
     for (int code = 1; code <= 5; code++) begin
       index_list_t first;
