@@ -377,9 +377,11 @@ module ksc_rx_recon_pair
     logic                  last;
   } out_entry_t;
 
+  localparam int unsigned OutDepth = 3;
+
   logic [Words-1:0] sent_q;
   logic sent_any_q;
-  out_entry_t [1:0] out_q;
+  out_entry_t [OutDepth-1:0] out_q;
   logic [1:0] out_count_q;
 
   logic [Words-1:0] below_beats;
@@ -395,6 +397,12 @@ module ksc_rx_recon_pair
   logic emit;
   logic emit_last;
   logic [KSC_WORD_W-1:0] emit_data;
+  logic [Words-1:0] second_rest;
+  logic [Words-1:0] second_hot;
+  logic second_from_mask;
+  logic [KSC_BEAT_W-1:0] second_word;
+  logic emit_second;
+  logic [KSC_WORD_W-1:0] second_data;
   logic out_take;
 
   always_comb begin
@@ -418,13 +426,14 @@ module ksc_rx_recon_pair
   assign empty_round = !every_q && !sent_any_q && (mask_rest == '0) && (new_rest == '0) &&
       inner_done_q && walk_clear;
 
-  // Two output entries, so that a word can go out in every cycle without the
-  // RAW decoder's ready reaching back into the walk
+  // Three output entries, so that a word can go out in every cycle without the
+  // RAW decoder's ready reaching back into the walk, and a segment's last two
+  // words can be merged in one cycle
   assign out_take = (out_count_q != '0) && out_ready_i;
 
   always_comb begin
     emit = 1'b0;
-    if (active_q && (out_count_q != 2'd2)) begin
+    if (active_q && (out_count_q != 2'(OutDepth))) begin
       if (empty_round) begin
         emit = 1'b1;
       end else if (next_hot != '0) begin
@@ -433,7 +442,20 @@ module ksc_rx_recon_pair
     end
   end
 
-  assign deposit_take = emit && from_mask;
+  // With the walk and the new events done, a record segment whose last two
+  // words are ready merges both, the second a word of new events alone or the
+  // mask word in the deposit register, so the next segment starts a cycle early
+  assign second_rest = (mask_rest | new_rest) & ~next_hot;
+  assign second_hot = second_rest & (~second_rest + 1'b1);
+  assign second_word = hot_word(second_hot);
+  assign second_from_mask = (mask_rest & ~next_hot) != '0;
+  assign emit_second = emit && !every_q && !empty_round && inner_done_q &&
+      (walk_left_q == '0) && !rank_valid_q && (second_rest != '0) && (second_rest == second_hot) &&
+      (out_count_q <= 2'(OutDepth - 2)) && (!second_from_mask || (!from_mask && deposit_valid_q));
+  assign second_data = (second_from_mask ? kept : '0) |
+      new_q[second_word*KSC_WORD_W+:KSC_WORD_W];
+
+  assign deposit_take = emit && (from_mask || (emit_second && second_from_mask));
 
   always_comb begin
     if (every_q) begin
@@ -446,6 +468,26 @@ module ksc_rx_recon_pair
 
   assign emit_data = (from_mask ? kept : '0) | new_q[next_word*KSC_WORD_W+:KSC_WORD_W];
 
+  out_entry_t [OutDepth-1:0] out_next;
+  logic [1:0] out_kept;
+
+  always_comb begin
+    out_next = out_q;
+    out_kept = out_count_q;
+    if (out_take) begin
+      for (int i = 0; i < OutDepth - 1; i++) begin
+        out_next[i] = out_q[i+1];
+      end
+      out_kept = out_count_q - 1'b1;
+    end
+    if (emit) begin
+      out_next[out_kept] = '{data: emit_data, number: next_word, last: emit_last};
+    end
+    if (emit_second) begin
+      out_next[out_kept+1'b1] = '{data: second_data, number: second_word, last: 1'b1};
+    end
+  end
+
   assign out_valid_o = (out_count_q != '0);
   assign out_word_o = out_q[0].data;
   assign out_last_o = out_q[0].last;
@@ -454,8 +496,8 @@ module ksc_rx_recon_pair
   assign busy_o = active_q || (out_count_q != '0);
 
   // A new segment may start in the cycle its predecessor's last word is
-  // merged; that word and the one before may still wait in the output entries
-  assign finishing = emit && emit_last;
+  // merged; that word and the ones before may still wait in the output entries
+  assign finishing = emit && (emit_last || emit_second);
   assign ready_o = !active_q || finishing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,21 +543,15 @@ module ksc_rx_recon_pair
       out_q <= '0;
       out_count_q <= '0;
     end else begin
-      // Output entries
-      if (out_take) begin
-        out_q[0] <= out_q[1];
-      end
+      // Output entries: the oldest leaves, the merged words go in behind
+      out_q <= out_next;
+      out_count_q <= out_count_q + 2'(emit) + 2'(emit_second) - 2'(out_take);
       if (emit) begin
-        if (out_count_q == 2'd0 || (out_count_q == 2'd1 && out_take)) begin
-          out_q[0] <= '{data: emit_data, number: next_word, last: emit_last};
-        end else begin
-          out_q[1] <= '{data: emit_data, number: next_word, last: emit_last};
-        end
-        sent_q     <= sent_q | next_hot;
+        sent_q     <= sent_q | next_hot | (emit_second ? second_hot : '0);
         sent_any_q <= 1'b1;
+        // Only a bitmap segment's count is used, and it never merges two words
         count_q    <= count_q + KSC_COUNT_W'(word_events(emit_data));
       end
-      out_count_q <= out_count_q + 2'(emit) - 2'(out_take);
       if (finishing) begin
         active_q <= 1'b0;
       end
@@ -621,10 +657,12 @@ module ksc_rx_recon_pair
   `KSC_ASSERT(PayloadFits, (take_word && !start_i) |-> (in_words_q < (KSC_BEAT_W + 1)'(Words)))
   `KSC_ASSERT(FeedWordsFit, feed_load |-> (inner_index_q < inner_words))
   `KSC_ASSERT(RanksWithinMask, rank_move |-> (32'(offset_q) + 32'(rank_events) <= 32'(mask_length_q)))
-  `KSC_ASSERT(DepositInOrder, deposit_take |-> (deposit_word_q == next_word))
+  `KSC_ASSERT(DepositInOrder,
+              deposit_take |-> (deposit_word_q == (from_mask ? next_word : second_word)))
   `KSC_ASSERT(WalkBeforeFinish, finishing |-> (inner_done_q && (walk_left_q == '0) && !rank_valid_q))
   `KSC_ASSERT(OutWordInRound, emit |-> (next_word < beats_q))
-  `KSC_ASSERT(OutFits, !(emit && out_count_q == 2'd2))
+  `KSC_ASSERT(OutFits, 32'(out_count_q) + 32'(emit) + 32'(emit_second) <= OutDepth + 32'(out_take))
+  `KSC_ASSERT(SecondIsLast, emit_second |-> !emit_last)
   `KSC_ASSERT(NewEventsNotSent, (new_valid != '0) |-> ((new_words & sent_q) == '0))
   `KSC_COVER(MergeBoth, deposit_take && ((kept != '0) && (new_q[next_word*KSC_WORD_W+:KSC_WORD_W] != '0)))
   `KSC_COVER(NoReferenceWords, start_i && tag_i.mask == '0)
@@ -633,5 +671,7 @@ module ksc_rx_recon_pair
   `KSC_COVER(WalkWaitsForInner, active_q && from_mask && deposit_valid_q && !inner_past(next_word))
   `KSC_COVER(StartOnFinish, start_i && active_q)
   `KSC_COVER(InnerFromFirstWord, first_load)
+  `KSC_COVER(TwoWordsMerged, emit_second)
+  `KSC_COVER(SecondFromDeposit, emit_second && second_from_mask)
 
 endmodule

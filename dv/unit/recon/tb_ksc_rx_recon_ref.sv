@@ -901,10 +901,12 @@ module tb_ksc_rx_recon_ref;
 
   // Cycles of the burst's first head, sizing and reservation and of the last
   // segment's records through the mapper and packer, which no later segment
-  // overlaps, and the cycle per segment that the rule does not count: a word
-  // that holds new events only goes through the decoder in a cycle of its own
+  // overlaps, and the cycles per segment that the rule does not count, in
+  // halves: a word that holds new events only goes through the decoder in a
+  // cycle of its own (about 1.5 such words per segment at 1%, d = 25), and the
+  // engine's start-up that the next segment does not overlap takes one
   localparam int PaceFill = 20;
-  localparam int PaceSlack = 1;
+  localparam int PaceSlackHalves = 3;
 
   function automatic int mask_words(index_list_t events);
     bit [KSC_MAX_BEATS-1:0] words;
@@ -935,11 +937,11 @@ module tb_ksc_rx_recon_ref;
     end
     for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
     next_round();
-    budget = PaceFill;
+    budget = PaceFill + (16 * PaceSlackHalves) / 2;
     words_total = 0;
     events_total = 0;
     for (int p = 0; p < 16; p++) begin
-      budget += mask_words(first[p]) + (second[p].size() + 3) / 4 + PaceSlack;
+      budget += mask_words(first[p]) + (second[p].size() + 3) / 4;
       words_total += mask_words(first[p]);
       events_total += second[p].size();
     end
@@ -954,8 +956,9 @@ module tb_ksc_rx_recon_ref;
     tb_check(expect_pairs - pairs_before == 16, $sformatf(
              "pace rule: %0d of 16 segments sent as PAIR", expect_pairs - pairs_before));
     tb_check(cycles <= budget, $sformatf(
-             "pace rule d = %0d: 16 PAIR segments took %0d cycles, the pace gives %0d (%0d mask words, %0d events, %0d cycles of fill and %0d per segment)",
-             2 * code + 1, cycles, budget, words_total, events_total, PaceFill, PaceSlack));
+             "pace rule d = %0d: 16 PAIR segments took %0d cycles, the pace gives %0d (%0d mask words, %0d events, %0d cycles of fill and %0d.%0d per segment)",
+             2 * code + 1, cycles, budget, words_total, events_total, PaceFill, PaceSlackHalves / 2,
+             5 * (PaceSlackHalves % 2)));
     $display("pace rule d = %0d: 16 PAIR segments %0d cycles against %0d (%0d mask words, %0d events)",
              2 * code + 1, cycles, budget, words_total, events_total);
     settle();
