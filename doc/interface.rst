@@ -689,7 +689,7 @@ A PAIR segment in record mode reserves max(1, ceil((m + floor((8 x length − 3 
 
 A PAIR segment waits at reconstruction until the events of earlier segments of its patch are in the store, which takes at most one cycle per word with an event after their decoding ends; a tag set in the cycle of the check is used at once. It is then checked and reserved, so a retransmission of round r − 1 followed at once by the original of round r is decoded from the reference the retransmission wrote. A PAIR segment of a disabled map entry is decoded for the store like any other DATA segment. If its reference is missing, reconstruction still asks for the NAK_REPORT, because the next round of the patch would fail in the same way, but it counts no REFERENCE erasure, since no patch round is released. A REFERENCE erasure whose final cell finds no room counts in ``LCNT_OVERFLOW`` as well and is released as OVERFLOW or MISSING. A PAIR segment discarded for its age is counted in ``LCNT_WINDOW`` only.
 
-A decoded PAIR segment holds its link's front end for 3 cycles of head, reference check and reservation and one cycle for each further payload word. The walk of the reference words, the inner decoding and the merge run while the payload comes in and overlap the next segments' heads, and the merged words that hold an event go through the RAW decoding at one word a cycle (more for a word with more than four events). In a burst, a PAIR segment on a record port therefore takes one cycle per merged word (a word of D(r − 1)'s mask or a word that holds new events) plus 2, which at d = 25 is within about a cycle of one cycle per word of the mask plus a quarter cycle per event. ``make test TESTS='recon_ref_pace'`` checks three bursts of 16 PAIR segments at d = 25 against that pace, with one cycle per segment and 20 cycles for the whole burst to spare, and ``recon_ref_mixed`` prints the time of bursts on record and bitmap ports beside the same rounds coded as RICE3. A bitmap port still writes its fixed cells one a cycle after the earlier cells of its link.
+A decoded PAIR segment holds its link's front end for 3 cycles of head, reference check and reservation and one cycle for each further payload word. The walk of the reference words, the inner decoding and the merge run while the payload comes in and overlap the next segments' heads, and the merged words that hold an event go through the RAW decoding at one word a cycle (more for a word with more than four events). In a burst, a PAIR segment on a record port therefore takes one cycle per merged word (a word of D(r − 1)'s mask or a word that holds new events) plus 1, or plus 2 when its last two words are not both ready together, which at d = 25 is within about 1.5 cycles of one cycle per word of the mask plus a quarter cycle per event. ``make test TESTS='recon_ref_pace'`` checks three bursts of 16 PAIR segments at d = 25 against that pace, with 1.5 cycles per segment and 20 cycles for the whole burst to spare, and ``recon_ref_mixed`` prints the time of bursts on record and bitmap ports beside the same rounds coded as RICE3. A bitmap port still writes its fixed cells one a cycle after the earlier cells of its link.
 
 Status that reaches the release store for one patch round is combined: DATA or DATA_RESET overrides every erasure cause, and among erasure causes the latest one wins.
 
