@@ -38,10 +38,6 @@ COVERAGE_LEAVE_OUT += top_lane_loss top_pair_auto_010_2l top_relock_skew_00
 # the top-level tests otherwise takes no enqueue, grant or return arm of the VOQ, and the
 # crossbar's 8 x 8 arbitration is counted from it
 
-# The reference-store testbench did not finish in the coverage build (over 30 minutes, against
-# about 30 s in the simulator), and the cause is not found yet; make test runs all three
-COVERAGE_LEAVE_OUT += recon_ref_mixed recon_ref_refusals recon_ref_random_init
-
 # Pair-coding tests left out for the time they take, not because they were measured to add
 # nothing; the ones that stay reach PAIR decoding, REFERENCE, the older slot and NAK_REPORTs
 # at the top level, and make test runs every one of them

@@ -1,13 +1,11 @@
 // Reconstruction engine of one link. The front end takes each segment's head,
 // looks the patch up in the map version of its round, reserves the segment's
-// cells in the VOQ store and feeds the payload to the decoder; the next
-// segment's head and reservation go ahead while the previous segment's last
-// codes, records and cells are still on their way. Status segments and
-// segments whose reservation fails become a single FINAL cell that follows the
-// earlier segments' cells in order. Bitmap segments run alone, because all of
-// their cells wait for the whole payload to be decoded. Every DATA segment in
-// the round window is decoded for the reference store, also when it gets no
-// cells, and a PAIR segment is first merged with its reference into RAW words.
+// cells in the VOQ store and feeds the payload to the decoder, or for a PAIR
+// segment to the PAIR engine, which merges it with its reference and feeds the
+// merged words to the decoder as RAW words by itself while the front end goes
+// on with the next segments. Status segments and failed reservations become a
+// single FINAL cell in segment order, bitmap segments run alone, and every DATA
+// segment in the round window is decoded for the reference store.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon
@@ -48,9 +46,6 @@ module ksc_rx_recon
 
   localparam int unsigned DecodeWidth = 4;
   localparam int unsigned CellsW = KSC_RECON_CELLS_W;
-  localparam int unsigned BitmapW = KSC_MAX_BEATS * KSC_WORD_W;
-  localparam int unsigned BoundShift = 13;
-  localparam int unsigned PendingW = 3;
   localparam int unsigned AgeLimit = 3;
 
   // ---------------------------------------------------------------------------
@@ -62,10 +57,6 @@ module ksc_rx_recon
   ksc_map_entry_t head_entry;
   logic head_enabled;
   logic head_data;
-  logic [3:0] head_divisor;
-  logic [KSC_LEN_W+2:0] head_length_bits;
-  logic [KSC_LEN_W+14:0] head_product;
-  logic [KSC_COUNT_W-1:0] head_bound;
   logic [KSC_COUNT_W-1:0] head_defects;
   logic [KSC_ROUND_W-1:0] head_age;
   logic head_aged;
@@ -86,15 +77,8 @@ module ksc_rx_recon
   assign head_age = round_i - head.round;
   assign head_aged = head_age >= KSC_ROUND_W'(AgeLimit);
 
-  // SPARSE fields are index-width bits, a RICE k code at least k + 1 bits
-  assign head_divisor = (head.coding == CODING_SPARSE) ? ksc_index_width(
-      head.distance
-  ) : (4'(head.coding) + 4'd1);
-  assign head_length_bits = {head.length, 3'b000};
-  assign head_product = (KSC_LEN_W + 15)'(head_length_bits) *
-      (KSC_LEN_W + 15)'(KSC_RECON_BOUND_RECIPROCAL[head_divisor]);
-  assign head_bound = KSC_COUNT_W'(head_product >> BoundShift);
-  assign head_defects = (head.coding == CODING_RAW) ? head.raw_count : head_bound;
+  assign head_defects = (head.coding == CODING_RAW) ? head.raw_count :
+      ksc_recon_code_bound(head.coding, head.distance, {head.length, 3'b000});
 
   // ---------------------------------------------------------------------------
   // Front end
@@ -112,7 +96,8 @@ module ksc_rx_recon
     RECON_BITMAP_FINAL = 4'd8,
     RECON_PAIR_WAIT    = 4'd9,
     RECON_PAIR_SIZE    = 4'd10,
-    RECON_PAIR_IN      = 4'd11
+    RECON_PAIR_IN      = 4'd11,
+    RECON_PAIR_START   = 4'd12
   } recon_state_e;
 
   recon_state_e state_q;
@@ -144,7 +129,6 @@ module ksc_rx_recon
   logic reserve_go;
   logic reserve_attempt;
   logic start_ok;
-  logic decode_start;
   logic context_valid;
   logic context_ready;
   ksc_recon_context_t segment;
@@ -153,13 +137,49 @@ module ksc_rx_recon
   logic capture_ready;
   logic reference_settled;
   logic patch_settled;
+  logic lookup_settled;
+  logic lookup_bypass;
   logic pair_start;
+  logic pair_ready;
+  logic pair_start_silent;
   logic pair_word_ready;
   logic pair_out_valid;
+  logic pair_out_ready;
   logic [KSC_WORD_W-1:0] pair_out_word;
   logic pair_out_last;
   logic pair_busy;
   logic reference_event;
+
+  // PAIR segments that own the decoder (ksc_rx_recon_feed)
+  logic pair_owns;
+  logic pair_pending;
+  logic pair_free;
+  logic [KSC_PATCH_W-1:0] pair_patch;
+  logic pair_take;
+  logic pair_decode_start;
+  logic fe_decode_start;
+  logic decode_active;
+
+  logic [KSC_WORD_W-1:0] raw_word;
+  logic [KSC_COUNT_W-1:0] pair_count;
+  logic bitmap_enq;
+  ksc_cell_t bitmap_cell;
+  logic bitmap_sent_last;
+
+  logic [KSC_ROUND_SLOT_W-1:0] reference_slot;
+  logic [KSC_PATCH_W-1:0] lookup_patch;
+  logic [KSC_ROUND_SLOT_W-1:0] lookup_slot;
+  logic lookup_patch_busy;
+  ksc_recon_ref_tag_t lookup_tag;
+  logic pair_read;
+  logic [KSC_ROUND_SLOT_W-1:0] pair_read_slot;
+  logic [KSC_PATCH_W-1:0] pair_read_patch;
+  logic [KSC_BEAT_W-1:0] pair_read_word;
+  logic [KSC_WORD_W-1:0] pair_read_data;
+  logic pair_match;
+  logic [KSC_COUNT_W-1:0] pair_bound;
+
+  logic head_take;
 
   // Word source: the segment, or the merged words of a PAIR segment
   logic source_valid;
@@ -190,26 +210,16 @@ module ksc_rx_recon
     end
   end
 
-  // Decoder and status marker bookkeeping
-  logic decode_active_q;
-  logic decode_bitmap_q;
-  ksc_recon_layout_t decode_layout_q;
-  logic [PendingW-1:0] status_pending_q;
-  logic status_inject;
   logic status_push;
 
-  // The decoder takes the next segment in the cycle it ends the previous one
-  assign status_inject = (status_pending_q != '0) && !decode_active_q;
-  assign start_ok = (!decode_active_q || decode_done) &&
-      ((status_pending_q == '0) || ((status_pending_q == PendingW'(1)) && status_inject));
-
-  // A bitmap segment waits for the back end, the decoder and the reference
-  // store to empty, since it writes its cells and its reference words itself
+  // A bitmap segment waits for the back end, the decoder and the PAIR engine
+  // to empty and for a free reference bitmap, since it writes its cells and
+  // starts its reference capture itself
   always_comb begin
     if (!enabled_q) begin
       reserve_go = 1'b1;
     end else if (data_q && bitmap_q) begin
-      reserve_go = backend_idle && !decode_active_q && reference_settled;
+      reserve_go = backend_idle && !decode_active && capture_ready && !pair_busy && !pair_owns;
     end else begin
       reserve_go = context_ready;
     end
@@ -227,13 +237,15 @@ module ksc_rx_recon
   // registered
   always_comb begin
     unique case (state_q)
-      RECON_RESERVE: source_ready = (reserve_go && (!data_q || aged_q)) || decode_start;
-      RECON_START: source_ready = decode_start;
+      RECON_RESERVE: source_ready = (reserve_go && (!data_q || aged_q)) || fe_decode_start ||
+          pair_start;
+      RECON_START: source_ready = fe_decode_start;
       RECON_OVERFLOW: source_ready = !words_done_q && !data_q;
       RECON_DRAIN: source_ready = 1'b1;
       RECON_FEED: source_ready = decode_ready;
       RECON_BITMAP: source_ready = !words_done_q && (raw_q || decode_ready);
-      RECON_PAIR_IN: source_ready = pair_word_ready;
+      RECON_PAIR_IN: source_ready = 1'b1;
+      RECON_PAIR_START: source_ready = pair_start;
       default: source_ready = 1'b0;
     endcase
   end
@@ -243,25 +255,31 @@ module ksc_rx_recon
   assign last_taken  = take_word && source_last;
 
   always_comb begin
-    decode_start = 1'b0;
+    fe_decode_start = 1'b0;
     if (reserve_attempt && reserve_ok_i && data_q && !pair_q) begin
-      decode_start = bitmap_q ? !raw_q : (start_ok && capture_ready);
+      fe_decode_start = bitmap_q ? !raw_q : (start_ok && capture_ready);
     end else if (state_q == RECON_START) begin
-      decode_start = start_ok && capture_ready && source_valid;
+      fe_decode_start = start_ok && capture_ready && source_valid;
     end
   end
 
-  // A PAIR segment is merged whatever happens to its cells
+  // A PAIR segment is merged whatever happens to its cells. The engine takes
+  // it with its first word once it is free, in the cycle of the reservation
+  // or later.
   always_comb begin
     pair_start = 1'b0;
-    if (pair_q && data_q) begin
+    if (pair_q && data_q && pair_ready && pair_free) begin
       if (state_q == RECON_RESERVE) begin
         pair_start = enabled_q ? (reserve_attempt && reserve_ok_i) : capture;
-      end else if (state_q == RECON_OVERFLOW) begin
+      end else if (state_q == RECON_PAIR_START) begin
         pair_start = 1'b1;
       end
     end
   end
+
+  // Cells of a bitmap PAIR segment are written by the front end from the
+  // merged words; every other PAIR segment feeds the decoder by itself
+  assign pair_start_silent = silent_q || !enabled_q;
 
   // A PAIR segment without its reference leaves as a REFERENCE erasure
   assign reference_event = (state_q == RECON_RESERVE) && pair_fail_q && reserve_go;
@@ -298,50 +316,83 @@ module ksc_rx_recon
   assign status_push = context_valid && segment.status_only;
 
   // ---------------------------------------------------------------------------
-  // Decoder
+  // Decoder stage
   // ---------------------------------------------------------------------------
 
-  logic decode_word_valid;
-  logic decode_silent_q;
-  logic [2:0] decode_coding;
+  logic [DecodeWidth-1:0] record_valid;
+  logic record_end;
+  ksc_recon_layout_t decode_layout;
+  logic [KSC_BEAT_W-1:0] pair_out_number;
 
-  // The first word goes in with the start
-  assign decode_word_valid = source_valid && (decode_start || (state_q == RECON_FEED) ||
-      ((state_q == RECON_BITMAP) && !raw_q && !words_done_q));
-  assign decode_coding = raw_q ? 3'(CODING_RAW) : desc_q.coding;
-
-  logic [DecodeWidth-1:0][KSC_STAB_W-1:0] decode_raw_index;
-
-  ksc_rx_recon_decode #(
-      .IndexPerCycle(DecodeWidth)
-  ) u_decode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (decode_start),
-      .coding_i     (decode_coding),
-      .code_i       (desc_q.distance),
-      .word_valid_i (decode_word_valid),
-      .word_ready_o (decode_ready),
-      .word_i       (source_data),
-      .word_bytes_i (source_bytes),
-      .word_last_i  (source_last),
-      .index_valid_o(decode_valid),
-      .index_o      (decode_raw_index),
-      .done_o       (decode_done)
+  ksc_rx_recon_feed #(
+      .DecodeWidth(DecodeWidth)
+  ) u_feed (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fe_start_i         (fe_decode_start),
+      .fe_coding_i        (raw_q ? 3'(CODING_RAW) : desc_q.coding),
+      .fe_code_i          (desc_q.distance),
+      .fe_word_valid_i    (source_valid && (fe_decode_start || (state_q == RECON_FEED) ||
+                           ((state_q == RECON_BITMAP) && !raw_q && !words_done_q))),
+      .fe_word_i          (source_data),
+      .fe_bytes_i         (source_bytes),
+      .fe_last_i          (source_last),
+      .fe_bitmap_i        (bitmap_q && !silent_q),
+      .fe_silent_i        (silent_q),
+      .fe_layout_i        (layout_q),
+      .fe_patch_i         (desc_q.patch),
+      .fe_round_i         (desc_q.round),
+      .status_push_i      (status_push),
+      .start_ok_o         (start_ok),
+      .active_o           (decode_active),
+      .pair_start_i       (pair_start),
+      .pair_owner_i       (pair_start_silent || !bitmap_q),
+      .pair_silent_i      (pair_start_silent),
+      .pair_valid_i       (pair_out_valid),
+      .pair_word_i        (pair_out_word),
+      .pair_last_i        (pair_out_last),
+      .pair_number_i      (pair_out_number),
+      .pair_take_o        (pair_take),
+      .pair_owns_o        (pair_owns),
+      .pair_pending_o     (pair_pending),
+      .pair_free_o        (pair_free),
+      .pair_patch_o       (pair_patch),
+      .strobe_i           (strobe_i),
+      .round_i            (round_i),
+      .clear_i            (reference_clear_i),
+      .word_capture_i     ((state_q == RECON_BITMAP) && bitmap_enq),
+      .word_first_i       (word_first_q),
+      .word_last_i        (source_last),
+      .word_i             (raw_word),
+      .capture_ready_o    (capture_ready),
+      .settled_o          (reference_settled),
+      .patch_settled_o    (patch_settled),
+      .lookup_patch_i     (lookup_patch),
+      .lookup_slot_i      (lookup_slot),
+      .lookup_tag_o       (lookup_tag),
+      .lookup_bypass_o    (lookup_bypass),
+      .read_i             (pair_read),
+      .read_slot_i        (pair_read_slot),
+      .read_patch_i       (pair_read_patch),
+      .read_word_i        (pair_read_word),
+      .read_data_o        (pair_read_data),
+      .pair_decode_start_o(pair_decode_start),
+      .word_ready_o       (decode_ready),
+      .index_valid_o      (decode_valid),
+      .index_o            (decode_index),
+      .done_o             (decode_done),
+      .record_valid_o     (record_valid),
+      .record_end_o       (record_end),
+      .layout_o           (decode_layout)
   );
 
   // ---------------------------------------------------------------------------
   // Record mapper and packer
   // ---------------------------------------------------------------------------
 
-  logic [DecodeWidth-1:0] record_valid;
-  logic record_end;
   logic pack_enq_valid;
   logic [KSC_PORT_W-1:0] pack_enq_port;
   ksc_cell_t pack_enq_cell;
-
-  assign record_valid = (decode_bitmap_q || decode_silent_q) ? '0 : decode_valid;
-  assign record_end   = (decode_done && !decode_bitmap_q && !decode_silent_q) || status_inject;
 
   ksc_rx_recon_pack #(
       .LINK        (LINK),
@@ -355,7 +406,7 @@ module ksc_rx_recon
       .index_valid_i  (record_valid),
       .index_i        (decode_index),
       .end_i          (record_end),
-      .layout_i       (decode_layout_q),
+      .layout_i       (decode_layout),
       .enq_valid_o    (pack_enq_valid),
       .enq_port_o     (pack_enq_port),
       .enq_cell_o     (pack_enq_cell),
@@ -369,67 +420,31 @@ module ksc_rx_recon
   // Bitmap cells
   // ---------------------------------------------------------------------------
 
-  logic [BitmapW-1:0] bitmap_bits_q;
-  logic [KSC_BEAT_W-1:0] bitmap_word_q;
-  logic [KSC_COUNT_W-1:0] bitmap_total_q;
-  logic [KSC_COUNT_W-1:0] bitmap_arriving;
-  logic [KSC_WORD_W-1:0] raw_word;
-  logic [KSC_COUNT_W-1:0] pair_count;
-  ksc_final_info_t bitmap_info;
-  logic bitmap_enq;
-  ksc_cell_t bitmap_cell;
-
-  always_comb begin
-    bitmap_arriving = '0;
-    for (int i = 0; i < DecodeWidth; i++) begin
-      bitmap_arriving = bitmap_arriving + KSC_COUNT_W'(decode_valid[i]);
-    end
-  end
-
-  always_comb begin
-    raw_word = source_data;
-    for (int b = 0; b < KSC_BYTES_PER_WORD; b++) begin
-      if (4'(b) >= source_bytes) begin
-        raw_word[8*b+:8] = 8'h00;
-      end
-    end
-  end
-
-  always_comb begin
-    bitmap_info = '0;
-    bitmap_info.status = desc_q.status;
-    bitmap_info.count = pair_q ? pair_count : (raw_q ? desc_q.raw_count : bitmap_total_q);
-    bitmap_info.distance = desc_q.distance;
-    bitmap_info.reset = desc_q.reset;
-  end
-
-  always_comb begin
-    bitmap_enq = 1'b0;
-    bitmap_cell = '0;
-    bitmap_cell.tag.link = KSC_LINK_W'(LINK);
-    bitmap_cell.tag.patch = desc_q.patch;
-    bitmap_cell.tag.slot = entry_q.slot;
-    bitmap_cell.tag.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
-    bitmap_cell.tag.kind = CELL_BITMAP;
-    unique case (state_q)
-      RECON_BITMAP: begin
-        bitmap_enq = raw_q && source_valid && !words_done_q;
-        bitmap_cell.data = raw_word;
-      end
-      RECON_BITMAP_OUT: begin
-        bitmap_enq = 1'b1;
-        bitmap_cell.data = bitmap_bits_q[KSC_WORD_W-1:0];
-      end
-      RECON_BITMAP_FINAL: begin
-        bitmap_enq = 1'b1;
-        bitmap_cell.tag.kind = CELL_FINAL;
-        bitmap_cell.tag.last = 1'b1;
-        bitmap_cell.data = {bitmap_info, {(KSC_WORD_W - $bits(ksc_final_info_t)) {1'b0}}};
-      end
-      default: begin
-      end
-    endcase
-  end
+  ksc_rx_recon_bitmap #(
+      .LINK       (LINK),
+      .DecodeWidth(DecodeWidth)
+  ) u_bitmap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (head_take),
+      .collect_i    (state_q == RECON_BITMAP),
+      .send_i       (state_q == RECON_BITMAP_OUT),
+      .final_i      (state_q == RECON_BITMAP_FINAL),
+      .raw_i        (raw_q),
+      .word_valid_i (source_valid && !words_done_q),
+      .word_i       (source_data),
+      .word_bytes_i (source_bytes),
+      .index_valid_i(decode_valid),
+      .index_i      (decode_index),
+      .desc_i       (desc_q),
+      .slot_i       (entry_q.slot),
+      .pair_i       (pair_q),
+      .pair_count_i (pair_count),
+      .enq_o        (bitmap_enq),
+      .cell_o       (bitmap_cell),
+      .raw_word_o   (raw_word),
+      .sent_last_o  (bitmap_sent_last)
+  );
 
   assign enq_valid_o = pack_enq_valid || bitmap_enq;
   assign enq_port_o  = bitmap_enq ? entry_q.port : pack_enq_port;
@@ -439,78 +454,50 @@ module ksc_rx_recon
   // Reference store and PAIR decoder
   // ---------------------------------------------------------------------------
 
-  logic [KSC_ROUND_SLOT_W-1:0] reference_slot;
-  ksc_recon_ref_tag_t lookup_tag;
-  logic word_capture;
-  logic pair_read;
-  logic [KSC_BEAT_W-1:0] pair_read_word;
-  logic [KSC_WORD_W-1:0] pair_read_data;
-  logic pair_match;
-  logic [KSC_COUNT_W-1:0] pair_bound;
-
   assign reference_slot = KSC_ROUND_SLOT_W'(desc_q.round - 1'b1);
-  assign word_capture   = (state_q == RECON_BITMAP) && bitmap_enq;
 
-  ksc_rx_recon_ref #(
-      .LANES(DecodeWidth)
-  ) u_ref (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .strobe_i             (strobe_i),
-      .round_i              (round_i),
-      .clear_i              (reference_clear_i),
-      .capture_start_i      (decode_start),
-      .capture_patch_i      (desc_q.patch),
-      .capture_round_i      (desc_q.round),
-      .capture_distance_i   (desc_q.distance),
-      .capture_index_valid_i(decode_valid),
-      .capture_index_i      (decode_index),
-      .capture_end_i        (decode_done),
-      .capture_word_valid_i (word_capture),
-      .capture_word_first_i (word_first_q),
-      .capture_word_last_i  (source_last),
-      .capture_word_i       (raw_word),
-      .capture_ready_o      (capture_ready),
-      .settled_o            (reference_settled),
-      .patch_settled_o      (patch_settled),
-      .lookup_patch_i       (desc_q.patch),
-      .lookup_slot_i        (reference_slot),
-      .lookup_tag_o         (lookup_tag),
-      .read_i               (pair_read),
-      .read_slot_i          (reference_slot),
-      .read_patch_i         (desc_q.patch),
-      .read_word_i          (pair_read_word),
-      .read_data_o          (pair_read_data)
-  );
+  // The head cycle looks up the segment on the input, so that a PAIR segment
+  // whose reference is settled is sized in the next cycle
+  assign lookup_patch = (state_q == RECON_HEAD) ? head.patch : desc_q.patch;
+  assign lookup_slot = (state_q == RECON_HEAD) ? KSC_ROUND_SLOT_W'(head.round - 1'b1) :
+      reference_slot;
+
+  // An earlier PAIR segment of the patch that has not started its decoding
+  assign lookup_patch_busy = pair_pending && (pair_patch == lookup_patch);
+  assign lookup_settled = (patch_settled || lookup_bypass) && !lookup_patch_busy;
+
+  assign pair_out_ready = pair_owns ? pair_take :
+      (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
   ksc_rx_recon_pair u_pair (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .inner_i     (inner_q),
+      .patch_i     (desc_q.patch),
       .length_i    (desc_q.length),
       .distance_i  (desc_q.distance),
       .round_i     (desc_q.round),
       .tag_i       (tag_q),
       .match_o     (pair_match),
       .bound_o     (pair_bound),
+      .ready_o     (pair_ready),
       .start_i     (pair_start),
-      .every_word_i(bitmap_q && enabled_q && !silent_q && !(state_q == RECON_OVERFLOW)),
-      .word_valid_i(seg_valid_i && (state_q == RECON_PAIR_IN)),
+      .every_word_i(bitmap_q && !pair_start_silent),
+      .word_valid_i(seg_valid_i && (pair_start || (state_q == RECON_PAIR_IN))),
       .word_ready_o(pair_word_ready),
       .word_i      (seg_i.data),
       .word_bytes_i(seg_i.bytes),
       .word_last_i (seg_i.last),
       .read_o      (pair_read),
+      .read_slot_o (pair_read_slot),
+      .read_patch_o(pair_read_patch),
       .read_word_o (pair_read_word),
       .read_data_i (pair_read_data),
       .out_valid_o (pair_out_valid),
-      .out_ready_i (from_pair_q && source_ready),
+      .out_ready_i (pair_out_ready),
       .out_word_o  (pair_out_word),
       .out_last_o  (pair_out_last),
-      .feed_start_i(decode_start),
-      .feed_take_i (from_pair_q && take_word && (decode_start || state_q == RECON_FEED)),
-      .raw_index_i (decode_raw_index),
-      .index_o     (decode_index),
+      .out_number_o(pair_out_number),
       .count_o     (pair_count),
       .busy_o      (pair_busy)
   );
@@ -519,11 +506,24 @@ module ksc_rx_recon
   // State
   // ---------------------------------------------------------------------------
 
-  logic head_take;
   logic words_done_after;
+  recon_state_e pair_next;
 
   assign head_take = (state_q == RECON_HEAD) && seg_valid_i;
   assign words_done_after = words_done_q || last_taken;
+
+  // After the engine took a PAIR segment's first word: a bitmap segment's
+  // cells are written from the merged words, any other leaves the front end
+  // with its last word
+  always_comb begin
+    if (!last_taken) begin
+      pair_next = RECON_PAIR_IN;
+    end else if (bitmap_q && !pair_start_silent) begin
+      pair_next = RECON_BITMAP;
+    end else begin
+      pair_next = RECON_HEAD;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -538,10 +538,6 @@ module ksc_rx_recon
       defects_q <= '0;
       layout_q <= '0;
       words_done_q <= 1'b0;
-      decode_active_q <= 1'b0;
-      decode_bitmap_q <= 1'b0;
-      decode_silent_q <= 1'b0;
-      decode_layout_q <= '0;
       pair_q <= 1'b0;
       pair_fail_q <= 1'b0;
       silent_q <= 1'b0;
@@ -549,21 +545,24 @@ module ksc_rx_recon
       word_first_q <= 1'b0;
       inner_q <= '0;
       tag_q <= '0;
-      status_pending_q <= '0;
-      bitmap_bits_q <= '0;
-      bitmap_word_q <= '0;
-      bitmap_total_q <= '0;
     end else begin
       words_done_q <= words_done_after;
 
       unique case (state_q)
         RECON_HEAD: begin
           if (head_take) begin
-            state_q <= (head_pair && !head_aged) ? RECON_PAIR_WAIT : RECON_RESERVE;
+            if (!head_pair || head_aged) begin
+              state_q <= RECON_RESERVE;
+            end else if (lookup_settled) begin
+              state_q <= RECON_PAIR_SIZE;
+              tag_q   <= lookup_tag;
+            end else begin
+              state_q <= RECON_PAIR_WAIT;
+            end
           end
         end
         RECON_PAIR_WAIT: begin
-          if (patch_settled) begin
+          if (lookup_settled) begin
             state_q <= RECON_PAIR_SIZE;
             tag_q   <= lookup_tag;
           end
@@ -579,18 +578,24 @@ module ksc_rx_recon
             bitmap_q <= 1'b0;
           end
         end
-        RECON_PAIR_IN: begin
-          if (last_taken) begin
-            state_q <= (bitmap_q && !silent_q) ? RECON_BITMAP : RECON_START;
-            from_pair_q <= 1'b1;
-            words_done_q <= 1'b0;
+        RECON_PAIR_START, RECON_PAIR_IN: begin
+          if ((state_q == RECON_PAIR_IN) || pair_start) begin
+            state_q <= pair_next;
+            if (pair_next == RECON_BITMAP) begin
+              from_pair_q  <= 1'b1;
+              words_done_q <= 1'b0;
+            end
           end
         end
         RECON_RESERVE: begin
           if (!enabled_q) begin
             if (capture) begin
-              state_q  <= pair_q ? RECON_PAIR_IN : RECON_START;
               silent_q <= 1'b1;
+              if (!pair_q) begin
+                state_q <= RECON_START;
+              end else begin
+                state_q <= pair_start ? pair_next : RECON_PAIR_START;
+              end
             end else begin
               state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
             end
@@ -600,11 +605,15 @@ module ksc_rx_recon
             end else if (!data_q) begin
               state_q <= last_taken ? RECON_HEAD : RECON_DRAIN;
             end else if (pair_q) begin
-              state_q <= RECON_PAIR_IN;
+              state_q <= pair_start ? pair_next : RECON_PAIR_START;
+              if (pair_start && (pair_next == RECON_BITMAP)) begin
+                from_pair_q  <= 1'b1;
+                words_done_q <= 1'b0;
+              end
             end else if (bitmap_q) begin
               state_q <= RECON_BITMAP;
             end else begin
-              if (!decode_start) begin
+              if (!fe_decode_start) begin
                 state_q <= RECON_START;
               end else begin
                 state_q <= last_taken ? RECON_HEAD : RECON_FEED;
@@ -614,14 +623,14 @@ module ksc_rx_recon
         end
         RECON_OVERFLOW: begin
           if (data_q) begin
-            state_q  <= pair_q ? RECON_PAIR_IN : RECON_START;
+            state_q  <= pair_q ? RECON_PAIR_START : RECON_START;
             silent_q <= 1'b1;
           end else begin
             state_q <= words_done_after ? RECON_HEAD : RECON_DRAIN;
           end
         end
         RECON_START: begin
-          if (decode_start) begin
+          if (fe_decode_start) begin
             state_q <= last_taken ? RECON_HEAD : RECON_FEED;
           end
         end
@@ -637,17 +646,9 @@ module ksc_rx_recon
           if (raw_q ? last_taken : decode_done) begin
             state_q <= raw_q ? RECON_BITMAP_FINAL : RECON_BITMAP_OUT;
           end
-          bitmap_total_q <= bitmap_total_q + bitmap_arriving;
-          for (int i = 0; i < DecodeWidth; i++) begin
-            if (decode_valid[i] && !raw_q) begin
-              bitmap_bits_q[decode_index[i]] <= 1'b1;
-            end
-          end
         end
         RECON_BITMAP_OUT: begin
-          bitmap_bits_q <= bitmap_bits_q >> KSC_WORD_W;
-          bitmap_word_q <= bitmap_word_q + 1'b1;
-          if (bitmap_word_q + 1'b1 == ksc_beats(desc_q.distance)) begin
+          if (bitmap_sent_last) begin
             state_q <= RECON_BITMAP_FINAL;
           end
         end
@@ -676,28 +677,15 @@ module ksc_rx_recon
         from_pair_q <= 1'b0;
         word_first_q <= 1'b1;
         inner_q <= seg_i.data[2:0];
-        bitmap_bits_q <= '0;
-        bitmap_word_q <= '0;
-        bitmap_total_q <= '0;
       end
 
-      if (decode_start) begin
-        decode_active_q <= 1'b1;
-        decode_bitmap_q <= bitmap_q && !silent_q;
-        decode_silent_q <= silent_q;
-        decode_layout_q <= layout_q;
-      end else if (decode_done) begin
-        decode_active_q <= 1'b0;
-      end
-
-      status_pending_q <= status_pending_q + PendingW'(status_push) - PendingW'(status_inject);
     end
   end
 
   logic unused;
 
   assign unused = ^{version_i.timing_old, version_i.timing_new, desc_q, entry_q.enable,
-                    entry_q.bitmap, pair_busy};
+                    entry_q.bitmap};
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})
@@ -706,29 +694,28 @@ module ksc_rx_recon
   `KSC_ASSERT(HeadFirst, head_take |-> seg_i.first)
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
-  `KSC_ASSERT(DecoderFree, decode_start |-> (!decode_active_q || decode_done))
-  `KSC_ASSERT(StartTakesWord, decode_start |-> (decode_ready && source_valid))
   `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
-  `KSC_ASSERT(DoneWhileActive, decode_done |-> decode_active_q)
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
   `KSC_ASSERT(
       BitmapAlone,
-      (state_q inside {RECON_BITMAP, RECON_BITMAP_OUT, RECON_BITMAP_FINAL}) |-> (backend_idle && !decode_active_q || decode_bitmap_q))
-  `KSC_ASSERT(PendingBounded, !(status_pending_q == '1 && status_push))
-  `KSC_COVER(StatusBehindDecode, status_push && decode_active_q)
-  `KSC_COVER(HeadDuringDecode, head_take && decode_active_q)
+      (state_q inside {RECON_BITMAP, RECON_BITMAP_OUT, RECON_BITMAP_FINAL}) |-> (backend_idle && !pair_owns))
+  `KSC_COVER(HeadDuringDecode, head_take && decode_active)
   `KSC_COVER(AgedSegment, aged_o)
 
   // Pair coding
   `KSC_ASSERT(PairMatchesTag, pair_start |-> pair_match)
-  `KSC_ASSERT(PairReadsSettled, pair_read |-> patch_settled)
-  `KSC_ASSERT(PairAlone, pair_start |-> !pair_busy)
+  `KSC_ASSERT(PairReadsSettled, (pair_read && pair_start) |-> patch_settled)
+  `KSC_ASSERT(PairReady, pair_start |-> pair_ready)
+  `KSC_ASSERT(PairTakesEveryWord, (state_q == RECON_PAIR_IN) |-> pair_word_ready)
+  `KSC_ASSERT(OneDecoderStart, !(fe_decode_start && pair_decode_start))
   `KSC_COVER(PairDecoded, pair_start)
   `KSC_COVER(PairSilent, pair_start && !enabled_q)
   `KSC_COVER(ReferenceErasure, reference_event && enabled_q)
-  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !patch_settled)
-  `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && patch_settled && !reference_settled)
+  `KSC_COVER(ReferenceWait, (state_q == RECON_PAIR_WAIT) && !lookup_settled)
+  `KSC_COVER(ReferenceBypass, (state_q inside {RECON_HEAD, RECON_PAIR_WAIT}) && lookup_bypass &&
+                              !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
+  `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
-  `KSC_COVER(SilentDecode, decode_start && silent_q)
+
 
 endmodule

@@ -10,6 +10,8 @@ module tb_ksc_rx_recon_ref;
   import tb_ksc_common_pkg::*;
 
   localparam int unsigned Link = 2;
+  // Quiet cycles before a round change
+  localparam int SettleCycles = 4;
 
   logic clk;
   logic rst_n;
@@ -456,6 +458,15 @@ module tb_ksc_rx_recon_ref;
       @(posedge clk);
       while (!seg_ready) @(posedge clk);
     end
+  endtask
+
+  // The next segment follows in the same time step, so the valid drops only
+  // where the testbench waits (settle and the end of a burst). Dropping it at
+  // the end of every segment put two non-blocking assignments to it into one
+  // time step, and Verilator's timing build kept the drop over the next
+  // segment's raise: that segment was never offered, and the run waited for
+  // its ready for ever.
+  task automatic idle_words();
     seg_valid <= 1'b0;
   endtask
 
@@ -622,9 +633,25 @@ module tb_ksc_rx_recon_ref;
     seq_next = (seq_next + 1) % 128;
   endtask
 
-  // Round change once reconstruction has gone quiet
+  // Round change once reconstruction has gone quiet: every expected cell,
+  // reservation, release and report seen, nothing offered, the front end
+  // waiting for a head, and the PAIR engine and the reference store empty.
+  // Waiting a fixed 60 cycles instead made most of the run idle cycles, which
+  // the unoptimized unit-test build of the coverage simulator spends much time on.
   task automatic settle();
-    repeat (60) @(posedge clk);
+    int quiet;
+    idle_words();
+    quiet = 0;
+    while (quiet < SettleCycles) begin
+      @(posedge clk);
+      if (expected.size() == 0 && expect_reserve.size() == 0 && expect_release.size() == 0 &&
+          expect_report.size() == 0 && answers.size() == 0 && !seg_valid &&
+          dut.state_q == 0 && !dut.pair_busy && !dut.pair_owns && dut.reference_settled) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
   endtask
 
   task automatic next_round();
@@ -700,6 +727,22 @@ module tb_ksc_rx_recon_ref;
       send_pair(4, base + 100 * code + 1, code, first, second, -1, 0);
     end
 
+    // A reference of 100 events at d = 25: the mask runs into the second
+    // payload word, and the walk waits for it (record and bitmap ports)
+    set_round(base + 1500);
+    many.delete();
+    for (int i = 0; i < 100; i++) many.push_back(6 * i + 1);
+    events.delete();
+    for (int i = 0; i < 100; i += 2) events.push_back(6 * i + 1);
+    events.push_back(602);
+    events.push_back(610);
+    send_plain(4, base + 1500, 12, many, 1, 0);
+    send_plain(1, base + 1500, 12, many, 3, 0);
+    next_round();
+    send_pair(4, base + 1501, 12, many, events, -1, 0);
+    send_pair(1, base + 1501, 12, many, events, -1, 0);
+    many.delete();
+
     // NONE at d = 3 to 11: every second of up to six events repeats
     for (int code = 1; code <= 5; code++) begin
       index_list_t first;
@@ -741,11 +784,11 @@ module tb_ksc_rx_recon_ref;
     send_plain(7, base + 5000, 3, list_of('{6}), 1, 0);
     for (int i = 0; i < 3; i++) next_round();
     settle();
-    tb_check(dut.u_ref.tags_q[(base+5000)%4][0].valid && dut.u_ref.tags_q[(base+5000)%4][7].valid,
+    tb_check(dut.u_feed.u_ref.tags_q[(base+5000)%4][0].valid && dut.u_feed.u_ref.tags_q[(base+5000)%4][7].valid,
              "slot of round r invalid in round r + 3");
     next_round();
     repeat (2) @(posedge clk);
-    tb_check(!dut.u_ref.tags_q[(base+5000)%4][0].valid && !dut.u_ref.tags_q[(base+5000)%4][7].valid,
+    tb_check(!dut.u_feed.u_ref.tags_q[(base+5000)%4][0].valid && !dut.u_feed.u_ref.tags_q[(base+5000)%4][7].valid,
              "slot of round r still valid after the strobe of round r + 4");
 
     // A round counter write clears every slot
@@ -831,7 +874,8 @@ module tb_ksc_rx_recon_ref;
     settle();
     start = cycle_count;
     for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
-    wait (expected.size() == 0);
+    idle_words();
+    while (expected.size() != 0) @(posedge clk);
     plain_cycles = cycle_count - start;
     next_round();
     start = cycle_count;
@@ -841,11 +885,84 @@ module tb_ksc_rx_recon_ref;
       bytes_total += bytes.size();
       send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
     end
-    wait (expected.size() == 0);
+    idle_words();
+    while (expected.size() != 0) @(posedge clk);
     pair_cycles = cycle_count - start;
     $display(
         "pace d = %0d: 16 RICE3 segments %0d cycles, 16 PAIR segments %0d cycles (%0d events, %0d payload bytes)",
         2 * code + 1, plain_cycles, pair_cycles, events_total, bytes_total);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pace rule: a burst of PAIR segments on record ports against the
+  // architecture's pace, one cycle per word in the reference's mask plus a
+  // quarter cycle per event, from the model's own events
+  // ---------------------------------------------------------------------------
+
+  // Cycles of the burst's first head, sizing and reservation and of the last
+  // segment's records through the mapper and packer, which no later segment
+  // overlaps, and the cycles per segment that the rule does not count, in
+  // halves: a word that holds new events only goes through the decoder in a
+  // cycle of its own (about 1.5 such words per segment at 1%, d = 25), and the
+  // engine's start-up that the next segment does not overlap takes one
+  localparam int PaceFill = 20;
+  localparam int PaceSlackHalves = 3;
+
+  function automatic int mask_words(index_list_t events);
+    bit [KSC_MAX_BEATS-1:0] words;
+    int total;
+    words = '0;
+    foreach (events[i]) words[events[i]/64] = 1'b1;
+    total = 0;
+    foreach (words[w]) total += int'(words[w]);
+    return total;
+  endfunction
+
+  task automatic pace_rule(int code, int fresh_permille, int repeat_percent);
+    index_list_t first[16];
+    index_list_t second[16];
+    ksc_map_entry_t saved[KSC_MAX_PATCHES];
+    longint start;
+    longint cycles;
+    int budget;
+    int words_total;
+    int events_total;
+    int pairs_before;
+    foreach (saved[p]) saved[p] = map[p];
+    for (int p = 0; p < 16; p++) map[p].bitmap = 1'b0;
+    set_round(int'(current_round) + 100);
+    for (int p = 0; p < 16; p++) begin
+      first[p]  = next_events(code, first[p], 0, fresh_permille);
+      second[p] = next_events(code, first[p], repeat_percent, fresh_permille / 2);
+    end
+    for (int p = 0; p < 16; p++) send_plain(p, int'(current_round), code, first[p], 3, 0);
+    next_round();
+    budget = PaceFill + (16 * PaceSlackHalves) / 2;
+    words_total = 0;
+    events_total = 0;
+    for (int p = 0; p < 16; p++) begin
+      budget += mask_words(first[p]) + (second[p].size() + 3) / 4;
+      words_total += mask_words(first[p]);
+      events_total += second[p].size();
+    end
+    pairs_before = expect_pairs;
+    start = cycle_count;
+    for (int p = 0; p < 16; p++) begin
+      send_pair(p, int'(current_round), code, first[p], second[p], -1, 0);
+    end
+    idle_words();
+    while (expected.size() != 0 || expect_release.size() != 0) @(posedge clk);
+    cycles = cycle_count - start;
+    tb_check(expect_pairs - pairs_before == 16, $sformatf(
+             "pace rule: %0d of 16 segments sent as PAIR", expect_pairs - pairs_before));
+    tb_check(cycles <= budget, $sformatf(
+             "pace rule d = %0d: 16 PAIR segments took %0d cycles, the pace gives %0d (%0d mask words, %0d events, %0d cycles of fill and %0d.%0d per segment)",
+             2 * code + 1, cycles, budget, words_total, events_total, PaceFill, PaceSlackHalves / 2,
+             5 * (PaceSlackHalves % 2)));
+    $display("pace rule d = %0d: 16 PAIR segments %0d cycles against %0d (%0d mask words, %0d events)",
+             2 * code + 1, cycles, budget, words_total, events_total);
+    settle();
+    foreach (saved[p]) map[p] = saved[p];
   endtask
 
   // ---------------------------------------------------------------------------
@@ -931,7 +1048,14 @@ module tb_ksc_rx_recon_ref;
     @(posedge clk);
     ref_clear_all();
 
-    directed();
+    if ($test$plusargs("rule_pace")) begin
+      // d = 25 at about 1% and 3%, half of the events repeats
+      pace_rule(12, 10, 50);
+      pace_rule(12, 30, 50);
+      pace_rule(12, 30, 90);
+    end else begin
+      directed();
+    end
     if ($test$plusargs("pace")) begin
       pace_burst(12, 10);
       pace_burst(12, 40);
@@ -957,10 +1081,12 @@ module tb_ksc_rx_recon_ref;
              "%0d aged pulses, expected %0d", aged_seen, expect_aged));
     tb_check(overflow_seen == expect_overflow, $sformatf(
              "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
-    tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
+    if (!$test$plusargs("rule_pace")) begin
+      tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
+    end
 
-    $display("PAIR decoded %0d, erased %0d, from the older slot %0d, cells %0d", pair_decoded,
-             pair_erased, older_slot_decodes, cells_seen);
+    $display("PAIR decoded %0d, erased %0d, from the older slot %0d, cells %0d, %0d cycles",
+             pair_decoded, pair_erased, older_slot_decodes, cells_seen, cycle_count);
     tb_finish();
   end
 
