@@ -400,7 +400,9 @@ class Checker:
             for copy in by_epoch.get(index, []):
                 h = copy.header
                 if copy.truncated:
-                    if not cut_by_reset:
+                    # The capture can end while a segment is still on the lanes
+                    cut_by_end = epoch.end is None and copy.end >= self.size - 1 - kf.BLOCK_WORDS
+                    if not cut_by_reset and not cut_by_end:
                         self.error(f"link {link}: segment cut short at cycle {copy.start} with no reset")
                     if h is not None and h.kind != kf.KIND_CONTROL and not h.replay and position < len(expected):
                         seg = expected[position]
