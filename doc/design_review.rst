@@ -247,7 +247,7 @@ In every case above the testbench compares each delivered descriptor and payload
 Pair coding across rounds
 -------------------------
 
-The architecture's section on pair coding was reviewed the same way before any design work, first across ordinary operation, limits and mode changes, and budgets (rows P1 to P3), then once more with those fixes in (P4 to P8). The tests named below are in ``dv/tb/pair.tests`` (make test), ``dv/tb/pair_full.list`` (``make pair-full``, outside CI) and the unit test lists. Each top-level test also checks, through the model, that it reached the corner it is named for (for example, that the retransmission really landed after two later originals, or that the VOQ really refused a PAIR round behind the stall), and fails when it did not. Every test named here passed on commit bd11ceb (``make test``, ``make pair-full`` and ``make formal``, two jobs), except where the row says otherwise, and a test that fails is a known issue.
+The architecture's section on pair coding was reviewed the same way before any design work, first across ordinary operation, limits and mode changes, and budgets (rows P1 to P3), then once more with those fixes in (P4 to P8). The tests named below are in ``dv/tb/pair.tests`` (make test), ``dv/tb/pair_full.list`` (``make pair-full``, outside CI) and the unit test lists. Each top-level test also checks, through the model, that it reached the corner it is named for (for example, that the retransmission really landed after two later originals, or that the VOQ really refused a PAIR round behind the stall), and fails when it did not. Every test named here passed on commit bd11ceb (``make test``, ``make pair-full`` and ``make formal``, two jobs), except where the row says otherwise, and those of the test command passed again in its run on commit 609bc02, after reconstruction was rebuilt for the PAIR decode pace. A test that fails is a known issue.
 
 .. list-table::
    :header-rows: 1

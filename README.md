@@ -33,7 +33,7 @@ Each build runs on one clock, the PHY word clock (360 MHz target on ASAP7). The 
 
 - Ingest of a 64-bit AXI4-Stream with patch, round tag and readout-erasure flag, XOR against the previous round in a 160 x 64 history RAM, per-patch history reset, and erasures for incomplete, out-of-order and readout-flagged rounds.
 - Defect coder that sizes RAW, SPARSE and RICE k = 2 to 6 in parallel, up to 8 defects per cycle, and emits the shortest payload, or the coding that the per-patch mode forces.
-- Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies.
+- Frame builder with sequence numbers, CRC-7 header check and CRC-32, a 16-kbit transmit and replay store with cut-through, send deadlines with DROP notices, NAK retransmission and proactive copies. New segments are taken for the lanes only while at most eight lane cycles are queued, so a retransmission waits for the segment on the lanes and at most one more.
 - Lane transmitter and receiver with block markers, bit and word alignment, deskew of up to 16 words, one- and two-lane modes with automatic LANE requests, and a relock of two skewed lanes that keeps the block whose markers lock them both when M is 2 or more.
 - Segment checker with a byte-wise header search that follows two candidates (a third replaces the older one) and also runs beside every parsed header, so that a header length error of 1 to 32 bytes loses no clean segment, a 512-byte store-and-forward buffer per link, and the sequence window of the replay protocol.
 - Reconstruction of all three codings into defect records or dense bitmaps, pipelined so that consecutive segments overlap, four codes decoded per cycle, and VOQ admission that reserves a segment's cells before the first one is written (exact for RAW and bitmaps, bounded by the length for SPARSE and RICE), so that a full store or a stalled decoder never holds it up.
@@ -53,11 +53,11 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of commit 025bc27 with an empty HOME, while other jobs loaded the other six cores) it took 118 s for lint and elab, 2,453 s for test, 193 s for formal, 1,211 s for coverage and 888 s for mutants, 4,863 s (81 minutes) in all, with 429 passed and 0 failed. The run before it, on commit a918853, took 5,566 s; the simulator's compile cache and a shorter set-up allowance before the first strobe came between them (`dv/README.rst`, *Test command and CI time*). The last eight-core run is CI's own run of commit a918853, 2,034 s; the release commit has not been timed on eight cores.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 609bc02 with an empty HOME, beside one latency run and one synthesis) it took 204 s for lint and elab, 904 s for test, 107 s for formal, 675 s for coverage and 255 s for mutants, 2,145 s (36 minutes) in all, with 558 passed, 1 failed and 1 known. The failure was `top_raw_d25`, whose checker took a STATUS segment still on the lane when the capture ended for a segment cut short; the check was corrected in the next commit, and the test passes there. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of commit db77090 with an empty HOME, while other jobs loaded the other six cores to a load average of about 20) it took 129 s for lint and elab, 2,644 s for test, 221 s for formal, 1,899 s for coverage and 619 s for mutants, 5,512 s (92 minutes) in all, over the target (known issues). For the first 15 minutes of that run's test step its simulations ran, two at a time, on the loaded cores. Since then three coverage runs that add nothing (246 s of its coverage step) are left out, and the proofs and tests gained a few checks; the two-core time has not been measured again. CI's own run of commit 4e4bda2 on eight cores took 2,063 s.
 
 ## Measured results
 
-Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of commit 9445fa4): synthesis and the acceptance runs on commit 9445fa4, the sweep, the latency run, the layouts and the protocol models on commit a918853. Pair coding, the SEND_DEADLINE cap and the one-register cell queue of reconstruction came after it. The rows that name the current tree were measured on the RTL of this commit, and the others are release 1.0 figures that have not been rerun with pair coding in the RTL (the known issues list which). Each figure names the target that measured it. Targets that are not met are in the known issues below.
+Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of commit 9445fa4): synthesis and the acceptance runs on commit 9445fa4, the sweep, the latency run, the layouts and the protocol models on commit a918853. Pair coding, the SEND_DEADLINE cap, the one-register cell queue of reconstruction and the transmit scheduler's hold on new segments behind a queued lane came after it. A row measured since names its commit, and a row without one holds a release 1.0 figure that has not been rerun with pair coding in the RTL (the known issues list which). Each figure names the target that measured it. Targets that are not met are in the known issues below.
 
 | item | result | target |
 | --- | --- | --- |
@@ -77,7 +77,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes, 6.0% fails (an OVERFLOW record at port 0 in round 50), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes, 2.5% fails (a DROPPED round at port 0), so 2.0% is the highest (target 2%). Commit a918853. The 200-round CI versions of the two target points pass as well | `make sweep`, `make test TESTS='top_density_8l_*'` |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles per patch round over 2,000 rounds, 99.9th percentile 62 (target 96), commit a918853; worst 66, mean 51.2 over the 300 rounds of the CI version | `make latency`, `make test TESTS=top_latency_8l_2l_010` |
-| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 61.2% (60 of 98) at 4% (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on commit 9445fa4, whose RTL is the release RTL. Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 60.6% (60 of 99) at 4% on commit 609bc02 (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on commit 9445fa4, whose RTL is the release RTL. Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
 | register header against the RTL, 8 x 8 and 2 x 2, both builds back to back | every name of the header equal to the RTL packages (the pair-coding registers, fields, release records, counters and IRQ_REFERENCE included), every reset value read back over APB, every word address of the map answering or refused as specified (no aliasing of the links and ports above the build's size at 2 x 2), read-only registers, partial strobes, the TX_STATUS and LANE_STATUS fields, every interrupt bit raised by its own cause and cleared, and the transmit registers through forwarded writes with their acknowledgement codes; current tree | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
@@ -89,18 +89,21 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
 | relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
 | segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 13 checks of `make formal` pass on the release tree | `make formal` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 31 checks of `make formal` pass on commit 609bc02, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`) | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 30 one-line faults | 26 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the two-core run of the test command on commit 025bc27 | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, in the two-core run of the test command on a clean clone of commit 025bc27 | lines 98.7% (4,054 of 4,109), branches 97.7% (1,545 of 1,581), every unit at 94% or more; 69 of 69 reachable cover points hit, `ksc_rx_recon_pack.QueueFull` proved unreachable (`pack.queue`) and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 138 coverage runs passed | `make coverage` |
+| mutation table, 39 one-line faults | 35 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 609bc02. Ten rows were drawn on the pair-coding lines (M38 to M47) and M44 left with its line | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 609bc02 | lines 99.3% (4,944 of 4,979), branches 98.9% (1,965 of 1,986) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 183 coverage runs passed | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | current tree with pair coding: transmit build on commit 5083225 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps), 1 minute (90,861 cells, +17.5 ps and +144.5 ps on the commit before it); receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, +9.5 ps (ideal clock -430.8 ps), 66 minutes on a loaded machine. Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` for release 1.0 only | `make synth` |
-| pair coding, transmit side, current tree | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
-| pair coding, receive side, current tree | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (131, 230 and 240 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and 1.5 cycles per segment more; over 20 further seeds the 1% burst had 7 to 23 cycles to spare); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
-| pair coding, both builds back to back against the model, commit bd11ceb (f6c91a4 for the two retransmission cases) | 16 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. `top_pair_d25_back_to_back` and `top_pair_retx_then_pair` fail and are known issues; `top_pair_long_delay` and `top_pair_uc1` were not run on this commit | `make test TESTS='top_pair_*'`, `make pair-full` |
-| layout, transmit build whole | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +676.5 / +1,771.6 ps and hold +68.9 / +14.9 ps at WC / BC on extracted parasitics, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 61,404 cells and macros, 46.9% utilization. Commit a918853 | `make pnr` |
-| layout, receive build at 2 x 2 | every net routed, no DRC violation, all 315 ports with a minimum and a maximum delay, setup +405.1 / +1,280.0 ps and hold +50.7 / +15.6 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 24 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case and leaves reset from X with every control output known; 285,839 cells and macros, 41.6% utilization. Commit a918853 | `make pnr` |
+| synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit 5083225, 1 minute; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace; receive build at 2 x 2 after the rebuild (commit 609bc02) 374,363 cells, 65,650 registers, 52 macros, +1.9 ps (ideal clock -1,101.4 ps, timing margin below), 208 s. Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
+| pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
+| pair coding, receive side, commit 609bc02 | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (131, 230 and 240 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and 1.5 cycles per segment more; over 20 further seeds the 1% burst had 7 to 23 cycles to spare); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
+| pair coding, both builds back to back against the model, commit 609bc02 | 16 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered) | `make test TESTS='top_pair_*'`, `make pair-full` |
+| pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
+| pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: 4.0% and 4.5% pass (target 4%); one lane: 1.5% and 2.0% pass (target 2%) and 2.5% fails with DROPPED rounds because the lane is full, as with pair coding off. At most 0.1% of the originals were PAIR. Only these points were run, on commits c5fab0c to 757f5ff, before reconstruction was rebuilt for the PAIR decode pace and before the scheduler's hold | `make sweep PAIR=auto PAIR_SHARE=0` with `--points` |
+| pair coding, mean payload bytes per patch round on two lanes, half the events from measurement errors, 1,000 rounds per point | pair coding off and AUTO: 6.47 and 6.02 at 1% (33.7% of the originals PAIR), 11.17 and 10.48 at 2% (44.6%), 18.85 and 18.06 at 4% (47.6%), every patch round delivered. Highest density under that noise not searched: two lanes 4.5% passes with pair coding off and AUTO, one lane 2.0% passes with both and 2.5% fails with both (lane full). Commit 757f5ff, before reconstruction was rebuilt for pace. There is no target for the gain | `make pairstats` |
+| layout, transmit build whole, with pair coding | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +525.3 / +1,546.1 ps and hold +60.6 / +14.7 ps at WC / BC on extracted parasitics, GDS merged in 52 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 97,712 cells and macros, 46.8% utilization. Commit db77090 (the pair-coding netlist case by `make pnr-gate` on commit dc340ae, same netlist). The scheduler's hold on new segments came after it | `make pnr`, `make pnr-gate` |
+| layout, receive build at 2 x 2, with pair coding | the same checks, all passed: 315 of 315 ports constrained, setup +312.4 / +1,255.8 ps and hold +53.5 / +19.6 ps at WC / BC, 52 macros (ten per link for the reference store), GDS merged in 1 minute 42 seconds, routed netlist proved equivalent to the RTL, both netlist cases and the reset check pass; 400,192 cells and macros, 41.8% utilization. Commit db77090, before reconstruction was rebuilt for the PAIR decode pace, and not rerun since | `make pnr`, `make pnr-gate` |
 
 ## Known issues
 
@@ -108,22 +111,22 @@ Every test or check named here still runs where its target runs and is reported 
 
 | issue | reason |
 | --- | --- |
-| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 98 hit segments are recovered in the 300 rounds of the CI version (61.2% against 99%). Over 10,000 rounds (`make accept`, commit 9445fa4, release RTL) 2,275 of 3,671 are recovered (61.97%). At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter about 225 cycles after the segment it names ended, so with D = 100 and SEND_DEADLINE = 356 only the first four segments of a round can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies, which go to the last segments. The middle segments of a dense round get neither (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
-| open proofs (`make formal-open`) | Two attempts were made at each open property, a whole proof with other engines and a split one. The release word timing with P and L free is split at the due cycles: the timebase half (`release.timebase`) is proved, and the release unit behind free due cycles had no answer from its induction step after 52 minutes (yices; the whole proof had none after 35 minutes with yices, 43 with bitwuzla, 10 with boolector). It is proved at three fixed pairs of P and L. The d = 5 round trip is split at the segment: the coder matches the specification's encoder for RAW to depth 19, SPARSE and the free mode stall at depth 15 (the first cycle a segment can appear), RICE and the automatic coding were not run to a result, and reconstruction fed by the encoder passes depth 20 of the 32 that cover its round. The undivided round trip at d = 5 still stalls at depth 23 of 42. Both rest on the simulation runs, where each property runs as an assertion (`dv/formal/README.rst`). The release proofs hold the decoder ready, so no proof covers a decoder stall. | In the `make formal-open` run of commit a918853 on a loaded machine (load 40 to 70) all 13 open checks ended without a verdict, most after well under a core's share of their time limit, so that run adds no depth to the figures above.
+| `top_uc4_short_4pct`, use case 4 at 4% | 60 of 99 hit segments are recovered in the 300 rounds of the CI version on commit 609bc02 (60.6% against 99%). Over 10,000 rounds (`make accept`, commit 9445fa4, release RTL) 2,275 of 3,671 are recovered (61.97%). At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter about 225 cycles after the segment it names ended, so with D = 100 and SEND_DEADLINE = 356 only the first four segments of a round can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies, which go to the last segments. The middle segments of a dense round get neither (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
+| open proofs (`make formal-open`) | The release word timing with P and L free is proved by composition in `make formal` (`release.timebase` for the timebase and its due-cycle rules, `release.timing_due` for the release unit behind any due cycles that keep them); the undivided check has no answer (35 minutes with yices, 43 with bitwuzla, 10 with boolector) and stays open. The round trip at d = 5 is taken stage by stage (`dv/formal/README.rst`, *The round trip by composition*): the specification's codings, extraction, sizing (at d = 5 in `make formal-open`, 43 and 46 minutes), choice, the coder's packer, the decoder for RAW and SPARSE, and reconstruction's record mapper and packer are proved, while the coder's pass two with its slice queue, its segment gate, reconstruction's front end, the last cell's final information and the decoder for RICE at d = 5 (no answer in two attempts) rest on the simulation runs, where each property runs as an assertion. So the undivided round trip at d = 5, which stalls at depth 23 of 42, stays open. The release proofs hold the decoder ready, so no proof covers a decoder stall. Planted faults in five stages are each caught by their stage's check (`make formal-mutants`). |
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
 | forced RAW at 4% (design review row 5) | No test drives forced RAW at 4% density on one port. The exact RAW reservation is checked at d = 25 on one lane (`top_raw_d25`) and at 3% with forced codings on two lanes (`top_forced_modes`), so the review row stays open. |
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
-| pair coding: long channel delay | `top_pair_long_delay` (D = 200, L = RTT + 384, RETRY_HORIZON 90) recovers 12 of 17 hit segments (70.6%, target 99%): pairing stops as intended, but segments that end 64 to 89 cycles after the strobe get neither a copy nor a retry in time, because their NAK arrives about 420 cycles after they end, past SEND_DEADLINE. With RETRY_HORIZON at 32 (`top_pair_long_delay_h32`, in `make pair-full`) every hit segment is recovered, so the replay budget's fit rule is too generous at this delay. |
-| pair coding: figures and use cases not yet measured | `make pairstats` (payload bytes per patch round with pair coding off and AUTO at 1%, 2% and 4% with half the events from measurement errors, the PAIR share and the highest density on each lane count) and the reruns of use cases 1 to 4 with pair mode AUTO (`make accept PAIR=auto`, `make sweep PAIR=auto`, `make latency PAIR=auto`) have not been run, and neither has `make pnr`. The use-case figures above are those of release 1.0. The nine tests of `make pair-full` passed on the merge of the pair-coding RTL before reconstruction's last change and were not rerun on this tree. |
-| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 and, split by the inner coding, at d = 5 (`make formal-open`, commit 9e4688c, `dv/formal/README.rst`). Of the RTL, only the coder's sizing stage is proved for PAIR: the mask length and the SPARSE and RICE totals of the new events match the specification at d = 3 (`coder.size_d3`, `make formal`, commit 50ced17) and d = 5 (`coder.size_d5_pair`, `make formal-open`, commit fd193e4, 46 minutes on a loaded machine). The PAIR decision (the choice check holds pair-allowed low), pass two's PAIR slices (inner code, mask words, new events) and reconstruction's PAIR path (reference store and merge) have no proof and rest on the unit and top-level tests. |
+| pair coding: reconstruction pace and cost | Reconstruction takes a PAIR segment at about one cycle per merged word plus one, so a burst of 16 PAIR segments at d = 25 on record ports takes 131, 230 and 240 cycles where the architecture's pace gives 106, 205 and 238, and `recon_ref_pace` allows 20 cycles of pipeline fill and 1.5 cycles per segment above the rule. A word that holds only new events is not a mask word but still costs the decoder a cycle; closing that gap would take a second 640-bit new-event bitmap per link. Every top-level pair test and the latency run with pair mode AUTO pass at this pace. The rebuild added about 385 registers per link (area below) and the receive build's worst ideal-clock path (timing margin below). |
+| pair coding: figures and use cases not yet measured | Of the runs outside CI with pair mode AUTO (`dv/README.rst`, *Pair-coding runs outside CI*), the density sweep ran only at its target points and the next above them, `make pairstats` ran its payload points at 1,000 rounds and did not search the highest density, and `make accept PAIR=auto` gave no figure: use case 4 at 1% was stopped for time before its model check closed, and use case 1 at 20,000 rounds, use case 4 at 4% and the full-width runs were not started (about three hours for use case 1 alone). These ran before reconstruction was rebuilt for the PAIR decode pace. |
+| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`, commit 9e4688c, `dv/formal/README.rst`). Of the RTL, only the coder's sizing stage is proved for PAIR: the mask length and the SPARSE and RICE totals of the new events match the specification at d = 3 (`coder.size_d3`, `make formal`, commit 50ced17) and d = 5 (`coder.size_d5_pair`, `make formal-open`, commit fd193e4, 46 minutes on a loaded machine). The PAIR decision (the choice check holds pair-allowed low), pass two's PAIR slices (inner code, mask words, new events) and reconstruction's PAIR path (reference store, walk and merge, rebuilt since for pace) have no proof and rest on the unit and top-level tests. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The inner decoder of a PAIR segment is fed whole bytes, so a malformed SPARSE inner coding with no whole field could read index 0; a segment with a good CRC-32 from the transmitter never holds one. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
 | file sizes | `ksc_rx_segment_parse.sv` (672 lines of logic), `ksc_rx_recon.sv` (605, after the decoder stage and the bitmap cells moved into modules of their own), `ksc_rx_release_sched.sv` (615) and `ksc_rx_recon_decode.sv` (606) are past the split guide of about 600. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
-| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps, receive at 8 x 8 +9.5 ps; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for, and neither has been laid out with pair coding. With an ideal clock and fan-out wires the receive build is negative (-430.8 ps with pair coding, -363.7 ps in release 1.0, whose worst paths were the decoder's bit buffer, the release scheduler's offer register and the parser's tracker). The worst paths of the pair-coding build have not been listed by unit yet. |
-| area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register, which saves about 255 flops per link and 2,040 at 8 links by count; `make synth` was run with pair coding in the same tree, so the saving is not measured apart from it. Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. |
-| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and the reference-store testbench because it does not finish in the coverage build. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
-| mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit 5083225, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative (-430.8 ps with pair coding, at reconstruction's decode, its reference drain into the RAM address, its PAIR inner decode, the release scheduler and the parser; -363.7 ps in release 1.0). Reconstruction was rebuilt for the PAIR decode pace after that run, and the receive build at 8 x 8 has not been synthesized since. At 2 x 2 on commit 609bc02 (`make synth BUILDS=rx rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) it meets 2.78 ns by the estimate by only +1.9 ps (+12.2 ps before the rebuild), and its worst ideal-clock path is now -1,101.4 ps over 37 levels, from the PAIR engine's beat count to the read address of the reference store's macros, followed by the PAIR inner decoder (-225.5 ps) and the reference tag compare into the reservation (-136.5 ps). The read address must be registered before the receive build can be laid out with margin. The smallest margin in the layouts is the transmit build's hold at BC (+14.7 ps), into the write data of the ingest's history RAMs. |
+| area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register: the packer has 426 and 427 registers per link in the layout's synthesis at 2 x 2 (commit db77090) against 681 in release 1.0, about 254 fewer per link, whose source changed only by the queue. Scaled to 8 links that is about 2,040, not measured at 8 x 8 (`syn/README.rst`). Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. |
+| coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
+| mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. No rows have been drawn on the lines that the rebuild of reconstruction for the PAIR decode pace added (`ksc_rx_recon_feed.sv`, `ksc_rx_recon_bitmap.sv` and the PAIR engine) or on the transmit scheduler's hold. The rows whose lines moved follow them, and M44, whose line is gone, left the table. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 4,863 s, 81 minutes (commit 025bc27, clean clone, `taskset -c 0,1`, empty HOME, other jobs on the other six cores), inside the 90-minute target; the earlier runs took 9,023 s and 5,566 s. The last eight-core figure is CI's own run of commit a918853 (2,034 s, against about 30 minutes); the release commit has not been timed on eight cores. |
+| CI time | On two cores the test command took 5,512 s, 92 minutes, on commit db77090 (clean clone, `taskset -c 0,1`, empty HOME, other jobs loading the other six cores), over the 90-minute target; release 1.0 took 4,863 s on commit 025bc27 in the same way. The steps that grew are the tests (2,644 s against 2,453 s) and coverage (1,899 s against 1,211 s), with the pair-coding tests and the coverage build of the back-to-back testbench (746 s of compile on one core). Three coverage runs that add nothing have been left out since, and the two-core time has not been measured again. On eight cores it took 2,145 s on commit 609bc02, against about 30 minutes. |
