@@ -304,6 +304,16 @@ module ksc_rx_recon_ref
   // ---------------------------------------------------------------------------
 
   ksc_recon_ref_tag_t [Slots-1:0][Patches-1:0] tags_q;
+  ksc_recon_ref_tag_t drained_tag;
+
+  // The tag that the drain's last word sets
+  always_comb begin
+    drained_tag.valid = !drain_cancel;
+    drained_tag.round = round_q[drain_q];
+    drained_tag.distance = distance_q[drain_q];
+    drained_tag.count = count_q[drain_q];
+    drained_tag.mask = nonzero;
+  end
 
   for (genvar s = 0; s < Slots; s++) begin : gen_slot
     for (genvar p = 0; p < Patches; p++) begin : gen_patch
@@ -319,11 +329,7 @@ module ksc_rx_recon_ref
         end else if (clear_i || (strobe_i && round_i[KSC_ROUND_SLOT_W-1:0] == KSC_ROUND_SLOT_W'(s))) begin
           tags_q[s][p].valid <= 1'b0;
         end else if (write) begin
-          tags_q[s][p].valid <= !drain_cancel;
-          tags_q[s][p].round <= round_q[drain_q];
-          tags_q[s][p].distance <= distance_q[drain_q];
-          tags_q[s][p].count <= count_q[drain_q];
-          tags_q[s][p].mask <= nonzero;
+          tags_q[s][p] <= drained_tag;
         end
       end
 
@@ -347,16 +353,7 @@ module ksc_rx_recon_ref
   assign lookup_bypass_o = drain_done && (patch_q[drain_q] == lookup_patch_i) &&
       ((state_q[!drain_q] == BUFFER_IDLE) || (patch_q[!drain_q] != lookup_patch_i));
 
-  always_comb begin
-    lookup_tag_o = tags_q[lookup_slot_i][lookup_patch_i];
-    if (lookup_written) begin
-      lookup_tag_o.valid = !drain_cancel;
-      lookup_tag_o.round = round_q[drain_q];
-      lookup_tag_o.distance = distance_q[drain_q];
-      lookup_tag_o.count = count_q[drain_q];
-      lookup_tag_o.mask = nonzero;
-    end
-  end
+  assign lookup_tag_o = lookup_written ? drained_tag : tags_q[lookup_slot_i][lookup_patch_i];
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {strobe_i, clear_i, capture_start_i, capture_end_i,
