@@ -820,6 +820,37 @@ class Checker:
             reason += ", port's queue may be full"
         return allowed, reason
 
+    def raw_admission(self, seg, rec):
+        """RAW record rounds whose exact reservation sits at the VOQ cap or above it."""
+        cells = max(1, -(-len(seg.defects) // 4))
+        if cells == self.sc["voq_cap"] and rec in (kf.REC_DATA, kf.REC_DATA_RESET):
+            self.stats["raw_at_cap"] += 1
+        elif cells > self.sc["voq_cap"]:
+            self.stats["raw_over_cap"] += 1
+
+    def raw_reservation_lines(self):
+        """The raw_reservation check: enough RAW rounds at the cap delivered and above it refused,
+        and every refusal counted once in OVERFLOW."""
+        spec = self.sc["checks"]["raw_reservation"]
+        if spec is None:
+            return []
+        s = self.stats
+        values = [self.counters.get(ks.reg_link_counter(link, 9)) for link in range(self.links)]
+        lines = [f"RAW reservation       {s['raw_at_cap']} rounds at the cap of {self.sc['voq_cap']} cells "
+                 f"delivered, {s['raw_over_cap']} above it, OVERFLOW counted {values}"]
+        if s["raw_at_cap"] < spec["at_cap"]:
+            self.error(f"{s['raw_at_cap']} RAW rounds whose reservation equals the VOQ cap were delivered, "
+                       f"the case needs at least {spec['at_cap']}")
+        if s["raw_over_cap"] < spec["over_cap"]:
+            self.error(f"{s['raw_over_cap']} RAW rounds need more cells than the VOQ cap, the case needs "
+                       f"at least {spec['over_cap']}")
+        if None in values:
+            self.error("the OVERFLOW counter of a link was not read")
+        elif sum(values) != s["raw_over_cap"]:
+            self.error(f"OVERFLOW counters {values} add up to {sum(values)}, but {s['raw_over_cap']} RAW "
+                       f"rounds need more cells than the VOQ cap")
+        return lines
+
     def stall_hit(self, port, start, end):
         return intervals_hit(self.stalls[port], start, end)
 
@@ -945,6 +976,8 @@ class Checker:
             nbeats = 0
             if seg is not None and seg.kind == kf.KIND_DATA:
                 nbeats = 1 + (kf.beats(seg.code) if bitmap else -(-len(seg.defects) // 2))
+            if seg is not None and seg.kind == kf.KIND_DATA and seg.coding == kf.CODING_RAW and not bitmap:
+                self.raw_admission(seg, rec)
             if rec in (kf.REC_DATA, kf.REC_DATA_RESET):
                 if not any(c.clean for c in (seg.copies if seg else [])) and seg is not None:
                     self.corrupted_delivered += 1
@@ -1168,6 +1201,7 @@ class Checker:
             counted = sum(self.counters.get(ks.reg_link_counter(l, 9)) or 0 for l in range(self.links))
             lines.append(f"VOQ admission         {s['over_cap']} patch rounds over the cap, OVERFLOW counted "
                          f"{counted}, ports that may fill {self.sc['checks']['voq_full_ports']}")
+        lines += self.raw_reservation_lines()
         if s["disabled_expected"] or s["disabled_counted"]:
             lines.append(f"disabled map entries  {s['disabled_expected']} clean segments, DISABLED counted "
                          f"{s['disabled_counted']}")

@@ -58,6 +58,7 @@ LAYOUT_DEFAULTS = {"ports": "spread", "distances": "mixed", "hot_density": None,
 LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 CHECK_DEFAULTS.update({"all_delivered": False, "coding": None, "voq_full_ports": [], "rx_delay_bound": False})
 CHECK_DEFAULTS.update({"aged_segments": False})
+CHECK_DEFAULTS.update({"raw_reservation": None})
 TOP_DEFAULTS.update({"write_cycles": None})
 TOP_DEFAULTS.update({"pair": "off", "key_interval": None, "nak_wait": None, "measurement_share": 0.0,
                      "data_share": 0.0, "aim_nak": None})
