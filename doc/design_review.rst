@@ -36,7 +36,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - A d = 25 RAW segment with 25 defects reserves the worst case of 157 cells, which no useful VOQ cap allows.
      - medium
      - The segment checker counts RAW set bits while it stores the segment, so the reservation is exact.
-     - top-level RAW runs at d = 25 (``top_raw_d25``) and forced RAW on two lanes (``top_forced_modes``). A forced-RAW run at 4% on one port is open: no test drives it
+     - top-level RAW runs at d = 25 (``top_raw_d25``), forced RAW on two lanes (``top_forced_modes``), and forced RAW at d = 25 and 4% from two links into one port (``top_forced_raw_4pct``). Its VOQ_CAP of 7 cells is the exact reservation of a round with 25 to 28 defects, so those rounds must be delivered with the queue at its cap and every denser round must be refused. A reservation one cell high would refuse about a third of the rounds, and the worst case of 157 cells all of them
    * - 6
      - A header hit sends the receiver to the next marker, losing about six good segments, and a replay landing at the pointer resets E, so segments are delivered twice.
      - high

@@ -36,6 +36,10 @@ ABOVE_LOAD = 1.02
 DENSITIES = [round(0.10 + 0.01 * step, 2) for step in range(19)]
 PACE_PATCHES = 16
 
+# Forced RAW into one port: six 87-byte segments per link keep the round within its lanes
+RAW_PATCHES = 6
+RAW_CAP = 7
+
 
 def case(name, seed, rounds, description, patches, **keys):
     scenario = {"name": name, "description": f"{description}. {NOTE}", "seed": seed, "rounds": rounds}
@@ -186,6 +190,21 @@ def distance_change():
                 patches, lanes=2, ports=2, density=0.04, events=events)
 
 
+def forced_raw():
+    """Forced RAW at d = 25 and 4% from two links into port 0, with VOQ_CAP at 7 cells. The exact
+    reservation of ceil(count / 4) cells fills the queue to its cap for 25 to 28 defects and refuses
+    29 or more, so a reservation one cell high refuses about a third of the rounds that should pass,
+    and the worst case of 157 cells refuses every round."""
+    patches = [{"link": link, "patch": patch, "distance": 25, "mode": "raw", "port": 0,
+                "slot": 2 * patch + link} for link in range(2) for patch in range(RAW_PATCHES)]
+    return case("forced_raw_4pct", 309, 500,
+                f"Forced RAW at d = 25 and 4% on two links, {2 * RAW_PATCHES} patches on port 0 and a VOQ "
+                f"cap of {RAW_CAP} cells, so that the exact RAW reservation decides every admission "
+                f"(design review row 5)",
+                patches, links=2, lanes=2, ports=1, density=0.04, voq_cap=RAW_CAP,
+                checks={"raw_reservation": {"at_cap": 500, "over_cap": 500}})
+
+
 # Reconstruction pace around the specification's rate
 def rice2_rate(density, lanes, rounds=400, seed=7):
     """Arriving codes per cycle on full lanes, decode time against lane time per segment, and the
@@ -260,7 +279,8 @@ def main():
                 print(f"{lanes} lane(s), density {density:.2f}: {rate:.2f} codes per cycle, decode/lane "
                       f"{load:.3f}, RICE2 {share:.0%}")
         return 0
-    scenarios = [short_segments(), mixed_codings(), voq_cap(), voq_store(), long_stall(), distance_change()]
+    scenarios = [short_segments(), mixed_codings(), voq_cap(), voq_store(), long_stall(), distance_change(),
+                 forced_raw()]
     scenarios += pace_cases()
     for scenario in scenarios:
         path = CASES / f"{scenario['name']}.json"
