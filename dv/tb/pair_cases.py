@@ -219,6 +219,8 @@ def mode_cases():
     failover = json.loads((CASES / "failover_2lane_040.json").read_text())
     uc1 = json.loads((CASES / "uc1_short.json").read_text())
     uc1_keys = {k: v for k, v in uc1.items() if k not in ("name", "seed", "rounds", "description")}
+    uc4 = json.loads((CASES / "uc4_short_1pct.json").read_text())
+    uc4_keys = {k: v for k, v in uc4.items() if k not in ("name", "seed", "rounds", "description")}
     return [
         case("pair_round_write", 321, 120, "A ROUND write that moves the round counter by 16 while paired "
              "rounds run: every reference slot is cleared, so the next PAIR round of each patch is REFERENCE",
@@ -255,6 +257,10 @@ def mode_cases():
              checks={"pair_min": 100, "messages": {"lane": [1, 1000]}, "pair_windows": [[2, 7, 10], [20, 39, 10]]}),
         case("pair_uc1", 328, 2000, "Use case 1 with pair coding AUTO and half the events from measurement "
              "errors", None, nak_wait=nak_wait(60), **uc1_keys),
+        case("pair_uc4_1pct", 330, 1000, "Use case 4 at 1% with pair coding AUTO and half the events from "
+             "measurement errors: the channel, L = RTT + 384 and word errors of uc4_short_1pct, and recovery "
+             "must still reach 99%", None, nak_wait=nak_wait(100),
+             **dict(uc4_keys, checks=dict(uc4["checks"], pair_min=5000))),
     ]
 
 
