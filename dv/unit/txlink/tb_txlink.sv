@@ -12,48 +12,15 @@ module tb_txlink;
   logic clk;
   logic rst_n;
   logic [15:0] now;
-
-  // The testbench drives its own reset, which it pulses in mid-traffic with
-  // nonblocking writes at clock edges
-  tb_ksc_clock u_clock (
-      .clk_o (clk),
-      .rst_no()
-  );
-
-  // ---------------------------------------------------------------------------
-  // Design
-  // ---------------------------------------------------------------------------
-
   logic seg_valid;
   logic seg_ready;
   ksc_tx_payload_t seg;
   logic [7:0] ret_data;
   logic ret_valid;
-  logic nak_valid;
-  logic [KSC_SEQ_W-1:0] nak_seq;
+  logic ret_locked;
   logic inject_valid;
   logic [KSC_SEQ_W-1:0] inject_seq;
-  logic framer_nak_valid;
-  logic [KSC_SEQ_W-1:0] framer_nak_seq;
-  logic wr_valid;
-  logic [7:0] wr_tag;
-  logic [7:0] wr_addr;
-  logic [31:0] wr_data;
-  logic lane_valid;
-  ksc_lane_mask_t lane_mask;
-  logic ret_locked;
   ksc_tx_cfg_t cfg;
-  logic ack_valid;
-  logic ack_ready;
-  logic [7:0] ack_tag;
-  logic [7:0] ack_addr;
-  logic [7:0] ack_status;
-  ksc_lane_mask_t active_mask;
-  logic restart;
-  logic [1:0] byte_valid;
-  logic [1:0][7:0] byte_data;
-  logic [1:0] byte_ready;
-  logic [KSC_POINTER_W-1:0] pointer;
   logic [1:0][7:0] phy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,77 +28,32 @@ module tb_txlink;
     else now <= now + 1'b1;
   end
 
-  // Directed NAKs reach the framer in the exact cycle chosen
-  assign framer_nak_valid = nak_valid || inject_valid;
-  assign framer_nak_seq   = inject_valid ? inject_seq : nak_seq;
-
-  ksc_tx_return u_return (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .ret_rx_data_i (ret_data),
-      .ret_rx_valid_i(ret_valid),
-      .nak_valid_o   (nak_valid),
-      .nak_seq_o     (nak_seq),
-      .wr_valid_o    (wr_valid),
-      .wr_tag_o      (wr_tag),
-      .wr_addr_o     (wr_addr),
-      .wr_data_o     (wr_data),
-      .lane_valid_o  (lane_valid),
-      .lane_mask_o   (lane_mask),
-      .locked_o      (ret_locked)
-  );
-
-  ksc_tx_regs u_regs (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .wr_valid_i  (wr_valid),
-      .wr_tag_i    (wr_tag),
-      .wr_addr_i   (wr_addr),
-      .wr_data_i   (wr_data),
-      .cfg_o       (cfg),
-      .ack_valid_o (ack_valid),
-      .ack_ready_i (ack_ready),
-      .ack_tag_o   (ack_tag),
-      .ack_addr_o  (ack_addr),
-      .ack_status_o(ack_status)
-  );
-
-  ksc_tx_framer u_framer (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .seg_valid_i (seg_valid),
-      .seg_ready_o (seg_ready),
-      .seg_i       (seg),
-      .time_i      (now),
-      .cfg_i       (cfg),
-      .nak_valid_i (framer_nak_valid),
-      .nak_seq_i   (framer_nak_seq),
-      .ret_locked_i(ret_locked),
-      .ack_valid_i (ack_valid),
-      .ack_ready_o (ack_ready),
-      .ack_tag_i   (ack_tag),
-      .ack_addr_i  (ack_addr),
-      .ack_status_i(ack_status),
-      .lane_mask_i (active_mask),
-      .restart_i   (restart),
-      .byte_valid_o(byte_valid),
-      .byte_o      (byte_data),
-      .byte_ready_i(byte_ready),
-      .pointer_o   (pointer)
-  );
-
-  ksc_tx_lane u_lane (
-      .clk_i        (clk),
+  // Directed NAKs go in beside the return lane's, in the exact cycle chosen.
+  // The testbench drives its own reset, which it pulses in mid-traffic with
+  // nonblocking writes at clock edges.
+  tb_txlink_harness #(
+      .RETURN_LANE(1'b1)
+  ) u_link (
+      .clk_o        (clk),
       .rst_ni       (rst_n),
-      .lane_valid_i (lane_valid),
-      .lane_mask_i  (lane_mask),
-      .byte_valid_i (byte_valid),
-      .byte_i       (byte_data),
-      .byte_ready_o (byte_ready),
-      .pointer_i    (pointer),
-      .mask_o       (active_mask),
-      .restart_o    (restart),
-      .phy_tx_data_o(phy)
+      .time_i       (now),
+      .seg_valid_i  (seg_valid),
+      .seg_ready_o  (seg_ready),
+      .seg_i        (seg),
+      .ret_data_i   (ret_data),
+      .ret_valid_i  (ret_valid),
+      .ret_locked_o (ret_locked),
+      .nak_valid_i  (inject_valid),
+      .nak_seq_i    (inject_seq),
+      .wr_valid_i   (1'b0),
+      .wr_tag_i     (8'h00),
+      .wr_addr_i    (8'h00),
+      .wr_data_i    (32'h0),
+      .lane_valid_i (1'b0),
+      .lane_mask_i  (2'b11),
+      .cfg_o        (cfg),
+      .active_mask_o(),
+      .phy_o        (phy)
   );
 
   // ---------------------------------------------------------------------------
@@ -520,9 +442,9 @@ module tb_txlink;
       if (guard > 200000) begin
         $display(
             "built %0d started %0d decided %0d job %0b ahead %0d ready %0b valid %0b space %0d",
-            u_framer.built_seq_q, u_framer.u_sched.start_seq_q, u_framer.u_sched.decided_seq_q,
-            u_framer.u_sched.job_valid_q, u_framer.u_sched.ahead_i, seg_ready, seg_valid,
-            u_framer.space_q);
+            u_link.u_framer.built_seq_q, u_link.u_framer.u_sched.start_seq_q,
+            u_link.u_framer.u_sched.decided_seq_q, u_link.u_framer.u_sched.job_valid_q,
+            u_link.u_framer.u_sched.ahead_i, seg_ready, seg_valid, u_link.u_framer.space_q);
         tb_error($sformatf("link did not drain: %0d of %0d", next_original, built.size()));
         return;
       end

@@ -16,4 +16,5 @@ rtl/tx/ksc_tx_framer.sv
 rtl/tx/ksc_tx_lane.sv
 dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_clock.sv
+dv/unit/txlink/tb_txlink_harness.sv
 dv/unit/txlink/tb_txlink_store.sv

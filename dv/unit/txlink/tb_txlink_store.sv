@@ -22,25 +22,6 @@ module tb_txlink_store;
   logic clk;
   logic rst_n;
   logic [15:0] now;
-
-  tb_ksc_clock u_clock (
-      .clk_o (clk),
-      .rst_no()
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) now <= '0;
-    else now <= now + 1'b1;
-  end
-
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // ---------------------------------------------------------------------------
-  // Design
-  // ---------------------------------------------------------------------------
-
   logic seg_valid;
   logic seg_ready;
   ksc_tx_payload_t seg;
@@ -51,70 +32,38 @@ module tb_txlink_store;
   logic [7:0] wr_addr;
   logic [31:0] wr_data;
   ksc_tx_cfg_t cfg;
-  logic ack_valid;
-  logic ack_ready;
-  logic [7:0] ack_tag;
-  logic [7:0] ack_addr;
-  logic [7:0] ack_status;
-  ksc_lane_mask_t active_mask;
-  logic restart;
-  logic [1:0] byte_valid;
-  logic [1:0][7:0] byte_data;
-  logic [1:0] byte_ready;
-  logic [KSC_POINTER_W-1:0] pointer;
   logic [1:0][7:0] phy;
 
-  ksc_tx_regs u_regs (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .wr_valid_i  (wr_valid),
-      .wr_tag_i    (wr_tag),
-      .wr_addr_i   (wr_addr),
-      .wr_data_i   (wr_data),
-      .cfg_o       (cfg),
-      .ack_valid_o (ack_valid),
-      .ack_ready_i (ack_ready),
-      .ack_tag_o   (ack_tag),
-      .ack_addr_o  (ack_addr),
-      .ack_status_o(ack_status)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
 
-  ksc_tx_framer u_framer (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .seg_valid_i (seg_valid),
-      .seg_ready_o (seg_ready),
-      .seg_i       (seg),
-      .time_i      (now),
-      .cfg_i       (cfg),
-      .nak_valid_i (nak_valid),
-      .nak_seq_i   (nak_seq),
-      .ret_locked_i(1'b1),
-      .ack_valid_i (ack_valid),
-      .ack_ready_o (ack_ready),
-      .ack_tag_i   (ack_tag),
-      .ack_addr_i  (ack_addr),
-      .ack_status_i(ack_status),
-      .lane_mask_i (active_mask),
-      .restart_i   (restart),
-      .byte_valid_o(byte_valid),
-      .byte_o      (byte_data),
-      .byte_ready_i(byte_ready),
-      .pointer_o   (pointer)
-  );
+  longint unsigned cycle = 0;
 
-  ksc_tx_lane u_lane (
-      .clk_i        (clk),
+  always @(posedge clk) cycle <= cycle + 1;
+
+  tb_txlink_harness u_link (
+      .clk_o        (clk),
       .rst_ni       (rst_n),
+      .time_i       (now),
+      .seg_valid_i  (seg_valid),
+      .seg_ready_o  (seg_ready),
+      .seg_i        (seg),
+      .ret_data_i   (8'hFF),
+      .ret_valid_i  (1'b0),
+      .ret_locked_o (),
+      .nak_valid_i  (nak_valid),
+      .nak_seq_i    (nak_seq),
+      .wr_valid_i   (wr_valid),
+      .wr_tag_i     (wr_tag),
+      .wr_addr_i    (wr_addr),
+      .wr_data_i    (wr_data),
       .lane_valid_i (1'b0),
       .lane_mask_i  (2'b11),
-      .byte_valid_i (byte_valid),
-      .byte_i       (byte_data),
-      .byte_ready_o (byte_ready),
-      .pointer_i    (pointer),
-      .mask_o       (active_mask),
-      .restart_o    (restart),
-      .phy_tx_data_o(phy)
+      .cfg_o        (cfg),
+      .active_mask_o(),
+      .phy_o        (phy)
   );
 
   // ---------------------------------------------------------------------------
