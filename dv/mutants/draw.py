@@ -2,6 +2,7 @@
 """Draws the mutant lines with shuf and picks each fault from the operator list."""
 
 import argparse
+import fnmatch
 import hashlib
 import random
 import re
@@ -114,6 +115,8 @@ def main():
                         help="draw only control or only data lines, to keep the table's halves")
     parser.add_argument("--added-since", metavar="REV",
                         help="draw only from lines added or changed since the merge base of REV and HEAD")
+    parser.add_argument("--exclude", metavar="GLOB", action="append", default=[],
+                        help="leave out the RTL files that match GLOB (may be given more than once)")
     arguments = parser.parse_args()
 
     if common.TABLE.exists() and not arguments.append:
@@ -134,6 +137,8 @@ def main():
     candidates = []
     for unit, globs, tests in common.UNITS:
         for path in common.unit_files(tree, globs):
+            if any(fnmatch.fnmatch(path, pattern) for pattern in arguments.exclude):
+                continue
             for number, line in logic_lines((tree / path).read_text()):
                 if added is None or (path, number) in added:
                     candidates.append((unit, kind(line), path, number, tests))
@@ -222,6 +227,7 @@ def main():
         ]
     else:
         since = f" --added-since {arguments.added_since}" if arguments.added_since else ""
+        since += "".join(f" --exclude {pattern}" for pattern in arguments.exclude)
         header.append(f"# Appended by dv/mutants/draw.py --append --seed {arguments.seed} "
                       f"--count {arguments.count} --kind {arguments.kind}{since} from commit {commit}"
                       + (f", lines added since {origin[:12]}, {len(candidates)} candidate lines" if origin else ""))
