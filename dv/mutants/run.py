@@ -159,7 +159,7 @@ def full_pass(row, tree, wanted, work, jobs, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/mutants", help="work folder")
-    parser.add_argument("--only", default="*", help="glob on the mutant ids")
+    parser.add_argument("--only", default="*", help="blank-separated globs on the mutant ids")
     parser.add_argument("--all", action="store_true", help="also run rows whose share waits")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
@@ -176,7 +176,7 @@ def main():
     except OSError as error:
         print(f"FAIL mutant:setup (cannot read the table: {error.strerror})")
         return 1
-    selected = [row for row in rows if fnmatch.fnmatch(row["id"], arguments.only)
+    selected = [row for row in rows if any(fnmatch.fnmatch(row["id"], glob) for glob in arguments.only.split())
                 and (arguments.all or row["share"] == "in")]
     if not selected:
         print(f"FAIL mutant:setup (no mutant matches {arguments.only})")
