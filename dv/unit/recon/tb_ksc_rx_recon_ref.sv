@@ -966,6 +966,45 @@ module tb_ksc_rx_recon_ref;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bitmap PAIR segment with merged words ready before its payload ends
+  // ---------------------------------------------------------------------------
+
+  // Counted in every run: cycles in which the PAIR engine holds merged words
+  // of a bitmap segment while the front end still takes its payload
+  int early_held;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.pair_out_valid && dut.bitmap_q && !dut.from_pair_q && !dut.pair_owns) begin
+      early_held++;
+    end
+  end
+
+  // One reference event in word 0 and new events on every bit of words 1 to 3,
+  // in RICE2 (75 payload bytes at d = 25). The first new event already lies
+  // past word 0, so the engine merges word 0 three cycles before the payload
+  // ends, and the bitmap cells must still start with it.
+  task automatic early_bitmap();
+    index_list_t previous;
+    index_list_t events;
+    byte unsigned bytes[$];
+    int round_number;
+    previous = list_of('{1});
+    events = list_of('{1});
+    for (int i = 64; i < 256; i++) events.push_back(i);
+    tb_check(encode_pair(12, previous, events, -1, bytes) == 2 && bytes.size() == 75,
+             $sformatf("early bitmap case: %0d payload bytes, expected 75 in RICE2", bytes.size()));
+
+    set_round(int'(current_round) + 100);
+    round_number = int'(current_round);
+    send_plain(1, round_number, 12, previous, 1, 0);
+    next_round();
+    send_pair(1, round_number + 1, 12, previous, events, -1, 0);
+    settle();
+    tb_check(early_held > 0,
+             "no merged word of a bitmap PAIR segment was ready before its payload ended");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random rounds
   // ---------------------------------------------------------------------------
 
@@ -1053,6 +1092,8 @@ module tb_ksc_rx_recon_ref;
       pace_rule(12, 10, 50);
       pace_rule(12, 30, 50);
       pace_rule(12, 30, 90);
+    end else if ($test$plusargs("early_bitmap")) begin
+      early_bitmap();
     end else begin
       directed();
     end
@@ -1081,7 +1122,7 @@ module tb_ksc_rx_recon_ref;
              "%0d aged pulses, expected %0d", aged_seen, expect_aged));
     tb_check(overflow_seen == expect_overflow, $sformatf(
              "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
-    if (!$test$plusargs("rule_pace")) begin
+    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap")) begin
       tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
     end
 
@@ -1092,7 +1133,9 @@ module tb_ksc_rx_recon_ref;
 
   // Cycle watchdog
   initial begin
-    repeat (20_000_000) @(posedge clk);
+    int limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 20_000_000;
+    repeat (limit) @(posedge clk);
     tb_error("time-out");
     tb_finish();
   end
