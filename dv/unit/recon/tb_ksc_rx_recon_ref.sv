@@ -981,8 +981,8 @@ module tb_ksc_rx_recon_ref;
 
   // One reference event in word 0 and new events on every bit of words 1 to 3,
   // in RICE2 (75 payload bytes at d = 25). The first new event already lies
-  // past word 0, so the engine merges word 0 three cycles before the payload
-  // ends, and the bitmap cells must still start with it.
+  // past word 0, so the engine merges word 0 early and holds it during the
+  // last three payload words. The bitmap cells must still start with it.
   task automatic early_bitmap();
     index_list_t previous;
     index_list_t events;
