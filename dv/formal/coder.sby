@@ -8,6 +8,7 @@ extract_l5
 extract_l6
 extract_l7
 select
+select_pair
 size_d3
 pack
 size_d5_alone
@@ -24,6 +25,7 @@ extract_l5: depth 2
 extract_l6: depth 2
 extract_l7: depth 2
 select: depth 2
+select_pair: depth 2
 size_d3: depth 10
 size_d5_alone: depth 10
 size_d5_pair: depth 10
@@ -54,6 +56,11 @@ select: hierarchy -top ksc_formal_select
 select: proc
 select: cutpoint w:u_size.total_valid_q w:u_size.total_round_q w:u_size.total_sparse_q w:u_size.total_rice_q
 select: prep -top ksc_formal_select
+select_pair: read_slang -D SYNTHESIS -D FORMAL -G PAIR_FREE=1 --top ksc_formal_select ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_select.sv
+select_pair: hierarchy -top ksc_formal_select
+select_pair: proc
+select_pair: cutpoint w:u_size.total_valid_q w:u_size.total_round_q w:u_size.total_sparse_q w:u_size.total_rice_q w:u_size.total_new_sparse_q w:u_size.total_new_rice_q w:u_size.total_mask_q
+select_pair: prep -top ksc_formal_select
 size_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
 size_d5_alone: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G TOTALS=1 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
 size_d5_pair: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G TOTALS=2 --top ksc_formal_size ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_size.sv
