@@ -34,6 +34,7 @@ FORMAL_CHECKS := \
   coder.extract_l6 \
   coder.extract_l7 \
   coder.select \
+  coder.select_pair \
   coder.size_d3 \
   coder.pack \
   decode.d3 \
