@@ -13,6 +13,9 @@ size_d3
 pack
 size_d5_alone
 size_d5_pair
+emit_d3
+emit_pair_d3
+gate
 
 [options]
 mode prove
@@ -30,6 +33,9 @@ size_d3: depth 10
 size_d5_alone: depth 10
 size_d5_pair: depth 10
 pack: depth 3
+emit_d3: depth 12
+emit_pair_d3: depth 12
+gate: depth 3
 
 [engines]
 smtbmc bitwuzla
@@ -78,17 +84,35 @@ size_d5_alone: prep -top ksc_formal_size
 size_d5_pair: prep -top ksc_formal_size
 pack: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_coder_pack ksc_pkg.sv ksc_tx_coder_pkg.sv ksc_tx_coder_pack.sv ksc_formal_reset.sv ksc_formal_coder_pack.sv
 pack: prep -top ksc_formal_coder_pack
+emit_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_emit ksc_pkg.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_emit.sv
+emit_d3: hierarchy -top ksc_formal_emit
+emit_d3: proc
+emit_d3: cutpoint w:u_coder.round_valid w:u_coder.round w:u_coder.store_rdata w:u_coder.prev_rdata w:u_coder.mask_rdata w:u_coder.pack_ready
+emit_d3: prep -top ksc_formal_emit
+emit_pair_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G PAIR=1 --top ksc_formal_emit ksc_pkg.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_emit.sv
+emit_pair_d3: hierarchy -top ksc_formal_emit
+emit_pair_d3: proc
+emit_pair_d3: cutpoint w:u_coder.round_valid w:u_coder.round w:u_coder.store_rdata w:u_coder.prev_rdata w:u_coder.mask_rdata w:u_coder.pack_ready
+emit_pair_d3: prep -top ksc_formal_emit
+gate: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_gate ksc_pkg.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_gate.sv
+gate: hierarchy -top ksc_formal_gate
+gate: proc
+gate: cutpoint w:u_coder.word_valid w:u_coder.word
+gate: prep -top ksc_formal_gate
 memory_map -rom-only
 opt_clean
 
 [files]
 rtl/common/ksc_assert.svh
 rtl/common/ksc_pkg.sv
+rtl/common/ksc_ram_1r1w.sv
 rtl/tx/ksc_tx_coder_pkg.sv
 rtl/tx/ksc_tx_coder_extract.sv
 rtl/tx/ksc_tx_coder_mask.sv
 rtl/tx/ksc_tx_coder_size.sv
 rtl/tx/ksc_tx_coder_pack.sv
+rtl/tx/ksc_tx_coder_emit.sv
+rtl/tx/ksc_tx_coder.sv
 dv/formal/common/ksc_formal_reset.sv
 dv/formal/recon/ksc_formal_choose.sv
 dv/formal/recon/ksc_formal_encode.sv
@@ -96,3 +120,5 @@ dv/formal/coder/ksc_formal_extract.sv
 dv/formal/coder/ksc_formal_select.sv
 dv/formal/coder/ksc_formal_size.sv
 dv/formal/coder/ksc_formal_coder_pack.sv
+dv/formal/coder/ksc_formal_emit.sv
+dv/formal/coder/ksc_formal_gate.sv

@@ -37,6 +37,7 @@ FORMAL_CHECKS := \
   coder.select_pair \
   coder.size_d3 \
   coder.pack \
+  coder.gate \
   decode.d3 \
   pack.queue \
   pack.inputs \
