@@ -38,6 +38,7 @@ FORMAL_CHECKS := \
   coder.size_d3 \
   coder.pack \
   coder.gate \
+  coder.emit_d3 \
   decode.d3 \
   pack.queue \
   pack.inputs \

@@ -17,7 +17,10 @@ module ksc_formal_emit
   import ksc_tx_coder_pkg::*;
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
-    parameter bit                    PAIR      = 1'b0
+    parameter bit                    PAIR      = 1'b0,
+    // Invariants of pass two's pipeline for the induction, written for d = 3
+    // without PAIR, where every round is a single slice
+    parameter bit                    INDUCTION = 1'b0
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -81,91 +84,70 @@ module ksc_formal_emit
   logic [KSC_WORD_W-1:0] events;
   logic [KSC_WORD_W-1:0] previous;
   logic [KSC_WORD_W-1:0] new_events;
-  logic [2:0] alone_coding;
-  logic [KSC_WORD_W-1:0] alone_stream;
-  logic [KSC_NUM_CODINGS-1:0][BitsW-1:0] alone_bits;
+  logic [2:0] coding;
   logic [2:0] inner;
-  logic [KSC_WORD_W-1:0] new_stream;
-  logic [KSC_NUM_CODINGS-1:0][BitsW-1:0] new_bits;
+  logic [KSC_WORD_W-1:0] mask;
+  logic [KSC_STAB_W-1:0] m;
+  logic [BitsW-1:0] form_bits;
+  logic [BitsW-1:0] alone_bits;
+  logic [BitsW-1:0] pair_bits;
+  logic send_pair;
+  logic [2:0] alone_coding;
 
   assign events = events_i & EventMask;
   assign previous = prev_i & EventMask;
   assign new_events = events & ~previous;
-
-  // A coding whose stream does not fit the RAW bytes is never chosen, so
-  // such an offer goes out as RAW
-  assign alone_coding = (coding_i < 3'(KSC_NUM_CODINGS) &&
-                         alone_bits[coding_i] <= BitsW'(RawBits)) ? coding_i : 3'(CODING_RAW);
   assign inner = (new_events == '0) ? 3'(INNER_NONE) :
       ((inner_i == 3'(INNER_NONE) || inner_i > 3'(INNER_RICE6)) ? 3'(INNER_SPARSE) : inner_i);
 
-  ksc_formal_encode #(
+  // A coding whose stream does not fit the RAW bytes is never chosen, so
+  // such an offer goes out as RAW, and PAIR only within the RAW bytes
+  ksc_formal_emit_stream #(
       .DIST_CODE(DIST_CODE)
   ) u_alone (
-      .events_i      (events),
-      .mode_i        (COMP_AUTO),
-      .force_i       (1'b1),
-      .force_coding_i((coding_i < 3'(KSC_NUM_CODINGS)) ? coding_i : 3'(CODING_RAW)),
-      .coding_o      (),
-      .length_o      (),
-      .payload_o     (),
-      .stream_o      (alone_stream),
-      .bits_o        (alone_bits),
-      .bytes_o       ()
+      .events_i(events),
+      .prev_i  (previous),
+      .coding_i((coding_i < 3'(KSC_NUM_CODINGS)) ? coding_i : 3'(CODING_RAW)),
+      .inner_i (inner),
+      .stream_o(),
+      .bits_o  (alone_bits),
+      .pad_o   (),
+      .mask_o  (),
+      .m_o     ()
   );
 
-  ksc_formal_encode #(
+  ksc_formal_emit_stream #(
       .DIST_CODE(DIST_CODE)
-  ) u_new (
-      .events_i      (new_events),
-      .mode_i        (COMP_AUTO),
-      .force_i       (1'b1),
-      .force_coding_i((inner == 3'(INNER_NONE)) ? 3'(CODING_SPARSE) : inner),
-      .coding_o      (),
-      .length_o      (),
-      .payload_o     (),
-      .stream_o      (new_stream),
-      .bits_o        (new_bits),
-      .bytes_o       ()
+  ) u_pair (
+      .events_i(events),
+      .prev_i  (previous),
+      .coding_i(3'(CODING_PAIR)),
+      .inner_i (inner),
+      .stream_o(),
+      .bits_o  (pair_bits),
+      .pad_o   (),
+      .mask_o  (mask),
+      .m_o     (m)
   );
 
-  // Repeat mask: bit j for the j-th smallest index of D(r - 1)
-  logic [KSC_WORD_W-1:0] mask;
-  logic [KSC_STAB_W-1:0] m;
-
-  always_comb begin
-    mask = '0;
-    m = '0;
-    for (int unsigned i = 0; i < Stabilizers; i++) begin
-      if (previous[i]) begin
-        for (int unsigned j = 0; j < Stabilizers; j++) begin
-          if (KSC_STAB_W'(j) == m) begin
-            mask[j] = events[i];
-          end
-        end
-        m = m + 1'b1;
-      end
-    end
-  end
-
-  // PAIR stream: inner code, mask, N(r) in the inner coding
-  logic [BitsW-1:0] pair_bits;
-  logic [StreamW-1:0] pair_stream;
-  logic [StreamW-1:0] new_part;
-  logic send_pair;
-
-  always_comb begin
-    pair_bits = BitsW'(KSC_INNER_CODING_W) + BitsW'(m) +
-        ((inner == 3'(INNER_NONE)) ? '0 : new_bits[inner]);
-    new_part = '0;
-    for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
-      new_part[b] = new_stream[b] && (inner != 3'(INNER_NONE)) && (BitsW'(b) < new_bits[inner]);
-    end
-    pair_stream = StreamW'(inner) | (StreamW'(mask) << KSC_INNER_CODING_W) |
-        (new_part << (KSC_INNER_CODING_W + 32'(m)));
-  end
-
+  assign alone_coding = (coding_i < 3'(KSC_NUM_CODINGS) && alone_bits <= BitsW'(RawBits)) ?
+      coding_i : 3'(CODING_RAW);
   assign send_pair = PAIR && pair_i && (pair_bits <= BitsW'(RawBits));
+  assign coding = send_pair ? 3'(CODING_PAIR) : alone_coding;
+
+  ksc_formal_emit_stream #(
+      .DIST_CODE(DIST_CODE)
+  ) u_form (
+      .events_i(events),
+      .prev_i  (previous),
+      .coding_i(coding),
+      .inner_i (inner),
+      .stream_o(),
+      .bits_o  (form_bits),
+      .pad_o   (),
+      .mask_o  (),
+      .m_o     ()
+  );
 
   // ---------------------------------------------------------------------------
   // The round offered to pass two, held until taken
@@ -177,9 +159,6 @@ module ksc_formal_emit
   logic [KSC_WORD_W-1:0] offer_prev_q;
   logic [KSC_WORD_W-1:0] offer_mask_q;
   ksc_coder_round_t form;
-  logic [StreamW-1:0] form_stream;
-  logic [BitsW-1:0] form_bits;
-  logic form_pad;
   logic load;
   logic taken;
 
@@ -191,40 +170,21 @@ module ksc_formal_emit
     form.desc = desc_i;
     form.desc.distance = DIST_CODE;
     form.start = start_i;
-    form_stream = '0;
-    form_bits = '0;
-    form_pad = 1'b0;
     if (status_i == 2'd0) begin
       form.desc.kind = SEG_DATA;
+      form.desc.coding = coding;
+      form.desc.length = (coding == 3'(CODING_RAW)) ? KSC_LEN_W'(RawBytes) :
+          KSC_LEN_W'((form_bits + BitsW'(7)) >> 3);
       form.words = KSC_BEAT_W'(1);
       if (send_pair) begin
-        form.desc.coding = CODING_PAIR;
-        form.desc.length = KSC_LEN_W'((pair_bits + BitsW'(7)) >> 3);
         form.desc.reset = 1'b0;
         form.pair = 1'b1;
         form.inner = ksc_inner_coding_e'(inner);
         form.mask_bits = KSC_MASK_LEN_W'(m);
         form.mask_words = KSC_MAX_BEATS'(m != '0);
         form.read_mask = KSC_MAX_BEATS'(new_events != '0);
-        form_stream = pair_stream;
-        form_bits = pair_bits;
-        form_pad = inner >= 3'(INNER_RICE2);
       end else begin
-        form.desc.coding = alone_coding;
-        if (alone_coding == 3'(CODING_RAW)) begin
-          form.desc.length = KSC_LEN_W'(RawBytes);
-          form.read_mask = KSC_MAX_BEATS'(1);
-          form_stream = StreamW'(events);
-          form_bits = BitsW'(KSC_WORD_W);
-        end else begin
-          form.desc.length = KSC_LEN_W'((alone_bits[alone_coding] + BitsW'(7)) >> 3);
-          form.read_mask = KSC_MAX_BEATS'(events != '0);
-          for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
-            form_stream[b] = alone_stream[b] && (BitsW'(b) < alone_bits[alone_coding]);
-          end
-          form_bits = alone_bits[alone_coding];
-        end
-        form_pad = alone_coding >= 3'(CODING_RICE2);
+        form.read_mask = KSC_MAX_BEATS'(coding == 3'(CODING_RAW) || events != '0);
       end
     end else begin
       // Erasure rounds carry their cause and no payload
@@ -283,9 +243,9 @@ module ksc_formal_emit
   logic tracking_q;
   logic [CountW-1:0] ahead_q;
   ksc_tx_seg_desc_t track_desc_q;
-  logic track_pad_q;
-  logic [StreamW-1:0] track_stream_q;
-  logic [BitsW-1:0] track_bits_q;
+  logic [KSC_WORD_W-1:0] track_events_q;
+  logic [KSC_WORD_W-1:0] track_prev_q;
+  logic [2:0] track_inner_q;
   logic [7:0] track_position_q;
   logic [BitsW-1:0] track_sent_q;
   logic start_tracking;
@@ -302,9 +262,9 @@ module ksc_formal_emit
       tracking_q <= 1'b0;
       ahead_q <= '0;
       track_desc_q <= '0;
-      track_pad_q <= 1'b0;
-      track_stream_q <= '0;
-      track_bits_q <= '0;
+      track_events_q <= '0;
+      track_prev_q <= '0;
+      track_inner_q <= '0;
       track_position_q <= '0;
       track_sent_q <= '0;
     end else begin
@@ -313,9 +273,9 @@ module ksc_formal_emit
         tracking_q <= 1'b1;
         ahead_q <= in_flight_q - CountW'(pop && slice.final_slice);
         track_desc_q <= form.desc;
-        track_pad_q <= form_pad;
-        track_stream_q <= form_stream;
-        track_bits_q <= form_bits;
+        track_events_q <= (status_i == 2'd0) ? events : '0;
+        track_prev_q <= previous;
+        track_inner_q <= inner;
         track_position_q <= position_i;
         track_sent_q <= '0;
       end else if (tracking_q && pop) begin
@@ -328,6 +288,30 @@ module ksc_formal_emit
       end
     end
   end
+
+  // The tracked round's stream, from its own events (an erasure has none)
+  logic [StreamW-1:0] track_stream;
+  logic [BitsW-1:0] track_stream_bits;
+  logic [BitsW-1:0] track_bits;
+  logic track_stream_pad;
+  logic track_pad;
+
+  ksc_formal_emit_stream #(
+      .DIST_CODE(DIST_CODE)
+  ) u_track (
+      .events_i(track_events_q),
+      .prev_i  (track_prev_q),
+      .coding_i(track_desc_q.coding),
+      .inner_i (track_inner_q),
+      .stream_o(track_stream),
+      .bits_o  (track_stream_bits),
+      .pad_o   (track_stream_pad),
+      .mask_o  (),
+      .m_o     ()
+  );
+
+  assign track_bits = (track_desc_q.kind == SEG_DATA) ? track_stream_bits : '0;
+  assign track_pad = (track_desc_q.kind == SEG_DATA) && track_stream_pad;
 
   // The slice of the tracked round that leaves now
   logic [BitsW-1:0] run_end;
@@ -347,15 +331,177 @@ module ksc_formal_emit
         above_clear = 1'b0;
       end
     end
-    slice_exact = (slice.desc == track_desc_q) && (slice.pad_ones == track_pad_q) && above_clear &&
-        (slice.length <= KSC_CHUNK_LEN_W'(KSC_CHUNK_W)) && (slice_end <= track_bits_q) &&
-        (!slice.final_slice || slice_end == track_bits_q);
+    slice_exact = (slice.desc == track_desc_q) && (slice.pad_ones == track_pad) && above_clear &&
+        (slice.length <= KSC_CHUNK_LEN_W'(KSC_CHUNK_W)) && (slice_end <= track_bits) &&
+        (!slice.final_slice || slice_end == track_bits);
     if (position >= track_sent_q && position < run_end) begin
-      slice_exact = slice_exact && track_stream_q[position];
+      slice_exact = slice_exact && track_stream[position];
     end
     if (position >= run_end && position < slice_end) begin
-      slice_exact = slice_exact && (slice.bits[position-run_end] == track_stream_q[position]);
+      slice_exact = slice_exact && (slice.bits[position-run_end] == track_stream[position]);
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction (d = 3 without PAIR: one slice per round)
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SideWidth = 1 + 1 + KSC_POS_W + 1 + 3 + $bits(ksc_tx_seg_desc_t);
+
+  logic t_data;
+  logic t_raw;
+  logic t_has_word;
+  logic [KSC_WORD_W-1:0] t_item;
+  logic [SideWidth-1:0] t_side;
+  ksc_coder_slice_t t_slice;
+  logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] t_index;
+  logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] t_gap;
+  logic [KSC_SLICE_COUNT_W-1:0] t_count;
+  logic [KSC_SLICE_DEFECTS-1:0] t_found;
+  logic [7:0][KSC_POS_W-1:0] t_base;
+
+  function automatic logic word_legal(input logic [KSC_STORE_W-1:0] word);
+    return ((word[KSC_WORD_W-1:0] & ~EventMask) == '0) &&
+        (word[KSC_WORD_W+:KSC_POP_W] == KSC_POP_W'($countones(word[KSC_WORD_W-1:0])));
+  endfunction
+
+  always_comb begin
+    t_data = track_desc_q.kind == SEG_DATA;
+    t_raw = t_data && track_desc_q.coding == 3'(CODING_RAW);
+    t_has_word = t_data && (t_raw || track_events_q != '0);
+    t_item = t_has_word ? track_events_q : '0;
+    t_side = {1'b1, t_has_word && t_raw, t_has_word ? (KSC_POS_W + 1)'(KSC_WORD_W) :
+              (KSC_POS_W + 1)'(0), track_desc_q.coding, track_desc_q};
+    t_slice = '0;
+    t_slice.desc = track_desc_q;
+    t_slice.final_slice = 1'b1;
+    t_slice.pad_ones = track_pad;
+    t_slice.length = KSC_CHUNK_LEN_W'(track_bits);
+    t_slice.bits = t_data ? track_stream : '0;
+
+    // Defects of the word in order, their gaps, and set bits below each byte
+    t_count = '0;
+    t_index = '0;
+    for (int unsigned i = 0; i < Stabilizers; i++) begin
+      if (t_item[i]) begin
+        for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+          if (t_count == KSC_SLICE_COUNT_W'(d)) begin
+            t_index[d] = KSC_STAB_W'(i);
+          end
+        end
+        t_count = t_count + 1'b1;
+      end
+    end
+    for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+      t_found[d] = KSC_SLICE_COUNT_W'(d) < t_count;
+      t_gap[d] = (d == 0) ? t_index[0] : t_index[d] - t_index[d-1] - 1'b1;
+    end
+    for (int unsigned b = 0; b < 8; b++) begin
+      t_base[b] = KSC_POS_W'($countones(t_item & ((KSC_WORD_W'(1) << (8 * b)) - 1'b1)));
+    end
+  end
+
+  // Stages in age order after the queue: slice, code, gap, pick, rank, read, offer
+  localparam int unsigned Stages = 7;
+
+  logic [Stages-1:0] stage_valid;
+  logic [Stages-1:0] stage_final;
+  logic [Stages-1:0] stage_tracked;
+  logic [Stages-1:0] stage_match;
+  logic [CountW-1:0] stage_rounds;
+  logic [CountW-1:0] older;
+  logic [1:0] queue_slot;
+  logic queue_final;
+  logic structure_ok;
+  logic tracked_ok;
+
+  always_comb begin
+    stage_valid = {offer_valid_q, u_coder.u_emit.read_valid_q, u_coder.u_emit.u_extract.rank_valid_q,
+                   u_coder.u_emit.u_extract.pick_valid_q, u_coder.u_emit.u_extract.gap_valid_q,
+                   u_coder.u_emit.code_valid_q, u_coder.u_emit.slice_valid_q};
+    stage_final = {1'b1, 1'b1, u_coder.u_emit.u_extract.rank_side_q[SideWidth-1],
+                   u_coder.u_emit.u_extract.pick_side_q[SideWidth-1],
+                   u_coder.u_emit.u_extract.gap_side_q[SideWidth-1],
+                   u_coder.u_emit.code_side_q.final_slice, u_coder.u_emit.slice_q.final_slice};
+
+    stage_match[0] = (u_coder.u_emit.slice_q == t_slice);
+    stage_match[1] = (u_coder.u_emit.code_side_q == t_side) &&
+        (u_coder.u_emit.code_length_q == KSC_CHUNK_LEN_W'(track_bits)) &&
+        (u_coder.u_emit.code_run_words_q == '0) && (u_coder.u_emit.chunk == track_stream);
+    stage_match[2] = (u_coder.u_emit.u_extract.gap_side_q == t_side) &&
+        (u_coder.u_emit.u_extract.gap_events_q == t_item) &&
+        (u_coder.u_emit.u_extract.gap_found_q == t_found) &&
+        (u_coder.u_emit.u_extract.gap_count_q == t_count);
+    stage_match[3] = (u_coder.u_emit.u_extract.pick_side_q == t_side) &&
+        (u_coder.u_emit.u_extract.pick_events_q == t_item) &&
+        (u_coder.u_emit.u_extract.pick_found_q == t_found) &&
+        (u_coder.u_emit.u_extract.pick_count_q == t_count) &&
+        u_coder.u_emit.u_extract.pick_restart_q;
+    for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+      if (t_found[d]) begin
+        stage_match[2] = stage_match[2] && (u_coder.u_emit.u_extract.gap_index_q[d] == t_index[d]) &&
+            (u_coder.u_emit.u_extract.gap_gap_q[d] == t_gap[d]);
+        stage_match[3] = stage_match[3] && (u_coder.u_emit.u_extract.pick_index_q[d] == t_index[d]);
+      end
+    end
+    stage_match[4] = (u_coder.u_emit.u_extract.rank_side_q == t_side) &&
+        (u_coder.u_emit.u_extract.rank_events_q == t_item) &&
+        (u_coder.u_emit.u_extract.rank_base_q == t_base) &&
+        (u_coder.u_emit.u_extract.rank_slice_q == '0) && (u_coder.u_emit.u_extract.rank_beat_q == '0) &&
+        u_coder.u_emit.u_extract.rank_restart_q;
+    stage_match[5] = (u_coder.u_emit.read_has_word_q == t_has_word) &&
+        (u_coder.u_emit.read_desc_q == track_desc_q) &&
+        (!t_has_word || store_rdata_q == {KSC_POP_W'($countones(track_events_q)), track_events_q});
+    stage_match[6] = (offer_q.desc == track_desc_q) &&
+        (offer_q.read_mask == KSC_MAX_BEATS'(t_has_word)) &&
+        (!t_has_word || offer_word_q == {KSC_POP_W'($countones(track_events_q)), track_events_q});
+
+    // Position of the tracked round: ahead_q rounds are older
+    stage_rounds = CountW'(u_coder.slices_count_q);
+    stage_tracked = '0;
+    older = CountW'(u_coder.slices_count_q);
+    for (int unsigned stage = 0; stage < Stages; stage++) begin
+      stage_tracked[stage] = stage_valid[stage] && (older == ahead_q);
+      older = older + CountW'(stage_valid[stage]);
+    end
+    stage_rounds = older;
+
+    queue_slot = u_coder.slices_rptr_q + 2'(ahead_q);
+    queue_final = 1'b1;
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (3'(i) < u_coder.slices_count_q) begin
+        queue_final = queue_final && u_coder.slices_q[u_coder.slices_rptr_q + 2'(i)].final_slice;
+      end
+    end
+
+    structure_ok = (in_flight_q == stage_rounds) && ((stage_valid & ~stage_final) == '0) &&
+        queue_final && (u_coder.slices_count_q <= 3'd4) &&
+        (u_coder.slices_full_q == (u_coder.slices_count_q == 3'd4)) &&
+        (u_coder.slices_wptr_q == u_coder.slices_rptr_q + 2'(u_coder.slices_count_q)) &&
+        !u_coder.u_emit.loaded_q && !u_coder.u_emit.events_begun_q &&
+        (!offer_valid_q || (!offer_q.pair && offer_q.mask_words == '0 &&
+                            offer_q.read_mask[KSC_MAX_BEATS-1:1] == '0 && word_legal(offer_word_q))) &&
+        (!u_coder.u_emit.read_valid_q ||
+         (u_coder.u_emit.read_slice_q == '0 && u_coder.u_emit.read_end_q &&
+          u_coder.u_emit.read_restart_q && !u_coder.u_emit.read_header_q &&
+          !u_coder.u_emit.read_mask_q && !u_coder.u_emit.read_pair_q &&
+          u_coder.u_emit.read_beat_q == '0 &&
+          (!u_coder.u_emit.read_has_word_q || word_legal(store_rdata_q)))) &&
+        (!u_coder.u_emit.u_extract.rank_valid_q ||
+         (u_coder.u_emit.u_extract.rank_slice_q == '0 && u_coder.u_emit.u_extract.rank_restart_q)) &&
+        (!u_coder.u_emit.u_extract.pick_valid_q || u_coder.u_emit.u_extract.pick_restart_q);
+
+    // The tracked round is one the harness can offer
+    tracked_ok = !tracking_q || ((ahead_q < in_flight_q) && (track_sent_q == '0) &&
+        ((track_events_q & ~EventMask) == '0) && ((track_prev_q & ~EventMask) == '0) &&
+        (track_desc_q.distance == DIST_CODE) &&
+        (t_data ? (track_desc_q.coding < 3'(KSC_NUM_CODINGS) &&
+                   (t_raw || track_stream_bits <= BitsW'(RawBits))) :
+                  (track_desc_q.kind == SEG_ERASURE && track_desc_q.coding < 3'd3 &&
+                   track_events_q == '0)) &&
+        ((ahead_q < CountW'(u_coder.slices_count_q)) ?
+         (u_coder.slices_q[queue_slot] == t_slice) :
+         ((stage_tracked & ~stage_match) == '0)));
   end
 
   // A slice offered to the packer is held until taken
@@ -390,10 +536,131 @@ module ksc_formal_emit
   assert property (@(posedge clk_i) !rst_ni || !(ours && pop) || slice_exact);
   SliceHeld :
   assert property (@(posedge clk_i) !rst_ni || slice_held);
+  if (INDUCTION) begin : gen_induction
+    StructureMatches :
+    assert property (@(posedge clk_i) !rst_ni || structure_ok);
+    TrackedMatches :
+    assert property (@(posedge clk_i) !rst_ni || tracked_ok);
+  end
 `else
   `KSC_ASSERT(SliceStream, ours && pop |-> slice_exact)
   `KSC_ASSERT(SliceHeld, u_coder.pack_valid && !pack_ready_i |=> u_coder.pack_valid &&
               $stable(u_coder.pack_slice))
+  if (INDUCTION) begin : gen_induction
+    `KSC_ASSERT(StructureMatches, structure_ok)
+    `KSC_ASSERT(TrackedMatches, tracked_ok)
+  end
 `endif
+
+endmodule
+
+// The stream of one round in a given coding, as the specification writes it:
+// RAW is the event word, SPARSE and RICE k come from ksc_formal_encode with
+// the coding forced, and PAIR is the inner code, the repeat mask and N(r) in
+// the inner coding from bit 3 + m. Also the padding rule and the mask.
+module ksc_formal_emit_stream
+  import ksc_pkg::*;
+#(
+    parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1
+) (
+    input  logic [KSC_WORD_W-1:0] events_i,
+    input  logic [KSC_WORD_W-1:0] prev_i,
+    input  logic [           2:0] coding_i,
+    input  logic [           2:0] inner_i,
+    output logic [         127:0] stream_o,
+    output logic [          11:0] bits_o,
+    output logic                  pad_o,
+    output logic [KSC_WORD_W-1:0] mask_o,
+    output logic [KSC_STAB_W-1:0] m_o
+);
+
+  localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
+  localparam int unsigned Stabilizers = Distance * Distance - 1;
+  localparam int unsigned StreamW = 128;
+  localparam int unsigned BitsW = 12;
+
+  logic [KSC_WORD_W-1:0] new_events;
+  logic [KSC_WORD_W-1:0] alone_stream;
+  logic [KSC_NUM_CODINGS-1:0][BitsW-1:0] alone_bits;
+  logic [KSC_WORD_W-1:0] new_stream;
+  logic [KSC_NUM_CODINGS-1:0][BitsW-1:0] new_bits;
+  logic [2:0] alone_coding;
+
+  assign new_events = events_i & ~prev_i;
+  assign alone_coding = (coding_i == 3'(CODING_PAIR)) ? 3'(CODING_RAW) : coding_i;
+
+  ksc_formal_encode #(
+      .DIST_CODE(DIST_CODE)
+  ) u_alone (
+      .events_i      (events_i),
+      .mode_i        (COMP_AUTO),
+      .force_i       (1'b1),
+      .force_coding_i(alone_coding),
+      .coding_o      (),
+      .length_o      (),
+      .payload_o     (),
+      .stream_o      (alone_stream),
+      .bits_o        (alone_bits),
+      .bytes_o       ()
+  );
+
+  ksc_formal_encode #(
+      .DIST_CODE(DIST_CODE)
+  ) u_new (
+      .events_i      (new_events),
+      .mode_i        (COMP_AUTO),
+      .force_i       (1'b1),
+      .force_coding_i((inner_i == 3'(INNER_NONE)) ? 3'(CODING_SPARSE) : inner_i),
+      .coding_o      (),
+      .length_o      (),
+      .payload_o     (),
+      .stream_o      (new_stream),
+      .bits_o        (new_bits),
+      .bytes_o       ()
+  );
+
+  // Repeat mask: bit j for the j-th smallest index of D(r - 1)
+  always_comb begin
+    mask_o = '0;
+    m_o = '0;
+    for (int unsigned i = 0; i < Stabilizers; i++) begin
+      if (prev_i[i]) begin
+        for (int unsigned j = 0; j < Stabilizers; j++) begin
+          if (KSC_STAB_W'(j) == m_o) begin
+            mask_o[j] = events_i[i];
+          end
+        end
+        m_o = m_o + 1'b1;
+      end
+    end
+  end
+
+  logic [StreamW-1:0] new_part;
+
+  always_comb begin
+    new_part = '0;
+    for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
+      new_part[b] = new_stream[b] && (inner_i != 3'(INNER_NONE)) && (BitsW'(b) < new_bits[inner_i]);
+    end
+    stream_o = '0;
+    if (coding_i == 3'(CODING_PAIR)) begin
+      bits_o = BitsW'(KSC_INNER_CODING_W) + BitsW'(m_o) +
+          ((inner_i == 3'(INNER_NONE)) ? '0 : new_bits[inner_i]);
+      stream_o = StreamW'(inner_i) | (StreamW'(mask_o) << KSC_INNER_CODING_W) |
+          (new_part << (KSC_INNER_CODING_W + 32'(m_o)));
+      pad_o = inner_i >= 3'(INNER_RICE2);
+    end else if (coding_i == 3'(CODING_RAW)) begin
+      // A RAW slice is the whole event word, zeros above n
+      bits_o = BitsW'(KSC_WORD_W);
+      stream_o = StreamW'(events_i);
+      pad_o = 1'b0;
+    end else begin
+      bits_o = alone_bits[coding_i];
+      for (int unsigned b = 0; b < KSC_WORD_W; b++) begin
+        stream_o[b] = alone_stream[b] && (BitsW'(b) < alone_bits[coding_i]);
+      end
+      pad_o = coding_i >= 3'(CODING_RICE2);
+    end
+  end
 
 endmodule

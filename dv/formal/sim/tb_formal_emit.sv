@@ -10,6 +10,7 @@ module tb_formal_emit;
   parameter int unsigned CYCLES = 40000;
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter bit PAIR = 1'b0;
+  parameter bit INDUCTION = 1'b0;
 
   logic clk;
   logic rst_n;
@@ -32,7 +33,8 @@ module tb_formal_emit;
 
   ksc_formal_emit #(
       .DIST_CODE(DIST_CODE),
-      .PAIR     (PAIR)
+      .PAIR     (PAIR),
+      .INDUCTION(INDUCTION)
   ) u_harness (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -91,7 +93,7 @@ module tb_formal_emit;
         checked <= checked + 1;
         codings[u_harness.track_desc_q.coding] <= codings[u_harness.track_desc_q.coding] + 1;
         if (u_harness.track_desc_q.coding == CODING_PAIR) begin
-          inners[u_harness.track_stream_q[2:0]] <= inners[u_harness.track_stream_q[2:0]] + 1;
+          inners[u_harness.track_inner_q] <= inners[u_harness.track_inner_q] + 1;
         end
       end
     end
