@@ -248,6 +248,7 @@ module ksc_formal_emit
   logic [2:0] track_inner_q;
   logic [7:0] track_position_q;
   logic [BitsW-1:0] track_sent_q;
+  logic [1:0] track_popped_q;
   logic start_tracking;
   logic ours;
 
@@ -267,6 +268,7 @@ module ksc_formal_emit
       track_inner_q <= '0;
       track_position_q <= '0;
       track_sent_q <= '0;
+      track_popped_q <= '0;
     end else begin
       in_flight_q <= in_flight_q + CountW'(load) - CountW'(pop && slice.final_slice);
       if (start_tracking) begin
@@ -278,9 +280,11 @@ module ksc_formal_emit
         track_inner_q <= inner;
         track_position_q <= position_i;
         track_sent_q <= '0;
+        track_popped_q <= '0;
       end else if (tracking_q && pop) begin
         if (ours) begin
           track_sent_q <= track_sent_q + BitsW'({slice.run_words, 6'b000000}) + BitsW'(slice.length);
+          track_popped_q <= track_popped_q + 1'b1;
           tracking_q <= !slice.final_slice;
         end else if (slice.final_slice) begin
           ahead_q <= ahead_q - 1'b1;
@@ -504,6 +508,330 @@ module ksc_formal_emit
          ((stage_tracked & ~stage_match) == '0)));
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction with PAIR (d = 3): a round is up to three
+  // items (inner code, mask, events), each a single slice
+  // ---------------------------------------------------------------------------
+
+  localparam logic [1:0] ItemEmpty = 2'd0;
+  localparam logic [1:0] ItemHeader = 2'd1;
+  localparam logic [1:0] ItemMask = 2'd2;
+  localparam logic [1:0] ItemEvents = 2'd3;
+  localparam int unsigned Items = 1 + 2 * KSC_MAX_BEATS;
+  localparam int unsigned Entries = 4 + 6;
+
+  logic [KSC_WORD_W-1:0] p_mask;
+  logic [KSC_STAB_W-1:0] p_m;
+  logic p_pair;
+  logic p_has_mask;
+  logic p_has_events;
+  logic [1:0] p_items;
+  logic [2:0][1:0] p_kind;
+  logic [2:0] p_code;
+  logic [KSC_WORD_W-1:0] p_new;
+
+  ksc_formal_emit_stream #(
+      .DIST_CODE(DIST_CODE)
+  ) u_track_mask (
+      .events_i(track_events_q),
+      .prev_i  (track_prev_q),
+      .coding_i(3'(CODING_PAIR)),
+      .inner_i (track_inner_q),
+      .stream_o(),
+      .bits_o  (),
+      .pad_o   (),
+      .mask_o  (p_mask),
+      .m_o     (p_m)
+  );
+
+  always_comb begin
+    p_pair = t_data && track_desc_q.coding == 3'(CODING_PAIR);
+    p_new = track_events_q & ~track_prev_q;
+    p_has_mask = p_pair && p_m != '0;
+    p_has_events = p_pair ? (p_new != '0) : t_has_word;
+    p_code = p_pair ? track_inner_q : track_desc_q.coding;
+    p_kind = '0;
+    if (p_pair) begin
+      p_kind[0] = ItemHeader;
+      p_kind[1] = p_has_mask ? ItemMask : ItemEvents;
+      p_kind[2] = ItemEvents;
+      p_items = 2'd1 + 2'(p_has_mask) + 2'(p_has_events);
+    end else begin
+      p_kind[0] = t_has_word ? ItemEvents : ItemEmpty;
+      p_items = 2'd1;
+    end
+  end
+
+  // What an item of the tracked round looks like in each stage
+  function automatic logic [BitsW-1:0] item_offset(input logic [1:0] kind);
+    unique case (kind)
+      ItemMask: return BitsW'(KSC_INNER_CODING_W);
+      ItemEvents: return p_pair ? BitsW'(KSC_INNER_CODING_W) + BitsW'(p_m) : '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [BitsW-1:0] item_length(input logic [1:0] kind);
+    unique case (kind)
+      ItemHeader: return BitsW'(KSC_INNER_CODING_W);
+      ItemMask: return BitsW'(p_m);
+      ItemEvents: return track_bits - item_offset(kind);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic ksc_coder_slice_t item_slice(input logic [1:0] index);
+    ksc_coder_slice_t expected;
+    logic [1:0] kind;
+    logic [StreamW-1:0] keep;
+    kind = p_kind[index];
+    keep = (StreamW'(1) << item_length(kind)) - 1'b1;
+    expected = '0;
+    expected.desc = track_desc_q;
+    expected.final_slice = (index == p_items - 1'b1);
+    expected.pad_ones = track_pad;
+    expected.length = KSC_CHUNK_LEN_W'(item_length(kind));
+    expected.bits = t_data ? ((track_stream >> item_offset(kind)) & keep) : '0;
+    return expected;
+  endfunction
+
+  function automatic logic [KSC_WORD_W-1:0] item_events(input logic [1:0] kind);
+    unique case (kind)
+      ItemHeader: return KSC_WORD_W'(track_inner_q);
+      ItemMask: return p_mask;
+      ItemEvents: return p_pair ? p_new : track_events_q;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [SideWidth-1:0] item_side(input logic [1:0] index);
+    logic [1:0] kind;
+    logic literal;
+    logic [KSC_POS_W:0] literal_length;
+    kind = p_kind[index];
+    literal = (kind == ItemHeader) || (kind == ItemMask) || (kind == ItemEvents && t_raw);
+    unique case (kind)
+      ItemHeader: literal_length = (KSC_POS_W + 1)'(KSC_INNER_CODING_W);
+      ItemMask: literal_length = (KSC_POS_W + 1)'(p_m);
+      ItemEvents: literal_length = (KSC_POS_W + 1)'(KSC_WORD_W);
+      default: literal_length = '0;
+    endcase
+    return {index == p_items - 1'b1, literal, literal_length, p_code, track_desc_q};
+  endfunction
+
+  function automatic logic [KSC_SLICE_COUNT_W-1:0] ones(input logic [KSC_WORD_W-1:0] word);
+    return KSC_SLICE_COUNT_W'($countones(word));
+  endfunction
+
+  function automatic logic [KSC_STAB_W-1:0] defect_index(input logic [KSC_WORD_W-1:0] word,
+                                                         input int unsigned defect);
+    logic [KSC_SLICE_COUNT_W-1:0] seen;
+    logic [KSC_STAB_W-1:0] index;
+    seen = '0;
+    index = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (word[i]) begin
+        if (seen == KSC_SLICE_COUNT_W'(defect)) begin
+          index = KSC_STAB_W'(i);
+        end
+        seen = seen + 1'b1;
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic extract_match(input logic [KSC_WORD_W-1:0] word,
+                                         input logic [KSC_SLICE_DEFECTS-1:0] found,
+                                         input logic [KSC_SLICE_COUNT_W-1:0] count,
+                                         input logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] index);
+    logic result;
+    result = (found == KSC_SLICE_DEFECTS'((1 << ones(word)) - 1)) && (count == ones(word));
+    for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+      if (KSC_SLICE_COUNT_W'(d) < ones(word)) begin
+        result = result && (index[d] == defect_index(word, d));
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic gap_match(input logic [KSC_WORD_W-1:0] word,
+                                     input logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] gap);
+    logic result;
+    result = 1'b1;
+    for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+      if (KSC_SLICE_COUNT_W'(d) < ones(word)) begin
+        result = result && (gap[d] == ((d == 0) ? defect_index(word, 0) :
+            defect_index(word, d) - defect_index(word, d - 1) - 1'b1));
+      end
+    end
+    return result;
+  endfunction
+
+  // Entries in age order: the queue from its head, then the slice, code, gap,
+  // pick, rank and read stages
+  logic [Entries-1:0] entry_valid;
+  logic [Entries-1:0] entry_final;
+  logic [Entries-1:0] entry_tracked;
+  logic [Entries-1:0][1:0] entry_item;
+  logic [Entries-1:0] entry_match;
+  logic [CountW-1:0] finals;
+  logic [CountW-1:0] trailing;
+  logic [1:0] tracked_seen;
+  logic [Items-1:0] offer_items;
+  logic [Items-1:0] expected_pending;
+  logic [1:0] offer_count;
+  logic pair_structure_ok;
+  logic pair_tracked_ok;
+
+  function automatic logic [Items-1:0] items_of(input ksc_coder_round_t round);
+    return {round.read_mask, round.mask_words, round.pair};
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < 4; i++) begin
+      entry_valid[i] = 3'(i) < u_coder.slices_count_q;
+      entry_final[i] = u_coder.slices_q[u_coder.slices_rptr_q + 2'(i)].final_slice;
+    end
+    entry_valid[9:4] = {u_coder.u_emit.read_valid_q, u_coder.u_emit.u_extract.rank_valid_q,
+                        u_coder.u_emit.u_extract.pick_valid_q, u_coder.u_emit.u_extract.gap_valid_q,
+                        u_coder.u_emit.code_valid_q, u_coder.u_emit.slice_valid_q};
+    entry_final[9:4] = {u_coder.u_emit.read_end_q, u_coder.u_emit.u_extract.rank_side_q[SideWidth-1],
+                        u_coder.u_emit.u_extract.pick_side_q[SideWidth-1],
+                        u_coder.u_emit.u_extract.gap_side_q[SideWidth-1],
+                        u_coder.u_emit.code_side_q.final_slice, u_coder.u_emit.slice_q.final_slice};
+
+    // Rounds ahead are counted by final slices, and the tracked round's
+    // entries are its items from the number already out
+    finals = '0;
+    trailing = '0;
+    tracked_seen = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      entry_tracked[e] = tracking_q && entry_valid[e] && (finals == ahead_q);
+      entry_item[e] = track_popped_q + tracked_seen;
+      tracked_seen = tracked_seen + 2'(entry_tracked[e]);
+      if (entry_valid[e]) begin
+        trailing = entry_final[e] ? '0 : trailing + 1'b1;
+        finals = finals + CountW'(entry_final[e]);
+      end
+    end
+
+    for (int unsigned i = 0; i < 4; i++) begin
+      entry_match[i] = u_coder.slices_q[u_coder.slices_rptr_q + 2'(i)] == item_slice(entry_item[i]);
+    end
+    entry_match[4] = u_coder.u_emit.slice_q == item_slice(entry_item[4]);
+    entry_match[5] = (u_coder.u_emit.code_side_q == item_side(entry_item[5])) &&
+        (u_coder.u_emit.code_length_q == item_slice(entry_item[5]).length) &&
+        (u_coder.u_emit.code_run_words_q == '0) &&
+        (u_coder.u_emit.chunk == item_slice(entry_item[5]).bits);
+    entry_match[6] = (u_coder.u_emit.u_extract.gap_side_q == item_side(entry_item[6])) &&
+        (u_coder.u_emit.u_extract.gap_events_q == item_events(p_kind[entry_item[6]])) &&
+        extract_match(item_events(p_kind[entry_item[6]]), u_coder.u_emit.u_extract.gap_found_q,
+                      u_coder.u_emit.u_extract.gap_count_q, u_coder.u_emit.u_extract.gap_index_q) &&
+        gap_match(item_events(p_kind[entry_item[6]]), u_coder.u_emit.u_extract.gap_gap_q);
+    entry_match[7] = (u_coder.u_emit.u_extract.pick_side_q == item_side(entry_item[7])) &&
+        (u_coder.u_emit.u_extract.pick_events_q == item_events(p_kind[entry_item[7]])) &&
+        extract_match(item_events(p_kind[entry_item[7]]), u_coder.u_emit.u_extract.pick_found_q,
+                      u_coder.u_emit.u_extract.pick_count_q, u_coder.u_emit.u_extract.pick_index_q);
+    entry_match[8] = (u_coder.u_emit.u_extract.rank_side_q == item_side(entry_item[8])) &&
+        (u_coder.u_emit.u_extract.rank_events_q == item_events(p_kind[entry_item[8]]));
+    for (int unsigned b = 0; b < 8; b++) begin
+      entry_match[8] = entry_match[8] && (u_coder.u_emit.u_extract.rank_base_q[b] ==
+          KSC_POS_W'($countones(item_events(p_kind[entry_item[8]]) &
+                                ((KSC_WORD_W'(1) << (8 * b)) - 1'b1))));
+    end
+    entry_match[9] = (u_coder.u_emit.read_header_q == (p_kind[entry_item[9]] == ItemHeader)) &&
+        (u_coder.u_emit.read_mask_q == (p_kind[entry_item[9]] == ItemMask)) &&
+        (u_coder.u_emit.read_has_word_q == (p_kind[entry_item[9]] == ItemEvents)) &&
+        (u_coder.u_emit.read_pair_q == p_pair) && (u_coder.u_emit.read_desc_q == track_desc_q) &&
+        (u_coder.u_emit.read_end_q == (entry_item[9] == p_items - 1'b1)) &&
+        (!p_pair || (3'(u_coder.u_emit.read_inner_q) == track_inner_q &&
+                     u_coder.u_emit.read_mask_left_q == KSC_MASK_LEN_W'(p_m))) &&
+        (p_kind[entry_item[9]] != ItemEvents ||
+         (store_rdata_q == {KSC_POP_W'($countones(track_events_q)), track_events_q} &&
+          (!p_pair || prev_rdata_q == track_prev_q))) &&
+        (p_kind[entry_item[9]] != ItemMask || mask_rdata_q == p_mask);
+
+    // The offered round: its items, and those still to issue
+    offer_items = items_of(offer_q);
+    offer_count = 2'(offer_q.pair) + 2'(offer_q.mask_words != '0) + 2'(offer_q.read_mask != '0);
+    if (!offer_q.pair) begin
+      offer_count = 2'd1;
+    end
+    expected_pending = '0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (2'(i) >= track_popped_q + tracked_seen && 2'(i) < p_items) begin
+        unique case (p_kind[i])
+          ItemHeader: expected_pending[0] = 1'b1;
+          ItemMask: expected_pending[1] = 1'b1;
+          ItemEvents: expected_pending[KSC_MAX_BEATS+1] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+
+    pair_structure_ok = (in_flight_q == finals + CountW'(offer_valid_q)) &&
+        (u_coder.slices_count_q <= 3'd4) &&
+        (u_coder.slices_full_q == (u_coder.slices_count_q == 3'd4)) &&
+        (u_coder.slices_wptr_q == u_coder.slices_rptr_q + 2'(u_coder.slices_count_q)) &&
+        !u_coder.u_emit.events_begun_q &&
+        (!u_coder.u_emit.loaded_q || offer_valid_q) &&
+        (trailing == (u_coder.u_emit.loaded_q ?
+                      CountW'(offer_count) - CountW'($countones(u_coder.u_emit.pending_q)) : '0)) &&
+        (!u_coder.u_emit.loaded_q || (u_coder.u_emit.pending_q != '0 &&
+         (u_coder.u_emit.pending_q & ~offer_items) == '0 &&
+         (!u_coder.u_emit.pending_q[0] || !offer_q.pair) &&
+         (!u_coder.u_emit.pending_q[1] || u_coder.u_emit.pending_q[KSC_MAX_BEATS+1] ||
+          offer_q.read_mask == '0))) &&
+        (!offer_valid_q || (offer_q.mask_words[KSC_MAX_BEATS-1:1] == '0 &&
+                            offer_q.read_mask[KSC_MAX_BEATS-1:1] == '0 &&
+                            (offer_q.pair || offer_q.mask_words == '0) &&
+                            (offer_q.mask_words == '0) == (offer_q.mask_bits == '0) &&
+                            offer_q.mask_bits <= KSC_MASK_LEN_W'(Stabilizers) &&
+                            (offer_q.pair || offer_q.mask_bits == '0) &&
+                            word_legal(offer_word_q) &&
+                            (!offer_q.pair || (offer_mask_q >> offer_q.mask_bits) == '0))) &&
+        (!u_coder.u_emit.read_valid_q ||
+         (u_coder.u_emit.read_slice_q == '0 && u_coder.u_emit.read_restart_q &&
+          u_coder.u_emit.read_beat_q == '0 &&
+          (!u_coder.u_emit.read_has_word_q || word_legal(store_rdata_q)) &&
+          (!u_coder.u_emit.read_mask_q ||
+           (u_coder.u_emit.read_mask_left_q != '0 &&
+            u_coder.u_emit.read_mask_left_q <= KSC_MASK_LEN_W'(Stabilizers) &&
+            (mask_rdata_q >> u_coder.u_emit.read_mask_left_q) == '0)))) &&
+        (!u_coder.u_emit.u_extract.rank_valid_q ||
+         (u_coder.u_emit.u_extract.rank_slice_q == '0 && u_coder.u_emit.u_extract.rank_restart_q &&
+          u_coder.u_emit.u_extract.rank_beat_q == '0 &&
+          (u_coder.u_emit.u_extract.rank_events_q & ~EventMask) == '0)) &&
+        (!u_coder.u_emit.u_extract.pick_valid_q || u_coder.u_emit.u_extract.pick_restart_q);
+
+    pair_tracked_ok = !tracking_q || ((ahead_q < in_flight_q) &&
+        ((track_events_q & ~EventMask) == '0) && ((track_prev_q & ~EventMask) == '0) &&
+        (track_desc_q.distance == DIST_CODE) &&
+        (t_data ? ((p_pair ? (track_stream_bits <= BitsW'(RawBits) &&
+                              ((p_new == '0) == (track_inner_q == 3'(INNER_NONE))) &&
+                              track_inner_q <= 3'(INNER_RICE6) && !track_desc_q.reset) :
+                             (track_desc_q.coding < 3'(KSC_NUM_CODINGS) &&
+                              (t_raw || track_stream_bits <= BitsW'(RawBits))))) :
+                  (track_desc_q.kind == SEG_ERASURE && track_desc_q.coding < 3'd3 &&
+                   track_events_q == '0)) &&
+        (track_popped_q + tracked_seen <= p_items) &&
+        (track_sent_q == ((track_popped_q == '0) ? '0 : item_offset(p_kind[track_popped_q]))) &&
+        (track_popped_q < p_items) &&
+        ((entry_tracked & ~entry_match) == '0) &&
+        // Items not yet in the pipeline are still to issue from the offer
+        ((track_popped_q + tracked_seen == p_items) ?
+         (finals > ahead_q) :
+         (finals == ahead_q && offer_valid_q && (offer_q.desc == track_desc_q) &&
+          (offer_q.pair == p_pair) &&
+          (!p_pair || (3'(offer_q.inner) == track_inner_q &&
+                       offer_q.mask_bits == KSC_MASK_LEN_W'(p_m) && offer_prev_q == track_prev_q &&
+                       offer_mask_q == p_mask)) &&
+          (offer_q.read_mask == KSC_MAX_BEATS'(p_has_events)) &&
+          (!p_has_events || offer_word_q == {KSC_POP_W'($countones(track_events_q)), track_events_q}) &&
+          (u_coder.u_emit.loaded_q ? (u_coder.u_emit.pending_q == expected_pending) :
+                                     (track_popped_q + tracked_seen == '0)))));
+  end
+
   // A slice offered to the packer is held until taken
   logic waiting_q;
   ksc_coder_slice_t waiting_slice_q;
@@ -536,19 +864,29 @@ module ksc_formal_emit
   assert property (@(posedge clk_i) !rst_ni || !(ours && pop) || slice_exact);
   SliceHeld :
   assert property (@(posedge clk_i) !rst_ni || slice_held);
-  if (INDUCTION) begin : gen_induction
+  if (INDUCTION && !PAIR) begin : gen_induction
     StructureMatches :
     assert property (@(posedge clk_i) !rst_ni || structure_ok);
     TrackedMatches :
     assert property (@(posedge clk_i) !rst_ni || tracked_ok);
   end
+  if (INDUCTION && PAIR) begin : gen_pair_induction
+    PairStructureMatches :
+    assert property (@(posedge clk_i) !rst_ni || pair_structure_ok);
+    PairTrackedMatches :
+    assert property (@(posedge clk_i) !rst_ni || pair_tracked_ok);
+  end
 `else
   `KSC_ASSERT(SliceStream, ours && pop |-> slice_exact)
   `KSC_ASSERT(SliceHeld, u_coder.pack_valid && !pack_ready_i |=> u_coder.pack_valid &&
               $stable(u_coder.pack_slice))
-  if (INDUCTION) begin : gen_induction
+  if (INDUCTION && !PAIR) begin : gen_induction
     `KSC_ASSERT(StructureMatches, structure_ok)
     `KSC_ASSERT(TrackedMatches, tracked_ok)
+  end
+  if (INDUCTION && PAIR) begin : gen_pair_induction
+    `KSC_ASSERT(PairStructureMatches, pair_structure_ok)
+    `KSC_ASSERT(PairTrackedMatches, pair_tracked_ok)
   end
 `endif
 
