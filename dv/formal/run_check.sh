@@ -16,8 +16,10 @@ if [ ! -f "$sby_file" ]; then
 fi
 
 # The task's own mode and depth, else the file's
-mode=$(sed -n -e "s/^$task: mode \([a-z]*\)/\1/p" -e "s/^mode \([a-z]*\)/\1/p" "$sby_file" | head -n 1)
-depth=$(sed -n -e "s/^$task: depth \([0-9]*\)/\1/p" -e "s/^depth \([0-9]*\)/\1/p" "$sby_file" | head -n 1)
+mode=$(sed -n "s/^$task: mode \([a-z]*\)/\1/p" "$sby_file" | head -n 1)
+[ -n "$mode" ] || mode=$(sed -n "s/^mode \([a-z]*\)/\1/p" "$sby_file" | head -n 1)
+depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "$sby_file" | head -n 1)
+[ -n "$depth" ] || depth=$(sed -n "s/^depth \([0-9]*\)/\1/p" "$sby_file" | head -n 1)
 engines=$(sed -n '/^\[engines\]/,/^\[/p' "$sby_file" | sed -e '1d' -e '/^\[/d' -e '/^$/d')
 engine=$(echo "$engines" | sed -n "s/^$task: \(.*\)/\1/p" | head -n 1)
 if [ -z "$engine" ]; then
