@@ -70,6 +70,7 @@ FORMAL_OPEN_CHECKS := \
   roundtrip.pair_d5_inner \
   coder.size_d5_alone \
   coder.size_d5_pair \
+  coder.emit_pair_d3 \
   decode.d5_raw \
   decode.d5_sparse \
   decode.d5_rice
