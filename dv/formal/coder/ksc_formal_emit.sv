@@ -9,7 +9,8 @@
 // packer's ready (cutpoint in coder.sby), and the harness assumes them equal
 // to its own values, so pass one, the rings and the packer are left out.
 // With PAIR set a round may be sent as PAIR: the inner code, the repeat mask
-// and N(r) in the inner coding.
+// and N(r) in the inner coding. The invariants place each slice of the
+// tracked round in the queue or a pipeline stage, as the item it is.
 `include "ksc_assert.svh"
 
 module ksc_formal_emit
@@ -18,8 +19,8 @@ module ksc_formal_emit
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     parameter bit                    PAIR      = 1'b0,
-    // Invariants of pass two's pipeline for the induction, written for d = 3
-    // without PAIR, where every round is a single slice
+    // Invariants of pass two's pipeline for the induction, written for d = 3,
+    // where every item of a round is a single slice
     parameter bit                    INDUCTION = 1'b0
 ) (
     input logic                                 clk_i,
