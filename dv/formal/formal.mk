@@ -34,8 +34,11 @@ FORMAL_CHECKS := \
   coder.extract_l6 \
   coder.extract_l7 \
   coder.select \
+  coder.select_pair \
   coder.size_d3 \
   coder.pack \
+  coder.gate \
+  coder.emit_d3 \
   decode.d3 \
   pack.queue \
   pack.inputs \
@@ -67,6 +70,8 @@ FORMAL_OPEN_CHECKS := \
   roundtrip.pair_d5_inner \
   coder.size_d5_alone \
   coder.size_d5_pair \
+  coder.emit_pair_d3 \
+  coder.emit_pair_d5 \
   decode.d5_raw \
   decode.d5_sparse \
   decode.d5_rice
