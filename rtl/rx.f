@@ -8,6 +8,7 @@ rtl/rx/ksc_rx_map.sv
 rtl/rx/ksc_rx_counters.sv
 rtl/rx/ksc_rx_control.sv
 rtl/rx/ksc_rx_lane.sv
+rtl/rx/ksc_rx_segment_candidate.sv
 rtl/rx/ksc_rx_segment_parse.sv
 rtl/rx/ksc_rx_segment_window.sv
 rtl/rx/ksc_rx_segbuf.sv

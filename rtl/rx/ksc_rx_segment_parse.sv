@@ -1,13 +1,13 @@
 // Segment framing of one link, up to two logical bytes per cycle. The first
-// stage checks a five-byte header candidate ending at every byte (CRC-7, field
-// rules and the CRC-32 state after the header), so the second stage can take a
-// header wherever one ends: at the expected place, or anywhere while searching
-// if it lies 0 to KSC_SEARCH_AHEAD - 1 numbers ahead of E. A search candidate
-// is only confirmed by its CRC-32, so a second tracker follows the newest
-// candidate beside the header being followed, which a third candidate replaces
-// only if it is itself a search candidate. When one passes, the other is
-// dropped. A marker with a pointer ends a search that has no candidate open,
-// and after the lanes lost their place the parser waits for one.
+// stage (ksc_rx_segment_candidate) checks a five-byte header candidate ending
+// at every byte, so the second stage can take a header wherever one ends: at
+// the expected place, or anywhere while searching if it lies 0 to
+// KSC_SEARCH_AHEAD - 1 numbers ahead of E. A search candidate is only
+// confirmed by its CRC-32, so a second tracker follows the newest candidate
+// beside the header being followed, which a third candidate replaces only if
+// it is itself a search candidate. When one passes, the other is dropped. A
+// marker with a pointer ends a search that has no candidate open, and after
+// the lanes lost their place the parser waits for one.
 `include "ksc_assert.svh"
 
 module ksc_rx_segment_parse
@@ -46,7 +46,6 @@ module ksc_rx_segment_parse
   localparam int unsigned Slots = 2;
   localparam int unsigned Trackers = 2;
   localparam int unsigned BodyW = $clog2(KSC_MAX_PAYLOAD + KSC_CRC_BYTES + 1);
-  localparam int unsigned HistoryBytes = KSC_HEADER_BYTES - 1;
   // CRC-32 register after a whole segment including its own CRC bytes
   localparam logic [Crc32Width-1:0] Crc32Residue = 32'hDEBB_20E3;
   localparam logic [8:0] MarkerTimeout = 9'(KSC_BLOCK_WORDS + 64);
@@ -63,46 +62,6 @@ module ksc_rx_segment_parse
     ParseLost
   } parse_state_e;
 
-  // Header field rules of the specification
-  function automatic logic header_fields_ok(
-      input ksc_seg_kind_e kind, input logic [2:0] coding, input logic [KSC_PATCH_W-1:0] patch,
-      input logic [KSC_DIST_W-1:0] distance, input logic [KSC_ROUND_TAG_W-1:0] round,
-      input logic [KSC_LEN_W-1:0] length);
-    logic distance_ok;
-    logic [KSC_LEN_W-1:0] raw_bytes;
-    distance_ok = ksc_distance_valid(distance);
-    raw_bytes   = ksc_raw_bytes(distance);
-    unique case (kind)
-      SEG_DATA: begin
-        if (coding == 3'(CODING_RAW)) begin
-          return distance_ok && (length == raw_bytes);
-        end
-        if (coding == 3'(CODING_PAIR)) begin
-          return distance_ok && (length != '0) && (length <= raw_bytes);
-        end
-        return distance_ok && (length <= raw_bytes);
-      end
-      SEG_ERASURE: begin
-        return distance_ok && (coding <= 3'(ERASE_CAUSE_HISTORY)) && (length == '0);
-      end
-      SEG_DROP: begin
-        return distance_ok && (coding == '0) && (length == '0);
-      end
-      default: begin
-        if ((patch != '0) || (distance != '0) || (round != '0)) begin
-          return 1'b0;
-        end
-        if (coding == 3'(CONTROL_STATUS)) begin
-          return length == KSC_LEN_W'(KSC_STATUS_PAYLOAD);
-        end
-        if (coding == 3'(CONTROL_WRITE_ACK)) begin
-          return length == KSC_LEN_W'(KSC_WRITE_ACK_PAYLOAD);
-        end
-        return 1'b0;
-      end
-    endcase
-  endfunction
-
   function automatic logic [3:0] popcount8(input logic [7:0] value);
     logic [3:0] total;
     total = '0;
@@ -116,82 +75,32 @@ module ksc_rx_segment_parse
   // Candidate stage
   // ---------------------------------------------------------------------------
 
-  logic [HistoryBytes-1:0][7:0] history_q;
-  logic [HistoryBytes-1:0][7:0] history_d;
-  logic [Slots-1:0][KSC_HEADER_BYTES-1:0][7:0] window;
-  ksc_seg_header_t [Slots-1:0] cand_header;
-  logic [Slots-1:0] cand_good;
-  logic [Slots-1:0][Crc32Width-1:0] cand_crc;
-  logic [Slots-1:0] cand_wanted;
-  logic [Slots-1:0] cand_original;
-
-  // Byte 4 of a window is the newest, byte 0 the header's first
-  assign window[0] = {history_q, bytes_i.data[0]};
-  assign window[1] = {history_q[HistoryBytes-2:0], bytes_i.data[0], bytes_i.data[1]};
-
-  for (genvar j = 0; j < Slots; j++) begin : gen_candidate
-    logic [Crc32Width-1:0] header_crc;
-    assign cand_header[j] = ksc_seg_header_t'(window[j]);
-    assign cand_good[j] = (crc7(
-        cand_header[j][39:7]
-    ) == cand_header[j].check) && header_fields_ok(
-        cand_header[j].kind,
-        cand_header[j].coding,
-        cand_header[j].patch,
-        cand_header[j].distance,
-        cand_header[j].round,
-        cand_header[j].length
-    );
-    always_comb begin
-      header_crc = Crc32Init;
-      for (int k = KSC_HEADER_BYTES - 1; k >= 0; k--) begin
-        header_crc = crc32_update_byte(header_crc, window[j][k]);
-      end
-    end
-    assign cand_crc[j] = header_crc;
-
-    // A retransmission of a number still missing or pending behind E
-    assign cand_wanted[j] = cand_header[j].replay && wanted_i[cand_header[j].seq[$clog2(
-        KSC_SEQ_WINDOW
-    )-1:0]];
-
-    // An original or DROP, which rebases E while a restart is armed
-    assign cand_original[j] = !cand_header[j].replay && (cand_header[j].kind != SEG_CONTROL);
-  end
-
-  always_comb begin
-    history_d = history_q;
-    unique case (bytes_i.valid)
-      2'b01:   history_d = {history_q[HistoryBytes-2:0], bytes_i.data[0]};
-      2'b11:   history_d = {history_q[HistoryBytes-3:0], bytes_i.data[0], bytes_i.data[1]};
-      default: history_d = history_q;
-    endcase
-  end
-
-  ksc_rx_bytes_t bytes_q;
   ksc_seg_header_t [Slots-1:0] cand_header_q;
   logic [Slots-1:0] cand_good_q;
   logic [Slots-1:0][Crc32Width-1:0] cand_crc_q;
   logic [Slots-1:0] cand_wanted_q;
   logic [Slots-1:0] cand_original_q;
 
+  ksc_rx_segment_candidate u_candidate (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (bytes_i.valid),
+      .data_i    (bytes_i.data),
+      .wanted_i  (wanted_i),
+      .header_o  (cand_header_q),
+      .good_o    (cand_good_q),
+      .crc_o     (cand_crc_q),
+      .wanted_o  (cand_wanted_q),
+      .original_o(cand_original_q)
+  );
+
+  ksc_rx_bytes_t bytes_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      history_q <= {HistoryBytes{KSC_IDLE_BYTE}};
       bytes_q <= '0;
-      cand_header_q <= '0;
-      cand_good_q <= '0;
-      cand_crc_q <= '0;
-      cand_wanted_q <= '0;
-      cand_original_q <= '0;
     end else begin
-      history_q <= history_d;
       bytes_q <= bytes_i;
-      cand_header_q <= cand_header;
-      cand_good_q <= cand_good & bytes_i.valid;
-      cand_crc_q <= cand_crc;
-      cand_wanted_q <= cand_wanted;
-      cand_original_q <= cand_original;
     end
   end
 
@@ -762,7 +671,6 @@ module ksc_rx_segment_parse
   assign restart_o = restart_q;
 
   `KSC_ASSERT_KNOWN(BytesKnown, {bytes_i.valid, bytes_i.block_start})
-  `KSC_ASSERT(SlotZeroFirst, bytes_i.valid != 2'b10)
   `KSC_ASSERT(NoBytesAtBlockStart, bytes_i.block_start |-> bytes_i.valid == 2'b00)
   `KSC_ASSERT(
       BodyFits,

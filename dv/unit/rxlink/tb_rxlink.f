@@ -4,6 +4,7 @@ rtl/common/ksc_crc_pkg.sv
 rtl/common/ksc_fifo.sv
 rtl/common/ksc_lane_align.sv
 rtl/rx/ksc_rx_lane.sv
+rtl/rx/ksc_rx_segment_candidate.sv
 rtl/rx/ksc_rx_segment_parse.sv
 rtl/rx/ksc_rx_segment_window.sv
 rtl/rx/ksc_rx_segbuf.sv
