@@ -25,6 +25,7 @@ rtl/rx/ksc_rx_recon.sv
 rtl/rx/ksc_rx_voq.sv
 rtl/rx/ksc_rx_xbar.sv
 rtl/rx/ksc_rx_release_table.sv
+rtl/rx/ksc_rx_release_free.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv

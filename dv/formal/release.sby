@@ -21,12 +21,12 @@ timing_due: smtbmc yices
 timebase: smtbmc bitwuzla
 
 [script]
-records: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
-timing: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
-timing_short: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=360 -G LATENCY=64 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
-timing_long: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=360 -G LATENCY=1080 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
-timing_dense: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=96 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
-timing_due: read_slang -D SYNTHESIS -D FORMAL -G FREE_DUE=1 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
+records: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_free.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
+timing: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_free.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
+timing_short: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=360 -G LATENCY=64 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_free.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
+timing_long: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=360 -G LATENCY=1080 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_free.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
+timing_dense: read_slang -D SYNTHESIS -D FORMAL -G PERIOD=32 -G LATENCY=96 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_free.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
+timing_due: read_slang -D SYNTHESIS -D FORMAL -G FREE_DUE=1 --blackboxed-module ksc_cell_store --top ksc_formal_release ksc_pkg.sv ksc_fifo.sv ksc_ram_1r1w.sv ksc_cell_store.sv ksc_rx_release_pkg.sv ksc_rx_timebase.sv ksc_rx_release_table.sv ksc_rx_release_free.sv ksc_rx_release_sched.sv ksc_rx_release_port.sv ksc_rx_release.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_release.sv
 timebase: read_slang -D SYNTHESIS -D FORMAL --top ksc_formal_timebase ksc_pkg.sv ksc_rx_timebase.sv ksc_formal_reset.sv ksc_formal_choice.sv ksc_formal_rounds.sv ksc_formal_timebase.sv
 records: cutpoint -blackbox
 timing: cutpoint -blackbox
@@ -75,6 +75,7 @@ rtl/common/ksc_cell_store.sv
 rtl/rx/ksc_rx_release_pkg.sv
 rtl/rx/ksc_rx_timebase.sv
 rtl/rx/ksc_rx_release_table.sv
+rtl/rx/ksc_rx_release_free.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv

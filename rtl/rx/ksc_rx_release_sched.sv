@@ -54,7 +54,6 @@ module ksc_rx_release_sched
 
   localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
   localparam int unsigned Lists = KSC_RELEASE_LISTS;
-  localparam int unsigned ListW = KSC_RELEASE_LIST_W;
   localparam int unsigned BudgetW = KSC_RELEASE_BUDGET_W;
   localparam int unsigned BeatsW = KSC_RELEASE_BEATS_W;
   localparam int unsigned CellsW = KSC_RELEASE_CELLS_W;
@@ -615,16 +614,6 @@ module ksc_rx_release_sched
   logic [Lists-1:0] drop_pending_q;
   logic [Lists-1:0] free_set;
   logic [Lists-1:0] drop_set;
-  logic [Lists-1:0] candidates;
-  logic pick_found;
-  logic [ListW-1:0] pick;
-  logic offer_valid_q;
-  logic [ListW-1:0] offer_q;
-  logic [Lists-1:0] offer_mask;
-  logic offer_is_drop;
-  logic offer_due;
-  logic pick_go;
-  logic [Lists-1:0] pick_mask;
 
   always_comb begin
     free_set = '0;
@@ -643,46 +632,21 @@ module ksc_rx_release_sched
     end
   end
 
-  // The list is picked a cycle before it goes to the store, so the search
-  // over the lists ends in a register. The list on offer is left out of the
-  // next search and goes again later if it could not go now.
-  assign offer_mask = offer_valid_q ? (Lists'(1) << offer_q) : '0;
-  assign candidates = (drop_pending_q | (free_pending_q & ~list_empty_i)) & ~offer_mask;
-
-  always_comb begin
-    pick_found = 1'b0;
-    pick = '0;
-    for (int unsigned l = 0; l < Lists; l++) begin
-      if (candidates[l] && !pick_found) begin
-        pick_found = 1'b1;
-        pick = ListW'(l);
-      end
-    end
-  end
-
-  assign offer_is_drop = drop_pending_q[offer_q];
-  assign offer_due = offer_is_drop || (free_pending_q[offer_q] && !list_empty_i[offer_q]);
-  assign pick_go = offer_valid_q && offer_due && !(offer_is_drop && port_drop_i) &&
-      !(deq_valid_o && (deq_list_o == offer_q));
-  assign pick_mask = pick_go ? (Lists'(1) << offer_q) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_pending_q <= '0;
-      drop_pending_q <= '0;
-      offer_valid_q <= 1'b0;
-      offer_q <= '0;
-    end else begin
-      free_pending_q <= ((free_pending_q & ~list_empty_i) & ~pick_mask) | free_set;
-      drop_pending_q <= (drop_pending_q & ~pick_mask) | drop_set;
-      offer_valid_q <= pick_found;
-      offer_q <= pick;
-    end
-  end
-
-  assign free_valid_o = pick_go;
-  assign free_list_o  = offer_q;
-  assign stall_drop_o = pick_go && offer_is_drop;
+  ksc_rx_release_free u_free (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .free_set_i    (free_set),
+      .drop_set_i    (drop_set),
+      .list_empty_i  (list_empty_i),
+      .port_drop_i   (port_drop_i),
+      .deq_valid_i   (deq_valid_o),
+      .deq_list_i    (deq_list_o),
+      .free_pending_o(free_pending_q),
+      .drop_pending_o(drop_pending_q),
+      .free_valid_o  (free_valid_o),
+      .free_list_o   (free_list_o),
+      .stall_drop_o  (stall_drop_o)
+  );
 
   logic unused;
 

@@ -5,6 +5,7 @@ rtl/common/ksc_fifo.sv
 rtl/common/ksc_cell_store.sv
 rtl/rx/ksc_rx_release_pkg.sv
 rtl/rx/ksc_rx_release_table.sv
+rtl/rx/ksc_rx_release_free.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
