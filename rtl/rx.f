@@ -8,6 +8,7 @@ rtl/rx/ksc_rx_map.sv
 rtl/rx/ksc_rx_counters.sv
 rtl/rx/ksc_rx_control.sv
 rtl/rx/ksc_rx_lane.sv
+rtl/rx/ksc_rx_segment_candidate.sv
 rtl/rx/ksc_rx_segment_parse.sv
 rtl/rx/ksc_rx_segment_window.sv
 rtl/rx/ksc_rx_segbuf.sv
@@ -24,6 +25,7 @@ rtl/rx/ksc_rx_recon.sv
 rtl/rx/ksc_rx_voq.sv
 rtl/rx/ksc_rx_xbar.sv
 rtl/rx/ksc_rx_release_table.sv
+rtl/rx/ksc_rx_release_free.sv
 rtl/rx/ksc_rx_release_sched.sv
 rtl/rx/ksc_rx_release_port.sv
 rtl/rx/ksc_rx_release.sv
