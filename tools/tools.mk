@@ -35,9 +35,13 @@ TEST_main_QUICK_BUILD =
 
 # Verilator: the same testbenches as a binary, also used for line and branch coverage
 VERILATOR_EXTRA ?=
-TEST_verilator_BUILD_CMD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Every build compiles the same Verilator run-time library with the same flags, about 20 s of
+# processor time at -O0, so the C++ compiles go through ccache with its store in the build folder
+VERILATOR_CCACHE = $(abspath $(BUILD))/ccache
+TEST_verilator_BUILD_CMD = env CCACHE_DIR=$(VERILATOR_CCACHE) CCACHE_DEPEND=1 \
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -j $(TEST_BUILD_JOBS) -Mdir {build_dir} -o sim -f {filelist} --top-module {top} \
-  {random_init_compile} {compile_args} $(VERILATOR_EXTRA)
+  {random_init_compile} {compile_args} -MAKEFLAGS OBJCACHE=ccache $(VERILATOR_EXTRA)
 TEST_verilator_RUN_CMD = {build_dir}/sim +verilator+seed+{seed} \
   +verilator+coverage+file+{dir}/coverage.dat {random_init_run} {run_args}
 TEST_verilator_RANDOM_INIT_COMPILE = --x-initial unique --x-assign unique
