@@ -69,6 +69,7 @@ test:
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
 	TEST_QUICK_BUILD='$(TEST_$(SIM)_QUICK_BUILD)' \
+	TEST_CASE_BUILD='$(TEST_$(SIM)_CASE_BUILD)' \
 	python3 dv/run_tests.py --build $(BUILD)/test/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') $(if $(CASE_ARGS),--case-args '$(CASE_ARGS)') \
 	  --timeout-scale $(TIMEOUT_SCALE)
@@ -81,6 +82,7 @@ pair-full:
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
 	TEST_QUICK_BUILD='$(TEST_$(SIM)_QUICK_BUILD)' \
+	TEST_CASE_BUILD='$(TEST_$(SIM)_CASE_BUILD)' \
 	python3 dv/run_tests.py --build $(BUILD)/pair-full/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  --list dv/tb/pair_full.list $(if $(TESTS),--only '$(TESTS)') --timeout-scale $(TIMEOUT_SCALE)
 
@@ -137,6 +139,7 @@ seeds:
 	TEST_RANDOM_INIT_RUN='$(TEST_$(SIM)_RANDOM_INIT_RUN)' \
 	TEST_PLAIN_INIT_RUN='$(TEST_$(SIM)_PLAIN_INIT_RUN)' \
 	TEST_QUICK_BUILD='$(TEST_$(SIM)_QUICK_BUILD)' \
+	TEST_CASE_BUILD='$(TEST_$(SIM)_CASE_BUILD)' \
 	python3 dv/seed_sweep.py --build $(BUILD)/seeds/$(SIM) --jobs $(TEST_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  --seeds $(SEEDS) $(if $(TESTS),--only '$(TESTS)') --timeout-scale $(TIMEOUT_SCALE) $(SEED_ARGS)
 

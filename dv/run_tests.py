@@ -198,8 +198,12 @@ def run_build(build, root, templates):
         return build, f"file list {test.filelist} missing"
     fields = test_fields(test, build.folder, build.folder, templates)
     command = fill(templates["build"], fields)
-    # Unit tests run for seconds, so their builds trade run speed for compile time
-    if not any(member.case for member in build.tests):
+    # Unit tests run for seconds, so their builds trade run speed for compile time. A build for
+    # top-level tests takes the simulator's options for those instead, which may let it compile
+    # on more cores than the job slots it holds, because its tests wait for it.
+    if any(member.case for member in build.tests):
+        command += shlex.split(templates["case_build"])
+    else:
         command += shlex.split(templates["quick_build"])
     reason = run_step(command, build.folder / "build.log", build.timeout, root)
     return build, reason and f"build: {reason} (log in {build.folder / 'build.log'})"
@@ -418,7 +422,8 @@ def command_templates():
                           ("random_init_compile", "TEST_RANDOM_INIT_COMPILE"),
                           ("random_init_run", "TEST_RANDOM_INIT_RUN"),
                           ("plain_init_run", "TEST_PLAIN_INIT_RUN"),
-                          ("quick_build", "TEST_QUICK_BUILD")):
+                          ("quick_build", "TEST_QUICK_BUILD"),
+                          ("case_build", "TEST_CASE_BUILD")):
         templates[key] = os.environ.get(variable, "")
     return templates
 

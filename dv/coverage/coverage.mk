@@ -64,6 +64,7 @@ coverage:
 	TEST_RANDOM_INIT_RUN='$(TEST_verilator_RANDOM_INIT_RUN)' \
 	TEST_PLAIN_INIT_RUN='$(TEST_verilator_PLAIN_INIT_RUN)' \
 	TEST_QUICK_BUILD='$(TEST_verilator_QUICK_BUILD)' \
+	TEST_CASE_BUILD='$(TEST_verilator_CASE_BUILD)' \
 	env -u MAKEFLAGS -u MFLAGS python3 dv/run_tests.py --build $(COVERAGE_BUILD)/test/verilator \
 	  --jobs $(COVERAGE_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') --case-args '$(COVERAGE_CASE_ARGS)' \
