@@ -49,6 +49,6 @@ TEST_verilator_RANDOM_INIT_RUN = +verilator+rand+reset+2
 TEST_verilator_PLAIN_INIT_RUN = +verilator+rand+reset+0
 # Builds of unit tests, which run for seconds: the C++ compiled without optimization
 TEST_verilator_QUICK_BUILD = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-# The back-to-back build compiles on every core. Verilator would otherwise concatenate its C++
-# into one file per build job, and gcc at -Os takes far longer on one 49 MB file than on its parts.
+# The back-to-back build compiles on every core, because its tests wait for it. Verilator would
+# otherwise join its C++ into one file per build job, which leaves the other cores idle.
 TEST_verilator_CASE_BUILD = --output-groups 0 --build-jobs $(shell nproc)
