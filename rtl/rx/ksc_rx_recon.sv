@@ -172,9 +172,7 @@ module ksc_rx_recon
   logic lookup_patch_busy;
   ksc_recon_ref_tag_t lookup_tag;
   logic pair_read;
-  logic [KSC_ROUND_SLOT_W-1:0] pair_read_slot;
-  logic [KSC_PATCH_W-1:0] pair_read_patch;
-  logic [KSC_BEAT_W-1:0] pair_read_word;
+  logic [KSC_RECON_REF_ADDR_W-1:0] pair_read_address_next;
   logic [KSC_WORD_W-1:0] pair_read_data;
   logic pair_match;
   logic [KSC_COUNT_W-1:0] pair_bound;
@@ -372,9 +370,7 @@ module ksc_rx_recon
       .lookup_tag_o       (lookup_tag),
       .lookup_bypass_o    (lookup_bypass),
       .read_i             (pair_read),
-      .read_slot_i        (pair_read_slot),
-      .read_patch_i       (pair_read_patch),
-      .read_word_i        (pair_read_word),
+      .read_address_next_i(pair_read_address_next),
       .read_data_o        (pair_read_data),
       .pair_decode_start_o(pair_decode_start),
       .word_ready_o       (decode_ready),
@@ -470,36 +466,34 @@ module ksc_rx_recon
       (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
   ksc_rx_recon_pair u_pair (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .inner_i     (inner_q),
-      .patch_i     (desc_q.patch),
-      .length_i    (desc_q.length),
-      .distance_i  (desc_q.distance),
-      .round_i     (desc_q.round),
-      .tag_i       (tag_q),
-      .match_o     (pair_match),
-      .bound_o     (pair_bound),
-      .ready_o     (pair_ready),
-      .start_i     (pair_start),
-      .every_word_i(bitmap_q && !pair_start_silent),
-      .word_valid_i(seg_valid_i && (pair_start || (state_q == RECON_PAIR_IN))),
-      .word_ready_o(pair_word_ready),
-      .word_i      (seg_i.data),
-      .word_bytes_i(seg_i.bytes),
-      .word_last_i (seg_i.last),
-      .read_o      (pair_read),
-      .read_slot_o (pair_read_slot),
-      .read_patch_o(pair_read_patch),
-      .read_word_o (pair_read_word),
-      .read_data_i (pair_read_data),
-      .out_valid_o (pair_out_valid),
-      .out_ready_i (pair_out_ready),
-      .out_word_o  (pair_out_word),
-      .out_last_o  (pair_out_last),
-      .out_number_o(pair_out_number),
-      .count_o     (pair_count),
-      .busy_o      (pair_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .inner_i            (inner_q),
+      .patch_i            (desc_q.patch),
+      .length_i           (desc_q.length),
+      .distance_i         (desc_q.distance),
+      .round_i            (desc_q.round),
+      .tag_i              (tag_q),
+      .match_o            (pair_match),
+      .bound_o            (pair_bound),
+      .ready_o            (pair_ready),
+      .start_i            (pair_start),
+      .every_word_i       (bitmap_q && !pair_start_silent),
+      .word_valid_i       (seg_valid_i && (pair_start || (state_q == RECON_PAIR_IN))),
+      .word_ready_o       (pair_word_ready),
+      .word_i             (seg_i.data),
+      .word_bytes_i       (seg_i.bytes),
+      .word_last_i        (seg_i.last),
+      .read_o             (pair_read),
+      .read_address_next_o(pair_read_address_next),
+      .read_data_i        (pair_read_data),
+      .out_valid_o        (pair_out_valid),
+      .out_ready_i        (pair_out_ready),
+      .out_word_o         (pair_out_word),
+      .out_last_o         (pair_out_last),
+      .out_number_o       (pair_out_number),
+      .count_o            (pair_count),
+      .busy_o             (pair_busy)
   );
 
   // ---------------------------------------------------------------------------

@@ -14,36 +14,34 @@ module ksc_rx_recon_pair
 #(
     parameter int unsigned Lanes = 4
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic               [            2:0]                 inner_i,
-    input  logic               [KSC_PATCH_W-1:0]                 patch_i,
-    input  logic               [  KSC_LEN_W-1:0]                 length_i,
-    input  logic               [ KSC_DIST_W-1:0]                 distance_i,
-    input  logic               [KSC_ROUND_W-1:0]                 round_i,
-    input  ksc_recon_ref_tag_t                                   tag_i,
-    output logic                                                 match_o,
-    output logic               [KSC_COUNT_W-1:0]                 bound_o,
-    output logic                                                 ready_o,
-    input  logic                                                 start_i,
-    input  logic                                                 every_word_i,
-    input  logic                                                 word_valid_i,
-    output logic                                                 word_ready_o,
-    input  logic               [ KSC_WORD_W-1:0]                 word_i,
-    input  logic               [            3:0]                 word_bytes_i,
-    input  logic                                                 word_last_i,
-    output logic                                                 read_o,
-    output logic               [KSC_ROUND_SLOT_W-1:0]            read_slot_o,
-    output logic               [KSC_PATCH_W-1:0]                 read_patch_o,
-    output logic               [ KSC_BEAT_W-1:0]                 read_word_o,
-    input  logic               [ KSC_WORD_W-1:0]                 read_data_i,
-    output logic                                                 out_valid_o,
-    input  logic                                                 out_ready_i,
-    output logic               [ KSC_WORD_W-1:0]                 out_word_o,
-    output logic                                                 out_last_o,
-    output logic               [ KSC_BEAT_W-1:0]                 out_number_o,
-    output logic               [KSC_COUNT_W-1:0]                 count_o,
-    output logic                                                 busy_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic               [                     2:0] inner_i,
+    input  logic               [         KSC_PATCH_W-1:0] patch_i,
+    input  logic               [           KSC_LEN_W-1:0] length_i,
+    input  logic               [          KSC_DIST_W-1:0] distance_i,
+    input  logic               [         KSC_ROUND_W-1:0] round_i,
+    input  ksc_recon_ref_tag_t                            tag_i,
+    output logic                                          match_o,
+    output logic               [         KSC_COUNT_W-1:0] bound_o,
+    output logic                                          ready_o,
+    input  logic                                          start_i,
+    input  logic                                          every_word_i,
+    input  logic                                          word_valid_i,
+    output logic                                          word_ready_o,
+    input  logic               [          KSC_WORD_W-1:0] word_i,
+    input  logic               [                     3:0] word_bytes_i,
+    input  logic                                          word_last_i,
+    output logic                                          read_o,
+    output logic               [KSC_RECON_REF_ADDR_W-1:0] read_address_next_o,
+    input  logic               [          KSC_WORD_W-1:0] read_data_i,
+    output logic                                          out_valid_o,
+    input  logic                                          out_ready_i,
+    output logic               [          KSC_WORD_W-1:0] out_word_o,
+    output logic                                          out_last_o,
+    output logic               [          KSC_BEAT_W-1:0] out_number_o,
+    output logic               [         KSC_COUNT_W-1:0] count_o,
+    output logic                                          busy_o
 );
 
   localparam int unsigned Words = KSC_MAX_BEATS;
@@ -83,6 +81,10 @@ module ksc_rx_recon_pair
       end
     end
     return number;
+  endfunction
+
+  function automatic logic [KSC_BEAT_W-1:0] lowest_word(input logic [Words-1:0] words);
+    return hot_word(words & (~words + 1'b1));
   endfunction
 
   // 64 bits of the payload from any bit on, by word select and one shift
@@ -317,14 +319,50 @@ module ksc_rx_recon_pair
   logic [KSC_WORD_W-1:0] kept;
 
   // The walk reads the reference of its own segment, round r - 1 of its patch
-  logic [KSC_ROUND_SLOT_W-1:0] read_slot_q;
-  logic [KSC_PATCH_W-1:0] read_patch_q;
+  logic [KSC_ROUND_SLOT_W-1:0] start_slot;
+  logic [KSC_BEAT_W-1:0] read_word;
 
-  assign read_slot_o = start_i ? KSC_ROUND_SLOT_W'(round_i - 1'b1) : read_slot_q;
-  assign read_patch_o = start_i ? patch_i : read_patch_q;
+  assign start_slot = KSC_ROUND_SLOT_W'(round_i - 1'b1);
   assign walk_from = start_i ? tag_i.mask : walk_left_q;
   assign walk_pick = walk_from & (~walk_from + 1'b1);
-  assign read_word_o = hot_word(walk_pick);
+  assign read_word = hot_word(walk_pick);
+
+  // The store registers the read address, so the walk gives each address a
+  // cycle ahead, from four candidates that the late start and read pick
+  // last. With no walk under way the next read is the first word of the
+  // segment on the inputs, which hold for at least a cycle before its start.
+  logic [Words-1:0] start_rest;
+  logic [Words-1:0] walk_rest;
+  logic [KSC_RECON_REF_ADDR_W-1:0] start_base;
+  logic [KSC_RECON_REF_ADDR_W-1:0] walk_base_q;
+  logic [KSC_RECON_REF_ADDR_W-1:0] start_first_address;
+  logic [KSC_RECON_REF_ADDR_W-1:0] start_second_address;
+  logic [KSC_RECON_REF_ADDR_W-1:0] walk_first_address;
+  logic [KSC_RECON_REF_ADDR_W-1:0] walk_second_address;
+
+  assign start_rest = tag_i.mask & (tag_i.mask - 1'b1);
+  assign walk_rest = walk_left_q & (walk_left_q - 1'b1);
+  assign start_base = ksc_recon_ref_address(start_slot, patch_i, '0);
+
+  assign start_first_address = start_base + KSC_RECON_REF_ADDR_W'(lowest_word(tag_i.mask));
+  assign start_second_address = start_base + KSC_RECON_REF_ADDR_W'(lowest_word(start_rest));
+  assign walk_first_address = walk_base_q + KSC_RECON_REF_ADDR_W'(lowest_word(walk_left_q));
+  assign walk_second_address = walk_base_q + KSC_RECON_REF_ADDR_W'(lowest_word(walk_rest));
+
+  always_comb begin
+    read_address_next_o = start_first_address;
+    if (start_i) begin
+      if (start_rest != '0) begin
+        read_address_next_o = start_second_address;
+      end
+    end else if (read_o) begin
+      if (walk_rest != '0) begin
+        read_address_next_o = walk_second_address;
+      end
+    end else if (walk_left_q != '0) begin
+      read_address_next_o = walk_first_address;
+    end
+  end
 
   // Events below each bit, in log depth
   for (genvar b = 0; b < KSC_WORD_W; b++) begin : gen_leaf
@@ -503,8 +541,7 @@ module ksc_rx_recon_pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      read_slot_q <= '0;
-      read_patch_q <= '0;
+      walk_base_q <= '0;
       every_q <= 1'b0;
       beats_q <= '0;
       inner_q <= '0;
@@ -560,7 +597,7 @@ module ksc_rx_recon_pair
       if (read_o) begin
         walk_left_q <= walk_from & ~walk_pick;
         rank_valid_q <= 1'b1;
-        rank_word_q <= read_word_o;
+        rank_word_q <= read_word;
       end else begin
         if (start_i) begin
           walk_left_q <= tag_i.mask;
@@ -618,8 +655,7 @@ module ksc_rx_recon_pair
 
       if (start_i) begin
         active_q <= 1'b1;
-        read_slot_q <= read_slot_o;
-        read_patch_q <= patch_i;
+        walk_base_q <= start_base;
         every_q <= every_word_i;
         beats_q <= ksc_beats(distance_i);
         inner_q <= inner_i;
@@ -654,6 +690,11 @@ module ksc_rx_recon_pair
   `KSC_ASSERT(StartTakesWord, start_i |-> word_valid_i)
   `KSC_ASSERT(FirstInnerInWord, first_load |-> (word_last_i || (word_bytes_i == 4'd8)))
   `KSC_ASSERT(FeedFreeAtStart, start_i |-> (!feed_valid_q && inner_fed_q))
+  `KSC_ASSERT(StartRankFree, start_i |-> !rank_valid_q)
+  `KSC_ASSERT(StartInputsHeld, start_i |-> $stable({round_i, patch_i, tag_i.mask}))
+  `KSC_ASSERT(ReadAddressAhead,
+              read_o |-> ($past(read_address_next_o)
+              == (start_i ? start_base : walk_base_q) + KSC_RECON_REF_ADDR_W'(read_word)))
   `KSC_ASSERT(PayloadFits, (take_word && !start_i) |-> (in_words_q < (KSC_BEAT_W + 1)'(Words)))
   `KSC_ASSERT(FeedWordsFit, feed_load |-> (inner_index_q < inner_words))
   `KSC_ASSERT(RanksWithinMask, rank_move |-> (32'(offset_q) + 32'(rank_events) <= 32'(mask_length_q)))

@@ -85,6 +85,17 @@ package ksc_rx_recon_pkg;
     ksc_cell_t             queued;
   } ksc_recon_out_t;
 
+  // Reference store RAM: one row of event words per round slot and patch
+  localparam int unsigned KSC_RECON_REF_ADDR_W = $clog2(KSC_REF_WORDS);
+
+  function automatic logic [KSC_RECON_REF_ADDR_W-1:0] ksc_recon_ref_address(
+      input logic [KSC_ROUND_SLOT_W-1:0] slot, input logic [KSC_PATCH_W-1:0] patch,
+      input logic [KSC_BEAT_W-1:0] word);
+    logic [KSC_RECON_REF_ADDR_W-1:0] row;
+    row = KSC_RECON_REF_ADDR_W'({slot, patch});
+    return (row << 3) + (row << 1) + KSC_RECON_REF_ADDR_W'(word);
+  endfunction
+
   // Reference tag of one patch round: round slot by patch
   typedef struct packed {
     logic                     valid;

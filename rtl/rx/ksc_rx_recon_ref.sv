@@ -4,7 +4,8 @@
 // one word with an event per cycle through a write register, and its tag is
 // set with the last word. The tags sit in flops, the strobe of round q or a
 // round counter write clears them, and a lookup in the cycle a tag is set
-// gets the new tag.
+// gets the new tag. The RAM reads from an address register that the PAIR
+// engine loads a cycle ahead of each read.
 `include "ksc_assert.svh"
 
 module ksc_rx_recon_ref
@@ -13,41 +14,39 @@ module ksc_rx_recon_ref
 #(
     parameter int unsigned LANES = 4
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      strobe_i,
-    input  logic               [     KSC_ROUND_W-1:0]                 round_i,
-    input  logic                                                      clear_i,
-    input  logic                                                      capture_start_i,
-    input  logic               [     KSC_PATCH_W-1:0]                 capture_patch_i,
-    input  logic               [     KSC_ROUND_W-1:0]                 capture_round_i,
-    input  logic               [      KSC_DIST_W-1:0]                 capture_distance_i,
-    input  logic               [           LANES-1:0]                 capture_index_valid_i,
-    input  logic               [           LANES-1:0][KSC_STAB_W-1:0] capture_index_i,
-    input  logic                                                      capture_end_i,
-    input  logic                                                      capture_word_valid_i,
-    input  logic                                                      capture_word_first_i,
-    input  logic                                                      capture_word_last_i,
-    input  logic               [      KSC_WORD_W-1:0]                 capture_word_i,
-    output logic                                                      capture_ready_o,
-    output logic                                                      settled_o,
-    output logic                                                      patch_settled_o,
-    input  logic               [     KSC_PATCH_W-1:0]                 lookup_patch_i,
-    input  logic               [KSC_ROUND_SLOT_W-1:0]                 lookup_slot_i,
-    output ksc_recon_ref_tag_t                                        lookup_tag_o,
-    output logic                                                      lookup_bypass_o,
-    input  logic                                                      read_i,
-    input  logic               [KSC_ROUND_SLOT_W-1:0]                 read_slot_i,
-    input  logic               [     KSC_PATCH_W-1:0]                 read_patch_i,
-    input  logic               [      KSC_BEAT_W-1:0]                 read_word_i,
-    output logic               [      KSC_WORD_W-1:0]                 read_data_o
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          strobe_i,
+    input  logic               [         KSC_ROUND_W-1:0]                 round_i,
+    input  logic                                                          clear_i,
+    input  logic                                                          capture_start_i,
+    input  logic               [         KSC_PATCH_W-1:0]                 capture_patch_i,
+    input  logic               [         KSC_ROUND_W-1:0]                 capture_round_i,
+    input  logic               [          KSC_DIST_W-1:0]                 capture_distance_i,
+    input  logic               [               LANES-1:0]                 capture_index_valid_i,
+    input  logic               [               LANES-1:0][KSC_STAB_W-1:0] capture_index_i,
+    input  logic                                                          capture_end_i,
+    input  logic                                                          capture_word_valid_i,
+    input  logic                                                          capture_word_first_i,
+    input  logic                                                          capture_word_last_i,
+    input  logic               [          KSC_WORD_W-1:0]                 capture_word_i,
+    output logic                                                          capture_ready_o,
+    output logic                                                          settled_o,
+    output logic                                                          patch_settled_o,
+    input  logic               [         KSC_PATCH_W-1:0]                 lookup_patch_i,
+    input  logic               [    KSC_ROUND_SLOT_W-1:0]                 lookup_slot_i,
+    output ksc_recon_ref_tag_t                                            lookup_tag_o,
+    output logic                                                          lookup_bypass_o,
+    input  logic                                                          read_i,
+    input  logic               [KSC_RECON_REF_ADDR_W-1:0]                 read_address_next_i,
+    output logic               [          KSC_WORD_W-1:0]                 read_data_o
 );
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned Words = KSC_MAX_BEATS;
   localparam int unsigned BitmapW = Words * KSC_WORD_W;
   localparam int unsigned Depth = KSC_REF_WORDS;
-  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned AddrW = KSC_RECON_REF_ADDR_W;
   localparam int unsigned Slots = KSC_REF_SLOTS;
   localparam int unsigned Patches = KSC_MAX_PATCHES;
 
@@ -56,14 +55,6 @@ module ksc_rx_recon_ref
     BUFFER_FILL = 2'd1,
     BUFFER_FULL = 2'd2
   } buffer_state_e;
-
-  function automatic logic [AddrW-1:0] word_address(input logic [KSC_ROUND_SLOT_W-1:0] slot,
-                                                    input logic [KSC_PATCH_W-1:0] patch,
-                                                    input logic [KSC_BEAT_W-1:0] word);
-    logic [AddrW-1:0] row;
-    row = AddrW'({slot, patch});
-    return (row << 3) + (row << 1) + AddrW'(word);
-  endfunction
 
   function automatic logic [6:0] word_events(input logic [KSC_WORD_W-1:0] word);
     logic [6:0] total;
@@ -137,6 +128,7 @@ module ksc_rx_recon_ref
   logic write_q;
   logic [AddrW-1:0] write_addr_q;
   logic [KSC_WORD_W-1:0] write_data_q;
+  logic [AddrW-1:0] read_address_q;
 
   // Words with an event are flagged as they fill, so the drain's pick and
   // address come from flags and the row's base address
@@ -180,6 +172,17 @@ module ksc_rx_recon_ref
     end
   end
 
+  // The read address register is loaded in every cycle, so that the RAM's
+  // address pins start at a flop. The engine gives the next read's address,
+  // or the first word of its next segment while it has nothing to read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_address_q <= '0;
+    end else begin
+      read_address_q <= read_address_next_i;
+    end
+  end
+
   ksc_ram_1r1w #(
       .DEPTH(Depth),
       .WIDTH(KSC_WORD_W)
@@ -190,7 +193,7 @@ module ksc_rx_recon_ref
       .waddr_i(write_addr_q),
       .wdata_i(write_data_q),
       .re_i   (read_i),
-      .raddr_i(word_address(read_slot_i, read_patch_i, read_word_i)),
+      .raddr_i(read_address_q),
       .rdata_o(read_data_o)
   );
 
@@ -258,7 +261,8 @@ module ksc_rx_recon_ref
           bits_q[b] <= '0;
           count_q[b] <= '0;
           nonzero_q[b] <= '0;
-          base_q[b] <= word_address(capture_round_i[KSC_ROUND_SLOT_W-1:0], capture_patch_i, '0);
+          base_q[b] <= ksc_recon_ref_address(capture_round_i[KSC_ROUND_SLOT_W-1:0], capture_patch_i,
+                                             '0);
         end
 
         if (index_hit) begin
@@ -359,6 +363,7 @@ module ksc_rx_recon_ref
   `KSC_ASSERT_KNOWN(ControlKnown, {strobe_i, clear_i, capture_start_i, capture_end_i,
                                    capture_word_valid_i, read_i})
   `KSC_ASSERT(StartWhenReady, start |-> capture_ready_o)
+  `KSC_ASSERT(ReadAddressInRange, {1'b0, read_address_next_i} < (AddrW + 1)'(Depth))
   `KSC_ASSERT(OneCaptureKind, !(capture_start_i && capture_word_valid_i))
   `KSC_ASSERT(EndWhileFilling, capture_end_i |-> (state_q[fill_q] == BUFFER_FILL))
   `KSC_ASSERT(IndicesWhileFilling,
