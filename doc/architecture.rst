@@ -77,7 +77,7 @@ A bitmap segment runs alone. It waits until the back end, the decoder and the PA
 
 A PAIR segment goes to the **PAIR engine** (``ksc_rx_recon_pair``) instead of the decoder. In the head cycle the front end also looks up the reference tag of round r − 1 of the patch, unless an earlier segment of the same patch is still on its way into the reference store, in which case it waits. A tag that the store sets in the cycle of the lookup is taken at once, which is the bypass for a retransmission of round r − 1 followed at once by the original of round r. The next cycle sizes the reservation from the tag, and the engine takes the segment with its first word in the reservation's cycle, or as soon as it is free. Three things then run side by side. The payload streams into a 640-bit register at one word a cycle. The walk reads the reference words named in the tag's mask, one a cycle, ranks each word's events and deposits the repeat mask bits on them as soon as those payload bits are in. A second decoder reads the new events from bit 3 + m into a 640-bit bitmap as soon as their payload words are in, and an inner stream that ends in the first word starts with that word. The engine merges the words in order, each as soon as the walk and the new events are both past it, and hands them to the link's decoder as RAW words, which become records; on a bitmap port the front end writes them as the bitmap cells. The front end is free for the next segment once the payload is in.
 
-The **decoder stage** (``ksc_rx_recon_feed``) keeps the segment order around the one decoder. The engine claims the decoder when it takes a segment and starts it when the first merged word is out and every earlier segment and status marker has gone in, and the engine takes the next PAIR segment in the cycle it merges the last word of the one before. Once the walk and the new events are done, the last two words of a segment on a record port merge in one cycle into a three-entry output queue. A PAIR segment on a record port therefore costs one cycle per merged word, a word of the mask or a word with new events (more where a word holds more than four events), plus one or two cycles of start-up that the next segment does not overlap: at d = 25 and 1% that is within about 1.5 cycles of the architecture's pace of one cycle per mask word plus a quarter cycle per event, the difference being mostly the words that hold new events alone (``recon_ref_pace``). The **reference store** (``ksc_rx_recon_ref``) fills one of two 640-bit bitmaps for each decoded DATA segment, from the decoder's indices or from RAW words, and writes the words with an event into its 640 x 64 RAM through a write register, one a cycle, setting the tag in flops with the last word. With two bitmaps one segment's words drain while the next segment decodes.
+The **decoder stage** (``ksc_rx_recon_feed``) keeps the segment order around the one decoder. The engine claims the decoder when it takes a segment and starts it when the first merged word is out and every earlier segment and status marker has gone in, and the engine takes the next PAIR segment in the cycle it merges the last word of the one before. Once the walk and the new events are done, the last two words of a segment on a record port merge in one cycle into a three-entry output queue. A PAIR segment on a record port therefore costs one cycle per merged word, a word of the mask or a word with new events (more where a word holds more than four events), plus one or two cycles of start-up that the next segment does not overlap: at d = 25 and 1% that is within about 1.5 cycles of the architecture's pace of one cycle per mask word plus a quarter cycle per event, the difference being mostly the words that hold new events alone (``recon_ref_pace``). The **reference store** (``ksc_rx_recon_ref``) fills one of two 640-bit bitmaps for each decoded DATA segment, from the decoder's indices or from RAW words, and writes the words with an event into its 640 x 64 RAM through a write register, one a cycle, setting the tag in flops with the last word. With two bitmaps one segment's words drain while the next segment decodes. The RAM's read address comes from a register in the store, so the macros' address pins are driven from a flop. The engine loads it a cycle ahead with the address of its next read, picking among four candidates (the first or second mask word of the segment at its inputs, and the current or next word of the walk under way) with the late start and read signals last. While no walk is under way the register holds the first mask word of the segment waiting at the engine's inputs, which stay put from the sizing cycle on, so the first read still falls in the cycle the engine takes the segment and the pace is unchanged.
 
 The decoder of reconstruction (``ksc_rx_recon_decode``) turns a payload into ascending stabilizer indices, up to four per cycle. For RAW it counts the set bits below every bit of the current word in a log-depth prefix and hands out the four lowest that are left. SPARSE and RICE go through a 128-bit bit buffer that takes a payload word whenever it has room for one, and a first stage cuts up to four codes a cycle from its lowest 64 bits. SPARSE fields have a fixed width, so they are cut at fixed offsets. A RICE code has to be found before the next one can start, so we work out, for every bit of the window, where a code of at most 16 bits that started there would end, and follow the codes from bit 0 through a chain of four one-hot steps. Each step is a narrow AND-OR, which keeps the buffer's shift and the chain inside one cycle. A first code that is longer comes from a scan for the first zero of the window, and a unary run longer than the window is carried over in a counter. A second stage adds the gaps to the last index, applies the stop rules of the interface specification and, once a rule has fired, drains the rest of the segment. It also stops at an index at or above n, which a correct payload never holds. The decode rate of each coding is given in the interface specification's "Receive path delay". The first word of a segment may come with its start and the start may come in the cycle that ends the previous segment, so the decoder itself loses one cycle per segment. Synthesized alone with four lanes (``make synth BUILDS=dec dec_TOP=ksc_rx_recon_decode dec_FILES=dv/unit/recon_decode/recon_decode.f dec_PARAMS=-GIndexPerCycle=4``), the decoder meets 2.78 ns at the slow corner with 22.9 ps of slack by the layout estimate.
 
