@@ -175,7 +175,7 @@ module ksc_rx_recon
   logic [KSC_RECON_REF_ADDR_W-1:0] pair_read_address_next;
   logic [KSC_WORD_W-1:0] pair_read_data;
   logic pair_match;
-  logic [KSC_COUNT_W-1:0] pair_bound;
+  logic [KSC_COUNT_W-1:0] pair_inner_bound;
 
   logic head_take;
 
@@ -194,6 +194,25 @@ module ksc_rx_recon
   // A DATA segment inside the round window writes its events as the reference
   assign capture = data_q && !aged_q;
 
+  // A PAIR segment's bound is the reference's count plus what its inner code
+  // can hold, capped at the stabilizer count. The sum and the cap are left to
+  // the reservation's cycle, which has time to spare, because the inner
+  // bound's multiply fills the sizing cycle.
+  logic [  KSC_COUNT_W:0] pair_defects;
+  logic [ KSC_STAB_W-1:0] pair_limit;
+  logic [KSC_COUNT_W-1:0] defects;
+
+  assign pair_defects = (KSC_COUNT_W + 1)'(defects_q) + (KSC_COUNT_W + 1)'(tag_q.count);
+  assign pair_limit   = ksc_stabilizers(desc_q.distance);
+
+  always_comb begin
+    defects = defects_q;
+    if (pair_q) begin
+      defects = (pair_defects > (KSC_COUNT_W + 1)'(pair_limit)) ? KSC_COUNT_W'(pair_limit) :
+          KSC_COUNT_W'(pair_defects);
+    end
+  end
+
   // The cell count is taken from the registered bound, because the bound's
   // multiply fills the cycle of the head word.
   always_comb begin
@@ -201,10 +220,10 @@ module ksc_rx_recon
       reserve_cells = CellsW'(1);
     end else if (bitmap_q) begin
       reserve_cells = CellsW'(ksc_beats(desc_q.distance)) + 1'b1;
-    end else if (defects_q == '0) begin
+    end else if (defects == '0) begin
       reserve_cells = CellsW'(1);
     end else begin
-      reserve_cells = CellsW'((defects_q + 10'd3) >> 2);
+      reserve_cells = CellsW'((defects + 10'd3) >> 2);
     end
   end
 
@@ -475,7 +494,7 @@ module ksc_rx_recon
       .round_i            (desc_q.round),
       .tag_i              (tag_q),
       .match_o            (pair_match),
-      .bound_o            (pair_bound),
+      .inner_bound_o      (pair_inner_bound),
       .ready_o            (pair_ready),
       .start_i            (pair_start),
       .every_word_i       (bitmap_q && !pair_start_silent),
@@ -565,7 +584,7 @@ module ksc_rx_recon
           state_q <= RECON_RESERVE;
           if (pair_match) begin
             raw_q <= 1'b1;
-            defects_q <= pair_bound;
+            defects_q <= pair_inner_bound;
           end else begin
             pair_fail_q <= 1'b1;
             data_q <= 1'b0;
@@ -689,6 +708,7 @@ module ksc_rx_recon
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
   `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
+  `KSC_ASSERT(PairTagHeld, ((state_q == RECON_RESERVE) && pair_q) |-> $stable(tag_q))
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
   `KSC_ASSERT(
       BitmapAlone,

@@ -23,7 +23,7 @@ module ksc_rx_recon_pair
     input  logic               [         KSC_ROUND_W-1:0] round_i,
     input  ksc_recon_ref_tag_t                            tag_i,
     output logic                                          match_o,
-    output logic               [         KSC_COUNT_W-1:0] bound_o,
+    output logic               [         KSC_COUNT_W-1:0] inner_bound_o,
     output logic                                          ready_o,
     input  logic                                          start_i,
     input  logic                                          every_word_i,
@@ -113,26 +113,24 @@ module ksc_rx_recon_pair
   logic [KSC_LEN_W+3:0] needed_bits;
   logic [KSC_LEN_W+2:0] inner_bits;
   logic inner_coded;
-  logic [KSC_COUNT_W:0] bound_wide;
-  logic [KSC_STAB_W-1:0] stabilizers;
 
+  // The mask's start is taken off the length first, so the count meets one
+  // subtraction on its way into the bound's multiply
   assign length_bits = {length_i, 3'b000};
   assign needed_bits = (KSC_LEN_W + 4)'(MaskStart) + (KSC_LEN_W + 4)'(tag_i.count);
-  assign inner_bits = length_bits - (KSC_LEN_W + 3)'(needed_bits);
+  assign inner_bits = (length_bits - (KSC_LEN_W + 3)'(MaskStart)) - (KSC_LEN_W + 3)'(tag_i.count);
   assign inner_coded = (inner_i != 3'(INNER_NONE)) && (inner_i != 3'd7);
-  assign stabilizers = ksc_stabilizers(distance_i);
 
   assign match_o = tag_i.valid && (tag_i.round == round_i - 1'b1) &&
       (tag_i.distance == distance_i) && (needed_bits <= (KSC_LEN_W + 4)'(length_bits));
 
+  // New events that the inner code's bits can hold. Reconstruction adds the
+  // reference's count and caps the sum in the next cycle.
   always_comb begin
-    bound_wide = (KSC_COUNT_W + 1)'(tag_i.count);
+    inner_bound_o = '0;
     if (inner_coded) begin
-      bound_wide = bound_wide + (KSC_COUNT_W + 1)'(ksc_recon_code_bound(inner_i, distance_i,
-                                                                        inner_bits));
+      inner_bound_o = ksc_recon_code_bound(inner_i, distance_i, inner_bits);
     end
-    bound_o = (bound_wide > (KSC_COUNT_W + 1)'(stabilizers)) ? KSC_COUNT_W'(stabilizers) :
-        KSC_COUNT_W'(bound_wide);
   end
 
   // ---------------------------------------------------------------------------
