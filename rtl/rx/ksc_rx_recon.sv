@@ -172,12 +172,10 @@ module ksc_rx_recon
   logic lookup_patch_busy;
   ksc_recon_ref_tag_t lookup_tag;
   logic pair_read;
-  logic [KSC_ROUND_SLOT_W-1:0] pair_read_slot;
-  logic [KSC_PATCH_W-1:0] pair_read_patch;
-  logic [KSC_BEAT_W-1:0] pair_read_word;
+  logic [KSC_RECON_REF_ADDR_W-1:0] pair_read_address_next;
   logic [KSC_WORD_W-1:0] pair_read_data;
   logic pair_match;
-  logic [KSC_COUNT_W-1:0] pair_bound;
+  logic [KSC_COUNT_W-1:0] pair_inner_bound;
 
   logic head_take;
 
@@ -196,6 +194,25 @@ module ksc_rx_recon
   // A DATA segment inside the round window writes its events as the reference
   assign capture = data_q && !aged_q;
 
+  // A PAIR segment's bound is the reference's count plus what its inner code
+  // can hold, capped at the stabilizer count. The sum and the cap are left to
+  // the reservation's cycle, which has time to spare, because the inner
+  // bound's multiply fills the sizing cycle.
+  logic [  KSC_COUNT_W:0] pair_defects;
+  logic [ KSC_STAB_W-1:0] pair_limit;
+  logic [KSC_COUNT_W-1:0] defects;
+
+  assign pair_defects = (KSC_COUNT_W + 1)'(defects_q) + (KSC_COUNT_W + 1)'(tag_q.count);
+  assign pair_limit   = ksc_stabilizers(desc_q.distance);
+
+  always_comb begin
+    defects = defects_q;
+    if (pair_q) begin
+      defects = (pair_defects > (KSC_COUNT_W + 1)'(pair_limit)) ? KSC_COUNT_W'(pair_limit) :
+          KSC_COUNT_W'(pair_defects);
+    end
+  end
+
   // The cell count is taken from the registered bound, because the bound's
   // multiply fills the cycle of the head word.
   always_comb begin
@@ -203,10 +220,10 @@ module ksc_rx_recon
       reserve_cells = CellsW'(1);
     end else if (bitmap_q) begin
       reserve_cells = CellsW'(ksc_beats(desc_q.distance)) + 1'b1;
-    end else if (defects_q == '0) begin
+    end else if (defects == '0) begin
       reserve_cells = CellsW'(1);
     end else begin
-      reserve_cells = CellsW'((defects_q + 10'd3) >> 2);
+      reserve_cells = CellsW'((defects + 10'd3) >> 2);
     end
   end
 
@@ -372,9 +389,7 @@ module ksc_rx_recon
       .lookup_tag_o       (lookup_tag),
       .lookup_bypass_o    (lookup_bypass),
       .read_i             (pair_read),
-      .read_slot_i        (pair_read_slot),
-      .read_patch_i       (pair_read_patch),
-      .read_word_i        (pair_read_word),
+      .read_address_next_i(pair_read_address_next),
       .read_data_o        (pair_read_data),
       .pair_decode_start_o(pair_decode_start),
       .word_ready_o       (decode_ready),
@@ -470,36 +485,34 @@ module ksc_rx_recon
       (from_pair_q && (state_q == RECON_BITMAP) && !words_done_q);
 
   ksc_rx_recon_pair u_pair (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .inner_i     (inner_q),
-      .patch_i     (desc_q.patch),
-      .length_i    (desc_q.length),
-      .distance_i  (desc_q.distance),
-      .round_i     (desc_q.round),
-      .tag_i       (tag_q),
-      .match_o     (pair_match),
-      .bound_o     (pair_bound),
-      .ready_o     (pair_ready),
-      .start_i     (pair_start),
-      .every_word_i(bitmap_q && !pair_start_silent),
-      .word_valid_i(seg_valid_i && (pair_start || (state_q == RECON_PAIR_IN))),
-      .word_ready_o(pair_word_ready),
-      .word_i      (seg_i.data),
-      .word_bytes_i(seg_i.bytes),
-      .word_last_i (seg_i.last),
-      .read_o      (pair_read),
-      .read_slot_o (pair_read_slot),
-      .read_patch_o(pair_read_patch),
-      .read_word_o (pair_read_word),
-      .read_data_i (pair_read_data),
-      .out_valid_o (pair_out_valid),
-      .out_ready_i (pair_out_ready),
-      .out_word_o  (pair_out_word),
-      .out_last_o  (pair_out_last),
-      .out_number_o(pair_out_number),
-      .count_o     (pair_count),
-      .busy_o      (pair_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .inner_i            (inner_q),
+      .patch_i            (desc_q.patch),
+      .length_i           (desc_q.length),
+      .distance_i         (desc_q.distance),
+      .round_i            (desc_q.round),
+      .tag_i              (tag_q),
+      .match_o            (pair_match),
+      .inner_bound_o      (pair_inner_bound),
+      .ready_o            (pair_ready),
+      .start_i            (pair_start),
+      .every_word_i       (bitmap_q && !pair_start_silent),
+      .word_valid_i       (seg_valid_i && (pair_start || (state_q == RECON_PAIR_IN))),
+      .word_ready_o       (pair_word_ready),
+      .word_i             (seg_i.data),
+      .word_bytes_i       (seg_i.bytes),
+      .word_last_i        (seg_i.last),
+      .read_o             (pair_read),
+      .read_address_next_o(pair_read_address_next),
+      .read_data_i        (pair_read_data),
+      .out_valid_o        (pair_out_valid),
+      .out_ready_i        (pair_out_ready),
+      .out_word_o         (pair_out_word),
+      .out_last_o         (pair_out_last),
+      .out_number_o       (pair_out_number),
+      .count_o            (pair_count),
+      .busy_o             (pair_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -571,7 +584,7 @@ module ksc_rx_recon
           state_q <= RECON_RESERVE;
           if (pair_match) begin
             raw_q <= 1'b1;
-            defects_q <= pair_bound;
+            defects_q <= pair_inner_bound;
           end else begin
             pair_fail_q <= 1'b1;
             data_q <= 1'b0;
@@ -695,6 +708,7 @@ module ksc_rx_recon
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
   `KSC_ASSERT(OkOnlyWhenAsked, reserve_ok_i |-> reserve_valid_o)
   `KSC_ASSERT(AgedNotReserved, aged_q |-> !reserve_attempt)
+  `KSC_ASSERT(PairTagHeld, ((state_q == RECON_RESERVE) && pair_q) |-> $stable(tag_q))
   `KSC_ASSERT(OneCellSource, !(pack_enq_valid && bitmap_enq))
   `KSC_ASSERT(
       BitmapAlone,
