@@ -14,7 +14,9 @@ module ksc_formal_pack
     // Adds the invariants that the induction of WithinReservation needs
     parameter bit          INDUCTION    = 1'b0,
     // Adds the tracked record and its invariants (RecordExact)
-    parameter bit          RECORDS      = 1'b0
+    parameter bit          RECORDS      = 1'b0,
+    // Adds the tracked segment end and its last cell (FinalExact)
+    parameter bit          FINAL        = 1'b0
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
@@ -70,6 +72,7 @@ module ksc_formal_pack
   // Segments open at the inputs
   logic [(1<<OpenPtrW)-1:0] open_status_q;
   logic [(1<<OpenPtrW)-1:0][KSC_RECON_CELLS_W-1:0] open_cells_q;
+  ksc_recon_context_t [(1<<OpenPtrW)-1:0] open_context_q;
   logic [OpenPtrW-1:0] open_write_q;
   logic [OpenPtrW-1:0] open_read_q;
   logic [OpenPtrW:0] open_count_q;
@@ -79,6 +82,7 @@ module ksc_formal_pack
   logic [RecordsW-1:0] records_after;
   logic oldest_status;
   logic [KSC_RECON_CELLS_W-1:0] oldest_cells;
+  ksc_recon_context_t oldest_context;
 
   always_comb begin
     arriving = '0;
@@ -92,11 +96,13 @@ module ksc_formal_pack
   // A context pushed in this cycle is open already
   assign oldest_status = (open_count_q != '0) ? open_status_q[open_read_q] : context_i.status_only;
   assign oldest_cells  = (open_count_q != '0) ? open_cells_q[open_read_q] : context_i.cells;
+  assign oldest_context = (open_count_q != '0) ? open_context_q[open_read_q] : context_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_status_q <= '0;
       open_cells_q <= '0;
+      open_context_q <= '0;
       open_write_q <= '0;
       open_read_q <= '0;
       open_count_q <= '0;
@@ -105,6 +111,7 @@ module ksc_formal_pack
       if (context_valid_i) begin
         open_status_q[open_write_q] <= context_i.status_only;
         open_cells_q[open_write_q] <= context_i.cells;
+        open_context_q[open_write_q] <= context_i;
         open_write_q <= open_write_q + 1'b1;
       end
       if (end_i) begin
@@ -190,6 +197,7 @@ module ksc_formal_pack
     logic [Stages:1][EntryW-1:0] ends_later;
     logic [Contexts-1:0] stored_status;
     logic [Contexts-1:0][KSC_RECON_CELLS_W-1:0] stored_cells;
+    ksc_recon_context_t [Contexts-1:0] stored_context;
     logic [EntryW-1:0] fifo_write;
     logic [EntryW-1:0] fifo_read;
     logic [2:0] fifo_count;
@@ -217,6 +225,7 @@ module ksc_formal_pack
       assign stored = u_pack.u_contexts.storage_q[e];
       assign stored_status[e] = stored.status_only;
       assign stored_cells[e] = stored.cells;
+      assign stored_context[e] = stored;
     end
 
     // Our count of records as each stage's records arrived
@@ -286,7 +295,9 @@ module ksc_formal_pack
             open_cells_q[OpenPtrW'(open_write_q-OpenPtrW'(i)-1'b1)]) ||
             (stored_status[EntryW'(fifo_write-EntryW'(i)-1'b1)] !=
             open_status_q[OpenPtrW'(open_write_q-OpenPtrW'(i)-1'b1)]) ||
-            (stored_cells[EntryW'(fifo_write-EntryW'(i)-1'b1)] == '0))) begin
+            (stored_cells[EntryW'(fifo_write-EntryW'(i)-1'b1)] == '0) ||
+            (FINAL && (stored_context[EntryW'(fifo_write-EntryW'(i)-1'b1)] !=
+            open_context_q[OpenPtrW'(open_write_q-OpenPtrW'(i)-1'b1)])))) begin
           entries_match = 1'b0;
         end
       end
@@ -571,10 +582,152 @@ module ksc_formal_pack
     assign ends_owed_check = 1'b1;
   end
 
+  // ---------------------------------------------------------------------------
+  // Tracked segment end
+  // ---------------------------------------------------------------------------
+
+  // A patch round's last cell as the interface specification has it: a FINAL
+  // cell when the round has no records and its last DEFECT cell otherwise,
+  // with the segment's tag and port, and the final information of its status,
+  // record count, distance and reset flag
+  function automatic logic final_matches(input ksc_cell_t written_cell, input logic [KSC_PORT_W-1:0] port,
+                                         input ksc_recon_context_t segment,
+                                         input logic [KSC_COUNT_W-1:0] count);
+    ksc_defect_cell_t body;
+    ksc_final_info_t info;
+    body = written_cell.data;
+    info = body.final_info;
+    return (written_cell.tag.kind == ((count == '0) ? CELL_FINAL : CELL_DEFECT)) && written_cell.tag.last &&
+        (written_cell.tag.link == KSC_LINK_W'(0)) && (written_cell.tag.patch == segment.patch) &&
+        (written_cell.tag.slot == segment.slot) && (written_cell.tag.round_slot == segment.round_slot) &&
+        (port == segment.port) && (info.status == segment.status) && (info.count == count) &&
+        (info.distance == segment.distance) && (info.reset == segment.reset) &&
+        (info.reserved == '0);
+  endfunction
+
+  logic final_exact;
+
+  if (FINAL) begin : gen_final
+
+    logic capture;
+    logic active_q;
+    // Our end marker in mapper stage 1 to 3, or 4 once its segment closed
+    logic [2:0] age_q;
+    ksc_recon_context_t segment_q;
+    logic [KSC_COUNT_W-1:0] count_q;
+    logic [3:0] ends_owed_q;
+    logic [3:0] ahead_q;
+    logic tracked_last;
+
+    assign capture = pick_i && !active_q && end_i;
+    assign tracked_last = active_q && enq_last && (ahead_q == '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q <= 1'b0;
+        age_q <= '0;
+        segment_q <= '0;
+        count_q <= '0;
+        ends_owed_q <= '0;
+        ahead_q <= '0;
+      end else begin
+        ends_owed_q <= ends_owed_q + 4'(end_i) - 4'(enq_last);
+
+        if (capture) begin
+          active_q <= 1'b1;
+          age_q <= 3'd1;
+          segment_q <= oldest_context;
+          count_q <= KSC_COUNT_W'(records_after);
+          ahead_q <= ends_owed_q - 4'(enq_last);
+        end else if (active_q) begin
+          if (tracked_last) begin
+            active_q <= 1'b0;
+          end
+          if (age_q != 3'd4) begin
+            age_q <= age_q + 1'b1;
+          end
+          if (enq_last && ahead_q != '0) begin
+            ahead_q <= ahead_q - 1'b1;
+          end
+        end
+      end
+    end
+
+    assign final_exact = !tracked_last || final_matches(enq_cell, enq_port, segment_q, count_q);
+
+`ifdef FORMAL
+    // Where the tracked end marker is, with the context and record count that
+    // its close will use
+    logic register_last;
+    logic [3:0] ends_after;
+    logic [1:0] entry_later;
+    logic location_matches;
+    logic [RecordsW-1:0] reached;
+    logic stage_end;
+
+    assign register_last = (u_pack.queue_count_q != '0) && u_pack.queue_q.queued.tag.last;
+
+    always_comb begin
+      ends_after = '0;
+      if (age_q < 3'd2) ends_after = ends_after + 4'(u_pack.stage2_end_q);
+      if (age_q < 3'd3) ends_after = ends_after + 4'(u_pack.stage3_end_q);
+      unique case (age_q)
+        3'd1: begin
+          entry_later = gen_induction.ends_later[1];
+          reached = gen_induction.reached[1];
+          stage_end = u_pack.stage1_end_q;
+        end
+        3'd2: begin
+          entry_later = gen_induction.ends_later[2];
+          reached = gen_induction.reached[2];
+          stage_end = u_pack.stage2_end_q;
+        end
+        default: begin
+          entry_later = gen_induction.ends_later[3];
+          reached = gen_induction.reached[3];
+          stage_end = u_pack.stage3_end_q;
+        end
+      endcase
+    end
+
+    always_comb begin
+      if (age_q == 3'd4) begin
+        location_matches = (ahead_q == '0) && (u_pack.queue_count_q != '0) &&
+            final_matches(u_pack.queue_q.queued, u_pack.queue_q.port, segment_q, count_q);
+      end else begin
+        location_matches = (age_q != '0) && stage_end &&
+            (ahead_q == ends_after + 4'(register_last)) &&
+            (gen_induction.fifo_count > 3'(entry_later)) &&
+            (gen_induction.stored_context[2'(gen_induction.fifo_read + entry_later)] == segment_q) &&
+            (reached == RecordsW'(count_q)) && (reached < RecordsW'(1 << KSC_COUNT_W));
+      end
+    end
+
+    // The partial cell holds the segment's last one to four records
+    PartHoldsLast :
+    assert property (@(posedge clk_i) !rst_ni || ((u_pack.part_count_q <= 3'd4) &&
+        (KSC_COUNT_W'(u_pack.part_count_q) <= u_pack.total_q) &&
+        ((u_pack.total_q == '0) == (u_pack.part_count_q == '0)) &&
+        ((u_pack.total_q[1:0] - u_pack.part_count_q[1:0]) == 2'b00)));
+    FinalOwed :
+    assert property (@(posedge clk_i) !rst_ni || (ends_owed_q == 4'(u_pack.stage1_end_q) +
+        4'(u_pack.stage2_end_q) + 4'(u_pack.stage3_end_q) + 4'(register_last)));
+    FinalWhere :
+    assert property (@(posedge clk_i) !rst_ni || !active_q || location_matches);
+    FinalExact :
+    assert property (@(posedge clk_i) !rst_ni || final_exact);
+`else
+    `KSC_ASSERT(FinalExact, final_exact)
+`endif
+
+  end else begin : gen_no_final
+    assign final_exact = 1'b1;
+  end
+
   logic unused;
 
   assign unused = ^{enq_valid, enq_port, enq_cell, release_valid, release_port, release_cells, idle,
                     distance_i, pick_i, pick_lane_i, enq_defect, enq_last, record_exact,
-                    ends_owed_check};
+                    ends_owed_check, final_exact, oldest_context};
 
 endmodule

@@ -7,6 +7,8 @@ module tb_formal_pack;
   import ksc_rx_recon_pkg::*;
 
   parameter int unsigned CYCLES = 40000;
+  // Also follow a segment end to its last cell
+  parameter bit FINAL = 1'b0;
   localparam int unsigned Width = 4;
 
   logic clk;
@@ -24,7 +26,8 @@ module tb_formal_pack;
 
   ksc_formal_pack #(
       .DECODE_WIDTH(Width),
-      .RECORDS     (1'b1)
+      .RECORDS     (1'b1),
+      .FINAL       (FINAL)
   ) u_harness (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -47,6 +50,15 @@ module tb_formal_pack;
 
   int unsigned tracked;
   int unsigned segments;
+  int unsigned finals;
+
+  if (FINAL) begin : gen_final_count
+    always @(posedge clk) begin
+      if (rst_n && u_harness.gen_final.tracked_last) begin
+        finals <= finals + 1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && u_harness.gen_records.tracked_cell) begin
@@ -69,6 +81,7 @@ module tb_formal_pack;
     init = 1'b1;
     tracked = 0;
     segments = 0;
+    finals = 0;
     open = 1'b0;
     context_valid = 1'b0;
     segment_context = '0;
@@ -140,8 +153,9 @@ module tb_formal_pack;
       pick_lane <= 2'($urandom_range(3));
       @(posedge clk);
     end
-    $display("%0d segments, %0d tracked records checked", segments, tracked);
-    if (segments > 1000 && tracked > 1000) begin
+    $display("%0d segments, %0d tracked records and %0d last cells checked", segments, tracked,
+             finals);
+    if (segments > 1000 && tracked > 1000 && (!FINAL || finals > 1000)) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (too few segments or tracked records)");
