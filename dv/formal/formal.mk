@@ -40,7 +40,8 @@ FORMAL_CHECKS := \
   pack.queue \
   pack.inputs \
   pack.reservation \
-  pack.records
+  pack.records \
+  pack.final
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
