@@ -27,8 +27,9 @@ module tb_formal_front;
   logic reserve_ok;
 
   ksc_formal_front #(
-      .DIST_CODE(DIST_CODE),
-      .FIT      (1'b1)
+      .DIST_CODE (DIST_CODE),
+      .MAX_CYCLES((DIST_CODE == 4'd1) ? 4 : 7),
+      .FIT       (1'b1)
   ) u_harness (
       .clk_i            (clk),
       .rst_ni           (rst_n),
