@@ -70,7 +70,12 @@ FORMAL_OPEN_CHECKS := \
   coder.size_d5_pair \
   decode.d5_raw \
   decode.d5_sparse \
-  decode.d5_rice
+  decode.d5_rice \
+  front.d3 \
+  front.fit_d3 \
+  front.d5 \
+  pair.d3 \
+  pair.spec_d3
 
 .PHONY: formal formal-open formal-mutants
 

@@ -17,6 +17,7 @@ spec_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G SPEC_SOURCE=1 --top
 prep -top ksc_formal_pair
 memory_map -rom-only
 opt_clean
+setundef -anyseq
 
 [files]
 rtl/common/ksc_assert.svh
