@@ -6,10 +6,11 @@ spec_d3
 d3: mode bmc
 d3: depth 8
 spec_d3: mode prove
+spec_d3: depth 8
 
 [engines]
 d3: smtbmc yices
-spec_d3: abc pdr
+spec_d3: smtbmc yices
 
 [script]
 d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_pair ksc_pkg.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pair.sv ksc_formal_reset.sv ksc_formal_decode.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair.sv
@@ -17,7 +18,6 @@ spec_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G SPEC_SOURCE=1 --top
 prep -top ksc_formal_pair
 memory_map -rom-only
 opt_clean
-setundef -anyseq
 
 [files]
 rtl/common/ksc_assert.svh
