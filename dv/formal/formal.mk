@@ -74,8 +74,10 @@ FORMAL_OPEN_CHECKS := \
   front.d3 \
   front.fit_d3 \
   front.d5 \
+  front.fit_d5 \
   pair.d3 \
-  pair.spec_d3
+  pair.spec_d3 \
+  pair.spec_d3_fair
 
 .PHONY: formal formal-open formal-mutants
 

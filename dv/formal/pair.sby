@@ -1,20 +1,25 @@
 [tasks]
 d3
 spec_d3
+spec_d3_fair
 
 [options]
 d3: mode bmc
 d3: depth 8
 spec_d3: mode prove
 spec_d3: depth 8
+spec_d3_fair: mode prove
+spec_d3_fair: depth 12
 
 [engines]
 d3: smtbmc yices
 spec_d3: smtbmc yices
+spec_d3_fair: smtbmc yices
 
 [script]
 d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 --top ksc_formal_pair ksc_pkg.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pair.sv ksc_formal_reset.sv ksc_formal_decode.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair.sv
 spec_d3: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G SPEC_SOURCE=1 --top ksc_formal_pair ksc_pkg.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pair.sv ksc_formal_reset.sv ksc_formal_decode.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair.sv
+spec_d3_fair: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=1 -G SPEC_SOURCE=1 -G INDUCTION=1 --top ksc_formal_pair ksc_pkg.sv ksc_rx_recon_pkg.sv ksc_rx_recon_decode.sv ksc_rx_recon_pair.sv ksc_formal_reset.sv ksc_formal_decode.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_pair_encode.sv ksc_formal_pair_decode.sv ksc_formal_pair.sv
 prep -top ksc_formal_pair
 memory_map -rom-only
 opt_clean

@@ -13,7 +13,10 @@ module ksc_formal_pair
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     // Payloads from the specification's pair encoder for free events of
     // round r, instead of free payload bytes
-    parameter bit SPEC_SOURCE = 1'b0
+    parameter bit SPEC_SOURCE = 1'b0,
+    // Ties the owed words to the engine's output entries, and takes a word
+    // whenever all three entries are full (for the induction)
+    parameter bit INDUCTION = 1'b0
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -221,6 +224,30 @@ module ksc_formal_pair
   assign match_decodable = !start || !reference_missing;
 
 `ifdef FORMAL
+  if (INDUCTION) begin : gen_induction
+    logic entries_match;
+
+    always_comb begin
+      entries_match = (32'(owed_count_q) == 32'(u_pair.out_count_q) + 32'(u_pair.active_q)) &&
+          (u_pair.out_count_q <= 2'd3);
+      for (int i = 0; i < 3; i++) begin
+        if ((2'(i) < u_pair.out_count_q) && ((u_pair.out_q[i].data != owed_q[i]) ||
+            (u_pair.out_q[i].number != '0) || !u_pair.out_q[i].last)) begin
+          entries_match = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assume ((u_pair.out_count_q != 2'd3) || out_ready_i);
+      end
+    end
+
+    EntriesMatch :
+    assert property (@(posedge clk_i) !rst_ni || entries_match);
+  end
+
   PairExact :
   assert property (@(posedge clk_i) !rst_ni || pair_exact);
   MatchDecodable :
