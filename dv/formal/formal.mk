@@ -43,7 +43,8 @@ FORMAL_CHECKS := \
   pack.queue \
   pack.inputs \
   pack.reservation \
-  pack.records
+  pack.records \
+  pack.final
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
@@ -74,7 +75,14 @@ FORMAL_OPEN_CHECKS := \
   coder.emit_pair_d5 \
   decode.d5_raw \
   decode.d5_sparse \
-  decode.d5_rice
+  decode.d5_rice \
+  front.d3 \
+  front.fit_d3 \
+  front.d5 \
+  front.fit_d5 \
+  pair.d3 \
+  pair.spec_d3 \
+  pair.spec_d3_fair
 
 .PHONY: formal formal-open formal-mutants
 
