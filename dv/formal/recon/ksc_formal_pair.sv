@@ -3,7 +3,8 @@
 // distance code DIST_CODE a round is one word, so every PAIR segment is one
 // payload word and one merged word, which must be D(r - 1) under the repeat
 // mask united with N(r). The reference store is modelled by its read rule:
-// the data of a read shows in the next cycle and holds until the next read.
+// the address is registered a cycle ahead, and the data of a read shows in the
+// next cycle and holds until the next read.
 `include "ksc_assert.svh"
 
 module ksc_formal_pair
@@ -109,7 +110,13 @@ module ksc_formal_pair
   logic ready;
   logic start;
   logic read;
-  logic [KSC_BEAT_W-1:0] read_word;
+  logic [KSC_RECON_REF_ADDR_W-1:0] read_address_next;
+  logic [KSC_RECON_REF_ADDR_W-1:0] read_address_q;
+  logic [KSC_RECON_REF_ADDR_W-1:0] base_now;
+  logic [KSC_RECON_REF_ADDR_W-1:0] base_q;
+  logic [KSC_ROUND_W-1:0] round_last_q;
+  logic [KSC_PATCH_W-1:0] patch_last_q;
+  logic mask_last_q;
   logic [KSC_WORD_W-1:0] read_data_q;
   logic [KSC_WORD_W-1:0] reference_q;
   logic out_valid;
@@ -117,10 +124,29 @@ module ksc_formal_pair
   logic out_last;
   logic [KSC_BEAT_W-1:0] out_number;
 
+  // The engine takes its round, patch and tag mask from the cycle before the
+  // start, as the front end holds them from the sizing cycle on
+  logic inputs_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_last_q <= '0;
+      patch_last_q <= '0;
+      mask_last_q <= 1'b0;
+    end else begin
+      round_last_q <= round_i;
+      patch_last_q <= patch_i;
+      mask_last_q <= tag.mask[0];
+    end
+  end
+
+  assign inputs_held = (round_i == round_last_q) && (patch_i == patch_last_q) &&
+      (tag.mask[0] == mask_last_q);
+
   // The front end starts a segment only when the engine is ready and the tag
   // matches, with its one payload word
   assign start = start_i && ready && match && (length != '0) &&
-      (32'(length) <= 32'(RawBytes));
+      (32'(length) <= 32'(RawBytes)) && inputs_held;
 
   ksc_rx_recon_pair u_pair (
       .clk_i       (clk_i),
@@ -132,7 +158,7 @@ module ksc_formal_pair
       .round_i     (round_i),
       .tag_i       (tag),
       .match_o     (match),
-      .bound_o     (),
+      .inner_bound_o(),
       .ready_o     (ready),
       .start_i     (start),
       .every_word_i(every_i),
@@ -142,9 +168,7 @@ module ksc_formal_pair
       .word_bytes_i(bytes),
       .word_last_i (1'b1),
       .read_o      (read),
-      .read_slot_o (),
-      .read_patch_o(),
-      .read_word_o (read_word),
+      .read_address_next_o(read_address_next),
       .read_data_i (read_data_q),
       .out_valid_o (out_valid),
       .out_ready_i (out_ready_i),
@@ -156,16 +180,23 @@ module ksc_formal_pair
   );
 
   // Reference store reads: one word per round at these distances
+  assign base_now = ksc_recon_ref_address(KSC_ROUND_SLOT_W'(round_i - 1'b1), patch_i, '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_data_q <= '0;
       reference_q <= '0;
+      read_address_q <= '0;
+      base_q <= '0;
     end else begin
+      read_address_q <= read_address_next;
       if (start) begin
         reference_q <= previous;
+        base_q <= base_now;
       end
       if (read) begin
-        read_data_q <= (read_word != '0) ? '0 : (start ? previous : reference_q);
+        read_data_q <= (read_address_q != (start ? base_now : base_q)) ? '0 :
+            (start ? previous : reference_q);
       end
     end
   end
