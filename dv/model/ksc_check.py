@@ -11,6 +11,7 @@ import ksc_link
 import ksc_pair
 import ksc_scenario as ks
 import ksc_tx
+from ksc_index import Cycles, Intervals
 
 
 class CheckError(Exception):
@@ -126,6 +127,8 @@ class Checker:
         self.window_expected = {}
         self.release_records = {}
         self.late_keys = defaultdict(int)
+        self.disturbed_windows = {}
+        self.by_link = None
         # A copy's lane positions and bytes are dropped once it is marked, unless a caller needs them
         self.keep_positions = False
 
@@ -311,15 +314,16 @@ class Checker:
             h = copy.header
             if h is not None and not copy.truncated and h.kind != kf.KIND_CONTROL and not h.replay:
                 originals[h.seq].append(copy)
+        starts = {seq: [copy.start for copy in items] for seq, items in originals.items()}
+        flips = Cycles(f for (l, d, _lane), items in self.flips.items() if l == link and d == 0 for f, _m in items)
         wrong = []
         for cycle, seq in self.nak_list.get(link, []):
-            sent = [c for c in originals.get(seq, []) if c.start < cycle]
+            sent = bisect.bisect_left(starts.get(seq, []), cycle)
             if not sent:
                 continue
-            latest = sent[-1]
+            latest = originals[seq][sent - 1]
             if latest.clean and latest.rx_end < cycle and not self.disturbed(link, latest.start, cycle) \
-                    and not any(latest.start <= f <= cycle for (l, d, _lane), items in self.flips.items()
-                                if l == link and d == 0 for f, _m in items):
+                    and not flips.hit(latest.start, cycle):
                 wrong.append((cycle, seq, latest.start, latest.rx_end))
         self.stats["naks_for_clean"] += len(wrong)
         self.clean_naks[link] = wrong
@@ -523,6 +527,9 @@ class Checker:
         self.shifted = any(e["type"] == "round_write" for e in self.sc["events"])
         self.ctrl_changes = []
         self.rx_reset_cycles = [a for a, _ in self.rx_resets]
+        strobe_index = {}
+        for index, cycle in enumerate(self.strobes):
+            strobe_index.setdefault(cycle, index)
 
         def apply_commit():
             R = state["commit"]
@@ -562,7 +569,7 @@ class Checker:
                 if state["commit"] is not None:
                     apply_commit()
                 r = state["cur"]
-                self.round_tags.append((self.sc["first_round"] + self.strobes.index(cycle)) & 0xFFFF
+                self.round_tags.append((self.sc["first_round"] + strobe_index[cycle]) & 0xFFFF
                                        if self.shifted else r)
                 version = None
                 if state["new"] is not None and kf.round_after(r, state["switch"]):
@@ -595,8 +602,16 @@ class Checker:
             return {r: version for r, _ts, version in self.rounds}
         return {tag: version for tag, (_r, _ts, version) in zip(self.round_tags, self.rounds)}
 
+    def segments_of(self, link):
+        """The expected segments of one link, in the order of self.expected."""
+        if self.by_link is None:
+            self.by_link = defaultdict(list)
+            for seg in self.expected.values():
+                self.by_link[seg.link].append(seg)
+        return self.by_link.get(link, [])
+
     def pair_originals(self, link):
-        return [seg for (seg_link, _p, _t), seg in self.expected.items() if seg_link == link and seg.sent_pair]
+        return [seg for seg in self.segments_of(link) if seg.sent_pair]
 
     def ctrl_at(self, cycle):
         value = 0
@@ -607,6 +622,12 @@ class Checker:
 
     # Release checking
     def disturbed(self, link, start, end):
+        windows = self.disturbed_windows.get(link)
+        if windows is None:
+            windows = self.disturbed_windows[link] = Intervals(self.disturbance(link))
+        return windows.hit(start, end)
+
+    def disturbance(self, link):
         lc = self.sc["lane_cfg"]
         relock = (lc["good"] + 4) * kf.BLOCK_WORDS + 32
         d = self.fwd_delay[link]
@@ -625,7 +646,7 @@ class Checker:
                     windows.append((b + d, b + d + relock + lc["invalid"] + settle))
         windows += [(a + d - 2 * kf.BLOCK_WORDS, b + d + relock) for a, b in self.tx_resets[link]]
         windows += [(a, b + relock + 8 * self.period) for a, b in self.rx_resets]
-        return intervals_hit(windows, start, end)
+        return windows
 
     def queue_waits(self):
         """Q of the receive path bound for every segment: the time that the earlier segments of its
@@ -635,9 +656,9 @@ class Checker:
         self.queue_wait = {}
         for link in range(self.links):
             arrivals = []
-            for (seg_link, patch, tag), seg in self.expected.items():
+            for seg in self.segments_of(link):
                 clean = [c.rx_end for c in seg.copies if c.clean]
-                if seg_link == link and clean:
+                if clean:
                     arrivals.append((min(clean), seg))
             arrivals.sort(key=lambda item: item[0])
             free = None
@@ -832,6 +853,7 @@ class Checker:
         self.hit_segments = 0
         self.corrupted_delivered = 0
         period_of = {}
+        slots_by_map = {}
         for port in range(self.ports):
             beats = sorted(self.port_dump[port], key=lambda b: b[1])
             releases = [b for b in beats if b[2] == kf.BEAT_RELEASE]
@@ -845,10 +867,14 @@ class Checker:
                 if version is None:
                     continue
                 vmap, P, L = version
-                entries = {}
-                for (link, patch), value in vmap.items():
-                    if value & 1 and (value >> 6) & 7 == port:
-                        entries[(value >> 2) & 0xF] = (link, patch, (value >> 1) & 1)
+                # The versions live as long as self.rounds, so their ids stay unique
+                entries = slots_by_map.get((id(vmap), port))
+                if entries is None:
+                    entries = {}
+                    for (link, patch), value in vmap.items():
+                        if value & 1 and (value >> 6) & 7 == port:
+                            entries[(value >> 2) & 0xF] = (link, patch, (value >> 1) & 1)
+                    slots_by_map[(id(vmap), port)] = entries
                 if not entries:
                     continue
                 T = ts + L
@@ -858,6 +884,7 @@ class Checker:
                 period_of[(port, r)] = P
             seen = set()
             order = [b[1] for b in beats]
+            release_cycles = [b[1] for b in releases]
             for index, (r, ts, T, P, entries, tag) in enumerate(expected_rounds):
                 self.stats["releases_expected"] += 1
                 word = release_at.get(r)
@@ -879,7 +906,8 @@ class Checker:
                 # Data beats up to the next release word of this port
                 # A round's data ends at the next release word presented, whichever round it is for
                 start = bisect.bisect_right(order, word[1])
-                stop_cycle = next((b[1] for b in releases if b[1] > word[1]), None)
+                following = bisect.bisect_right(release_cycles, word[1])
+                stop_cycle = release_cycles[following] if following < len(release_cycles) else None
                 stop = bisect.bisect_left(order, stop_cycle) if stop_cycle is not None else len(beats)
                 data_beats = [b for b in beats[start:stop] if b[2] in (kf.BEAT_PATCH, kf.BEAT_DEFECT, kf.BEAT_BITMAP)]
                 late_beats = [b for b in beats[start:stop] if b[2] == kf.BEAT_LATE]
@@ -1081,9 +1109,9 @@ class Checker:
             return
         versions = self.versions_by_tag()
         low = high = 0
-        for (seg_link, patch, tag), seg in self.expected.items():
-            version = versions.get(tag)
-            if seg_link != link or version is None or version[0].get((link, patch), 0) & 1:
+        for seg in self.segments_of(link):
+            version = versions.get(seg.tag)
+            if version is None or version[0].get((link, seg.patch), 0) & 1:
                 continue
             if any(c.clean for c in seg.copies):
                 high += 1

@@ -1,10 +1,12 @@
 """Pair coding in the checker: PAIR segments on the lanes, the transmitter's key rules and the
 receiver's reference store."""
 
+import bisect
 from collections import defaultdict
 
 import ksc_format as kf
 import ksc_scenario as ks
+from ksc_index import Cycles, Intervals, Reach
 
 # Cycles from a return-lane message's last byte at the transmitter's pins, or from a DROP notice's
 # first byte, until the key-needed flag is surely set. The model does not see the transmitter's
@@ -63,32 +65,38 @@ def message_arrivals(checker, link, messages):
     """(arrival cycle at the transmitter, type, sequence or mask, intact) of every return-lane
     message of the link. A message is intact when no flip or loss touched its bytes."""
     out = []
-    flips = [c for c, _m in checker.flips.get((link, 1, 0), [])]
-    losses = [(a, b) for a, b, _m in checker.losses.get((link, 1, 0), [])]
+    flips = Cycles(c for c, _m in checker.flips.get((link, 1, 0), []))
+    # A loss ending at b leaves byte b untouched, so the span is closed at b - 1
+    losses = Intervals((a, b - 1) for a, b, _m in checker.losses.get((link, 1, 0), []))
     for cycle, msg in messages:
         size = len(msg)
         end = cycle + size - 1
-        intact = not any(cycle <= f <= end for f in flips) and not any(a <= end and cycle < b for a, b in losses)
+        intact = not flips.hit(cycle, end) and not losses.hit(cycle, end)
         arrival = end + checker.ret_delay[link]
         out.append((arrival, msg[0], msg[1], intact))
     return out
 
 
-def register_span(writes, addr, default, epoch_start, start, end):
-    """Lowest and highest value of a transmit register that may be in force between start and
-    end. The model knows only when a write's acknowledgement poll ended, so a write may have
-    taken effect up to WRITE_SPAN cycles before."""
-    value = default
-    values = []
-    for cycle, waddr, data in sorted(writes):
-        if waddr != addr or cycle < epoch_start:
-            continue
-        if cycle <= start:
-            value = data
-        elif cycle - WRITE_SPAN <= end:
-            values.append(data)
-    values.append(value)
-    return min(values), max(values)
+class Registers:
+    """Lowest and highest value of a transmit register that may be in force between two cycles.
+    The model knows only when a write's acknowledgement poll ended, so a write may have taken
+    effect up to WRITE_SPAN cycles before."""
+
+    def __init__(self, writes):
+        self.writes = sorted(writes)
+        self.by_register = {}
+
+    def span(self, addr, default, epoch_start, start, end):
+        key = (addr, epoch_start)
+        if key not in self.by_register:
+            chosen = [(cycle, data) for cycle, waddr, data in self.writes if waddr == addr and cycle >= epoch_start]
+            self.by_register[key] = ([cycle for cycle, _d in chosen], [data for _c, data in chosen])
+        cycles, datas = self.by_register[key]
+        applied = bisect.bisect_right(cycles, start)
+        value = datas[applied - 1] if applied else default
+        later = bisect.bisect_right(cycles, end + WRITE_SPAN, lo=applied)
+        values = datas[applied:later] + [value]
+        return min(values), max(values)
 
 
 class KeyRules:
@@ -110,10 +118,13 @@ class KeyRules:
         link = self.link
         out = [(epoch.start, epoch.start, None, True, "reset")]
         end = epoch.end if epoch.end is not None else checker.size
-        by_seq = defaultdict(list)
+        # Segments are built in cycle order, so each number's owners and the newer numbers are found by bisection
         built = [seg for seg in segments if seg.build_cycle is not None]
+        built_cycles = [seg.build_cycle for seg in built]
+        by_seq = defaultdict(list)
         for position, seg in enumerate(built):
             by_seq[seg.seq].append((seg.build_cycle, position, seg))
+        owner_cycles = {seq: [item[0] for item in items] for seq, items in by_seq.items()}
         for seg in segments:
             if seg.dropped:
                 drop = next((c for c in seg.copies if c.header is not None and c.header.kind == kf.KIND_DROP), None)
@@ -125,12 +136,12 @@ class KeyRules:
                 continue
             if kind in (kf.MSG_NAK, kf.MSG_NAK_REPORT):
                 naks.append(arrival)
-                owners = [item for item in by_seq.get(value, []) if item[0] <= arrival]
+                owners = bisect.bisect_right(owner_cycles.get(value, []), arrival)
                 if not owners:
                     continue
-                _cycle, position, seg = owners[-1]
+                _cycle, position, seg = by_seq[value][owners - 1]
                 # A NAK of a number that has left the 64-number window sets nothing
-                newer = sum(1 for other in built[position + 1:] if other.build_cycle <= arrival)
+                newer = bisect.bisect_right(built_cycles, arrival) - position - 1
                 if newer >= ENTRY_LIVE:
                     continue
                 name = "NAK" if kind == kf.MSG_NAK else "NAK_REPORT"
@@ -140,9 +151,9 @@ class KeyRules:
                 out.append((arrival, arrival + PROCESS_SLACK, None, True, "LANE"))
         naks.sort()
         for index, arrival in enumerate(naks):
-            window = [a for a in naks[index:] if a - arrival <= NAK_QUEUE_SPAN]
-            if len(window) > NAK_QUEUE_BURST:
-                out.append((arrival, window[-1] + PROCESS_SLACK, None, False, "NAK queue"))
+            last = bisect.bisect_right(naks, arrival + NAK_QUEUE_SPAN)
+            if last - index > NAK_QUEUE_BURST:
+                out.append((arrival, naks[last - 1] + PROCESS_SLACK, None, False, "NAK queue"))
         # Return lane not locked
         delay = checker.ret_delay[link]
         spans = [(a + delay, b + delay, b - a) for a, b, _m in checker.losses.get((link, 1, 0), [])]
@@ -159,10 +170,19 @@ class KeyRules:
         link = self.link
         arrivals = message_arrivals(checker, link, checker.messages.get(link, []))
         strict = checker.sc["checks"]["pair_when_certain"]
+        registers = Registers(writes)
         for epoch in checker.epochs[link]:
             segments = epoch.segments
             causes = self.causes(epoch, segments, arrivals)
-            history = defaultdict(list)
+            certain = defaultdict(list)
+            acting = defaultdict(list)
+            for early, late, patch, sure, _what in causes:
+                if sure:
+                    certain[patch].append((late, early))
+                acting[patch].append((early, late))
+            certain = {patch: Reach(pairs) for patch, pairs in certain.items()}
+            acting = {patch: Reach(pairs) for patch, pairs in acting.items()}
+            history = defaultdict(PatchHistory)
             for seg in segments:
                 original = next((c for c in seg.copies if c.header is not None and not c.truncated
                                  and not c.header.replay), None)
@@ -172,42 +192,31 @@ class KeyRules:
                 low, high = seg.last_cycle, original.start
                 sent_pair = bool(seg.sent_pair)
                 past = history[patch]
-                entry = (seg, low, high, sent_pair, original)
                 if seg.kind != kf.KIND_DATA or seg.dropped:
-                    past.append(entry)
+                    past.add(seg, low, high, sent_pair)
                     continue
-                key_low, key_high = register_span(writes, ks.TX_KEY_INTERVAL, ks.KEY_INTERVAL_RESET,
-                                                  epoch.start, low, high)
-                wait_low, wait_high = register_span(writes, ks.TX_NAK_WAIT, ks.NAK_WAIT_RESET,
-                                                    epoch.start, low, high)
-                run_sure = run_possible = 0
-                for other, _l, _h, paired, _o in reversed(past):
-                    if other.kind == kf.KIND_DATA and not other.dropped and paired:
-                        run_sure += 1
-                        run_possible += 1
-                    elif other.dropped and other.kind == kf.KIND_DATA:
-                        run_possible += 1
-                        break
-                    else:
-                        break
-                keys = [(l, h) for other, l, h, paired, _o in past
-                        if other.kind == kf.KIND_DATA and not other.dropped and not paired]
+                key_low, key_high = registers.span(ks.TX_KEY_INTERVAL, ks.KEY_INTERVAL_RESET, epoch.start, low, high)
+                wait_low, wait_high = registers.span(ks.TX_NAK_WAIT, ks.NAK_WAIT_RESET, epoch.start, low, high)
+                run_sure = past.run
+                run_possible = past.run + past.dropped_before
                 base_end = None
                 if seg.base is not None and not seg.base.dropped:
                     base_original = next((c for c in seg.base.copies if c.header is not None
                                           and not c.truncated and not c.header.replay), None)
                     base_end = base_original.end if base_original is not None else None
-                mine = [c for c in causes if c[2] is None or c[2] == patch]
                 if sent_pair:
                     checker.stats["pair_checked"] += 1
-                    for early, late, _p, certain, what in mine:
-                        if not certain or late > low:
-                            continue
-                        if not any(k_high >= early for _k, k_high in keys):
-                            checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR although a {what} "
-                                          f"set the key-needed flag by cycle {late} (decision at {low} to "
-                                          f"{high}) and no key round of the patch was coded after it")
-                            break
+                    # A segment that fails is searched again in list order, for the cause that its error names
+                    early = largest(certain, patch, low)
+                    if early is not None and (past.key_high is None or early > past.key_high):
+                        for early, late, cause_patch, sure, what in causes:
+                            if cause_patch not in (None, patch) or not sure or late > low:
+                                continue
+                            if past.key_high is None or past.key_high < early:
+                                checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR although a {what} "
+                                              f"set the key-needed flag by cycle {late} (decision at {low} to "
+                                              f"{high}) and no key round of the patch was coded after it")
+                                break
                     if run_sure >= key_high:
                         checker.error(f"link {link} patch {patch} tag {seg.tag}: PAIR after {run_sure} PAIR "
                                       f"rounds in a row, KEY_INTERVAL {key_high}")
@@ -219,8 +228,8 @@ class KeyRules:
                                       f"original ended at {base_end} and NAK_WAIT is {wait_low}, so the patch "
                                       f"was not pair-ready when its segment started at {high}")
                 elif seg.pair_payload is not None:
-                    blocked = any(early <= high and not any(k_low > late for k_low, _k in keys)
-                                  for early, late, _p, _c, _w in mine)
+                    late = largest(acting, patch, high)
+                    blocked = late is not None and (past.key_low is None or late >= past.key_low)
                     blocked = blocked or seg.base is None
                     ready = base_end is not None and base_end + wait_high + PROCESS_SLACK <= low
                     if not blocked and ready and run_possible < key_low:
@@ -232,7 +241,36 @@ class KeyRules:
                                           f"{run_possible} PAIR rounds before it)")
                     else:
                         checker.stats["pair_allowed_key"] += 1
-                past.append(entry)
+                past.add(seg, low, high, sent_pair)
+
+
+class PatchHistory:
+    """What the key rules need of the rounds of one patch sent so far: the PAIR run at the end,
+    whether a dropped DATA round comes just before it, and the latest bounds of any key round."""
+
+    def __init__(self):
+        self.run = 0
+        self.dropped_before = 0
+        self.key_low = None
+        self.key_high = None
+
+    def add(self, seg, low, high, paired):
+        data = seg.kind == kf.KIND_DATA and not seg.dropped
+        if data and paired:
+            self.run += 1
+            return
+        self.run = 0
+        self.dropped_before = 1 if seg.dropped and seg.kind == kf.KIND_DATA else 0
+        if data:
+            self.key_low = low if self.key_low is None else max(self.key_low, low)
+            self.key_high = high if self.key_high is None else max(self.key_high, high)
+
+
+def largest(index, patch, bound):
+    """Largest value among the causes of the patch and of every patch whose key is at most bound."""
+    values = [reach.largest(bound) for reach in (index.get(None), index.get(patch)) if reach is not None]
+    values = [value for value in values if value is not None]
+    return max(values) if values else None
 
 
 # Reference store
