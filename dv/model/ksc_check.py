@@ -3,6 +3,7 @@
 import bisect
 import os
 from collections import defaultdict
+from itertools import chain, repeat
 
 import numpy as np
 
@@ -35,7 +36,7 @@ def read_columns(path, types, required=True):
     with open(path) as handle:
         text = handle.read()
     tokens = text.split()
-    lines = sum(1 for line in text.splitlines() if line.strip())
+    lines = sum(map(bool, map(str.strip, text.splitlines())))
     width = len(types)
     if len(tokens) != lines * width:
         for number, line in enumerate(text.splitlines(), start=1):
@@ -47,7 +48,7 @@ def read_columns(path, types, required=True):
     try:
         for column, kind in zip(columns, types):
             if kind == "h":
-                out.append(list(map(lambda x: int(x, 16), column)))
+                out.append(list(map(int, column, repeat(16))))
             elif kind == "s":
                 out.append(list(column))
             else:
@@ -475,34 +476,42 @@ class Checker:
                     self.stats["lost_to_reset"] += len(missing)
 
     def mark_clean(self, link, copies, rx_words, rx_valid):
+        """Compares every whole copy with what the receiver's pins showed, all copies of the link at once."""
+        whole = []
         for copy in copies:
-            self.mark_copy(link, copy, rx_words, rx_valid)
-            # The positions are views of the whole lane stream, which they would keep in memory
-            if not self.keep_positions:
+            if copy.header is None or copy.truncated:
+                copy.clean = False
+            else:
+                whole.append(copy)
+        if whole:
+            cycles = np.concatenate([copy.positions[0] for copy in whole])
+            lanes = np.concatenate([copy.positions[1] for copy in whole])
+            sent = np.fromiter(chain.from_iterable(copy.raw for copy in whole), dtype=np.int64, count=len(cycles))
+            starts = np.cumsum([0] + [len(copy.raw) for copy in whole[:-1]])
+            arrive = cycles + self.fwd_delay[link] + lanes * self.fwd_skew[link]
+            inside = np.logical_and.reduceat(arrive < self.size, starts)
+            reached = np.minimum(arrive, self.size - 1)
+            got = (rx_words[reached] >> (8 * lanes)) & 0xFF
+            valid = (rx_valid[reached] >> lanes) & 1
+            same = np.logical_and.reduceat((got == sent) & (valid == 1), starts)
+            ends = np.maximum.reduceat(arrive, starts)
+            for copy, ok, clean, end in zip(whole, inside.tolist(), same.tolist(), ends.tolist()):
+                # A copy that runs past the capture keeps no arrival cycle
+                if not ok:
+                    copy.clean = False
+                    continue
+                copy.clean = clean
+                copy.rx_end = end
+                if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
+                    if clean:
+                        self.clean_copies += 1
+                    else:
+                        self.hit_copies += 1
+        # The positions are views of the whole lane stream, which they would keep in memory
+        if not self.keep_positions:
+            for copy in copies:
                 copy.positions = None
                 copy.raw = None
-
-    def mark_copy(self, link, copy, rx_words, rx_valid):
-        if copy.header is None or copy.truncated:
-            copy.clean = False
-            return
-        cycles, lanes = copy.positions
-        delay = self.fwd_delay[link] + lanes * self.fwd_skew[link]
-        arrive = cycles + delay
-        inside = arrive < self.size
-        if not np.all(inside):
-            copy.clean = False
-            return
-        got = (rx_words[arrive] >> (8 * lanes)) & 0xFF
-        valid = (rx_valid[arrive] >> lanes) & 1
-        sent = np.array(copy.raw, dtype=np.int64)
-        copy.clean = bool(np.all((got == sent) & (valid == 1)))
-        copy.rx_end = int(arrive.max())
-        if copy.header.kind != kf.KIND_CONTROL and not copy.header.replay:
-            if copy.clean:
-                self.clean_copies += 1
-            else:
-                self.hit_copies += 1
 
     # Receive timebase and versions
     def run_rx_timeline(self):

@@ -121,14 +121,33 @@ def crc_bits(bits, poly, width):
     return reg
 
 
-def crc8(data):
+def crc8_bitwise(data):
     bits = [(byte >> (7 - i)) & 1 for byte in data for i in range(8)]
     return crc_bits(bits, 0x07, 8)
 
 
-def crc7_fields(fields33):
+def crc7_bitwise(fields33):
     bits = [(fields33 >> (32 - i)) & 1 for i in range(33)]
     return crc_bits(bits, 0x09, 7)
+
+
+# Both CRCs start at 0 with no final XOR, so they are linear in the message and can be read from
+# tables: CRC-8 one byte at a time, CRC-7 as the XOR of one entry per byte of the 33 fields bits
+CRC8_TABLE = [crc8_bitwise([value]) for value in range(256)]
+CRC7_TABLES = [[crc7_bitwise(value << (8 * chunk)) for value in range(256)] for chunk in range(5)]
+
+
+def crc8(data):
+    reg = 0
+    for byte in data:
+        reg = CRC8_TABLE[reg ^ byte]
+    return reg
+
+
+def crc7_fields(fields33):
+    tables = CRC7_TABLES
+    return (tables[0][fields33 & 0xFF] ^ tables[1][(fields33 >> 8) & 0xFF] ^ tables[2][(fields33 >> 16) & 0xFF]
+            ^ tables[3][(fields33 >> 24) & 0xFF] ^ tables[4][(fields33 >> 32) & 1])
 
 
 def crc32(data):

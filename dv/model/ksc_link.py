@@ -137,12 +137,12 @@ class LinkParser:
             if i + kf.HEADER_BYTES > total:
                 copy = Copy()
                 copy.truncated = True
-                copy.header, copy.check_ok, copy.raw = None, False, [int(x) for x in stream[i:]]
+                copy.header, copy.check_ok, copy.raw = None, False, stream[i:].tolist()
                 copy.start, copy.end, copy.epoch = int(cycles[i]), int(cycles[-1]), epoch
                 copy.positions = (cycles[i:], lanes[i:])
                 self.copies.append(copy)
                 break
-            head = [int(x) for x in stream[i:i + 5]]
+            head = stream[i:i + 5].tolist()
             header, check_ok, valid = kf.unpack_header(head)
             if not valid:
                 self.error(f"invalid header {bytes(head).hex()} at cycle {int(cycles[i])} lane {int(lanes[i])}")
@@ -161,12 +161,12 @@ class LinkParser:
             copy.start = int(cycles[i])
             if i + size > total:
                 copy.truncated = True
-                copy.raw = [int(x) for x in stream[i:]]
+                copy.raw = stream[i:].tolist()
                 copy.positions = (cycles[i:], lanes[i:])
                 copy.end = int(cycles[-1])
                 self.copies.append(copy)
                 break
-            raw = [int(x) for x in stream[i:i + size]]
+            raw = stream[i:i + size].tolist()
             copy.raw = raw
             copy.payload = bytes(raw[5:5 + header.length])
             copy.crc_ok = kf.crc32(raw[:-4]) == int.from_bytes(bytes(raw[-4:]), "little")
@@ -210,7 +210,7 @@ def parse_return(link, words, first, last, errors, restart_expected=True):
     start = None
     for c in candidates:
         off = first + int(c)
-        if off + 4 <= last and kf.unpack_marker([int(words[off + i]) for i in range(4)]) is not None:
+        if off + 4 <= last and kf.unpack_marker(words[off:off + 4].tolist()) is not None:
             start = off
             break
     if start is None:
@@ -221,7 +221,7 @@ def parse_return(link, words, first, last, errors, restart_expected=True):
     block = 0
     offset = start
     while offset + 4 <= last:
-        fields = kf.unpack_marker([int(words[offset + i]) for i in range(4)])
+        fields = kf.unpack_marker(words[offset:offset + 4].tolist())
         if fields is None:
             errors.append(f"return lane {link}: bad marker at {offset}")
             break
@@ -229,7 +229,7 @@ def parse_return(link, words, first, last, errors, restart_expected=True):
         if fields["restart"] != wanted or fields["mask"] != 1 or fields["lane"] != 0:
             errors.append(f"return lane {link}: marker fields {fields} in block {block} at {offset}")
         end = min(offset + kf.BLOCK_WORDS, last)
-        data.extend(int(x) for x in words[offset + 4:end])
+        data.extend(words[offset + 4:end].tolist())
         cycles.extend(range(offset + 4, end))
         block += 1
         offset += kf.BLOCK_WORDS

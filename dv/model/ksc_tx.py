@@ -38,6 +38,11 @@ class Segment:
         self.pair_mode = kf.PAIR_OFF
         self.base = None
         self.sent_pair = None
+        # What the checker finds on the lanes, set here so that every segment keeps the same compact
+        # attribute layout (one added later gives each of millions of segments a dictionary of its own)
+        self.copies = []
+        self.dropped = False
+        self.sent_end = None
 
     def header(self, replay=0):
         return kf.Header(self.kind, self.coding, replay, self.reset, self.patch, self.code,
@@ -140,6 +145,7 @@ class OpenRound:
         self.patch = patch
         self.tag = tag
         self.code = code
+        self.beats = kf.beats(code)
         self.words = []
         self.flag = False
         self.first_cycle = cycle
@@ -149,9 +155,9 @@ class OpenRound:
 
 def unpack_words(words, n):
     bits = np.zeros(640, dtype=np.uint8)
-    for b, word in enumerate(words):
-        chunk = np.frombuffer(int(word).to_bytes(8, "little"), dtype=np.uint8)
-        bits[64 * b:64 * b + 64] = np.unpackbits(chunk, bitorder="little")
+    if words:
+        packed = np.array(words, dtype=np.uint64).astype("<u8").view(np.uint8)
+        bits[:64 * len(words)] = np.unpackbits(packed, bitorder="little")
     bits[n:] = 0
     return bits
 
@@ -270,7 +276,7 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
         rnd.words.append(data)
         rnd.flag = rnd.flag or bool(erasure)
         rnd.last_cycle = cycle
-        expected = kf.beats(rnd.code)
+        expected = rnd.beats
         index = len(rnd.words) - 1
         if last and index < expected - 1:
             build(rnd, cycle, True)

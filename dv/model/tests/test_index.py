@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import ksc_format as kf
 from ksc_index import Cycles, Intervals, Reach
 
 
@@ -34,3 +35,11 @@ def test_reach_against_scan():
             values = [v for k, v in pairs if k <= bound]
             assert index.largest(bound) == (max(values) if values else None)
 
+
+def test_crc_tables_against_bits():
+    rng = np.random.default_rng(6)
+    for value in [int(x) for x in rng.integers(0, 1 << 33, 2000, dtype=np.int64)] + [0, (1 << 33) - 1]:
+        assert kf.crc7_fields(value) == kf.crc7_bitwise(value)
+    for _ in range(2000):
+        data = [int(x) for x in rng.integers(0, 256, rng.integers(0, 10))]
+        assert kf.crc8(data) == kf.crc8_bitwise(data)
