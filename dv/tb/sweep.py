@@ -494,7 +494,7 @@ def accept_figures(name, lines, pair=""):
     if pair and pair != "off":
         # The summary lists a release cause only when it occurred
         released = re.search(r"^\s+REFERENCE\s+(\d+)$", text, re.M)
-        coding = re.search(r"^pair coding\s+(\d+) of (\d+) DATA originals PAIR \(([\d.]+)%\)", text, re.M)
+        coding = re.search(r"^\s*pair coding\s+(\d+) of (\d+) DATA originals PAIR \(([\d.]+)%\)", text, re.M)
         counted = re.search(r"counted PAIR (\d+), REFERENCE (\d+)$", text, re.M)
         if not (coding and counted):
             print(f"{name}: the model summary lacks the pair-coding figures")
