@@ -318,10 +318,21 @@ def rice_bits(k, defects):
     return total
 
 
+def rice_sizes(defects):
+    """Bits of the RICE k payload for every k of RICE_KS, from one pass over the gaps."""
+    gaps = []
+    previous = -1
+    for index in defects:
+        gaps.append(index - previous - 1)
+        previous = index
+    count = len(gaps)
+    return [sum(gap >> k for gap in gaps) + count * (1 + k) for k in RICE_KS]
+
+
 def coding_sizes(code, defects):
     """Payload bytes of coding 0 (RAW), 1 (SPARSE) and 2..6 (RICE k)."""
     sizes = [raw_bytes(code), -(-len(defects) * index_width(code) // 8)]
-    sizes += [-(-rice_bits(k, defects) // 8) for k in RICE_KS]
+    sizes += [-(-bits // 8) for bits in rice_sizes(defects)]
     return sizes
 
 
@@ -369,7 +380,8 @@ def pair_inner(code, new):
     """Inner coding of the new events: the fewest bits, ties to the lowest inner code."""
     if not new:
         return INNER_NONE
-    return min(range(1, 7), key=lambda inner: (inner_bits(code, inner, new), inner))
+    bits = [len(new) * index_width(code)] + rice_sizes(new)
+    return CODING_SPARSE + bits.index(min(bits))
 
 
 def pair_split(previous, current):

@@ -2,8 +2,6 @@
 
 import bisect
 
-import numpy as np
-
 import ksc_format as kf
 
 HISTORY_RESET, HISTORY_VALID, HISTORY_INVALID = 0, 1, 2
@@ -83,7 +81,8 @@ class TxState:
         self.pending_reset = [None] * 16
         self.history = [HISTORY_RESET] * 16
         self.previous_tag = [None] * 16
-        self.results = [np.zeros(640, dtype=np.uint8) for _ in range(16)]
+        # Measurement results as integers, bit i for stabilizer i
+        self.results = [0] * 16
         self.open = None
         self.discard = None
         self.seq = 0
@@ -154,12 +153,19 @@ class OpenRound:
 
 
 def unpack_words(words, n):
-    bits = np.zeros(640, dtype=np.uint8)
-    if words:
-        packed = np.array(words, dtype=np.uint64).astype("<u8").view(np.uint8)
-        bits[:64 * len(words)] = np.unpackbits(packed, bitorder="little")
-    bits[n:] = 0
-    return bits
+    value = 0
+    for index, word in enumerate(words):
+        value |= int(word) << (64 * index)
+    return value & ((1 << n) - 1)
+
+
+def set_bits(value):
+    out = []
+    while value:
+        low = value & -value
+        out.append(low.bit_length() - 1)
+        value ^= low
+    return out
 
 
 def run_link(link, beats, strobes, resets, writes, stats=None):
@@ -211,9 +217,8 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
                 kind, coding, reset, defects = kf.KIND_ERASURE, kf.CAUSE_READOUT, 0, []
                 state.history[patch] = HISTORY_INVALID
             else:
-                base = state.results[patch] if history == HISTORY_VALID else np.zeros(640, np.uint8)
-                events_bits = results ^ base
-                defects = [int(i) for i in np.flatnonzero(events_bits[:n])]
+                base = state.results[patch] if history == HISTORY_VALID else 0
+                defects = set_bits((results ^ base) & ((1 << n) - 1))
                 reset = 1 if history == HISTORY_RESET else 0
                 mode = state.config(rnd.tag, patch).mode
                 coding = kf.choose_coding(rnd.code, defects, mode)
