@@ -23,6 +23,14 @@ def command_gen(args):
     return 0
 
 
+def leave(status):
+    """Ends the process at once. Freeing the checker's objects one by one takes minutes after a
+    long run, and nothing is left to write."""
+    sys.stdout.flush()
+    sys.stderr.flush()
+    os._exit(status)
+
+
 def command_check(args):
     sc = ksc_scenario.load(args.case)
     checker = ksc_check.Checker(sc, args.outdir)
@@ -30,7 +38,7 @@ def command_check(args):
         lines = checker.run()
     except ksc_check.CheckError as exc:
         print(f"MODEL CHECK FAILED: {exc}")
-        return 1
+        leave(1)
     print(f"{sc['name']}:")
     for line in lines:
         print(f"  {line}")
@@ -43,9 +51,9 @@ def command_check(args):
         if len(checker.errors) > len(shown):
             print(f"ERROR: ... {len(checker.errors) - len(shown)} more")
         print(f"MODEL CHECK FAILED: {len(checker.errors)} mismatches")
-        return 1
+        leave(1)
     print("MODEL CHECK PASSED")
-    return 0
+    leave(0)
 
 
 def command_resolve(args):
