@@ -121,14 +121,33 @@ def crc_bits(bits, poly, width):
     return reg
 
 
-def crc8(data):
+def crc8_bitwise(data):
     bits = [(byte >> (7 - i)) & 1 for byte in data for i in range(8)]
     return crc_bits(bits, 0x07, 8)
 
 
-def crc7_fields(fields33):
+def crc7_bitwise(fields33):
     bits = [(fields33 >> (32 - i)) & 1 for i in range(33)]
     return crc_bits(bits, 0x09, 7)
+
+
+# Both CRCs start at 0 with no final XOR, so they are linear in the message and can be read from
+# tables: CRC-8 one byte at a time, CRC-7 as the XOR of one entry per byte of the 33 fields bits
+CRC8_TABLE = [crc8_bitwise([value]) for value in range(256)]
+CRC7_TABLES = [[crc7_bitwise(value << (8 * chunk)) for value in range(256)] for chunk in range(5)]
+
+
+def crc8(data):
+    reg = 0
+    for byte in data:
+        reg = CRC8_TABLE[reg ^ byte]
+    return reg
+
+
+def crc7_fields(fields33):
+    tables = CRC7_TABLES
+    return (tables[0][fields33 & 0xFF] ^ tables[1][(fields33 >> 8) & 0xFF] ^ tables[2][(fields33 >> 16) & 0xFF]
+            ^ tables[3][(fields33 >> 24) & 0xFF] ^ tables[4][(fields33 >> 32) & 1])
 
 
 def crc32(data):
@@ -299,10 +318,21 @@ def rice_bits(k, defects):
     return total
 
 
+def rice_sizes(defects):
+    """Bits of the RICE k payload for every k of RICE_KS, from one pass over the gaps."""
+    gaps = []
+    previous = -1
+    for index in defects:
+        gaps.append(index - previous - 1)
+        previous = index
+    count = len(gaps)
+    return [sum(gap >> k for gap in gaps) + count * (1 + k) for k in RICE_KS]
+
+
 def coding_sizes(code, defects):
     """Payload bytes of coding 0 (RAW), 1 (SPARSE) and 2..6 (RICE k)."""
     sizes = [raw_bytes(code), -(-len(defects) * index_width(code) // 8)]
-    sizes += [-(-rice_bits(k, defects) // 8) for k in RICE_KS]
+    sizes += [-(-bits // 8) for bits in rice_sizes(defects)]
     return sizes
 
 
@@ -350,7 +380,8 @@ def pair_inner(code, new):
     """Inner coding of the new events: the fewest bits, ties to the lowest inner code."""
     if not new:
         return INNER_NONE
-    return min(range(1, 7), key=lambda inner: (inner_bits(code, inner, new), inner))
+    bits = [len(new) * index_width(code)] + rice_sizes(new)
+    return CODING_SPARSE + bits.index(min(bits))
 
 
 def pair_split(previous, current):
