@@ -70,6 +70,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | NAK retransmission with new segments waiting, one lane and two (commit 5083225) | no segment that starts more than 9 cycles after the NAK goes ahead of the retransmission, which follows the segment ahead of it with no idle byte; 6 cycles on idle lanes | `make test TESTS='txlink_nak_*'`, bounds of 12 and 8 cycles from the replay protocol document |
 | corrupted final segment whose retransmission lands one cycle after the cut-off, and its twin that lands in time | CORRUPTED with a LATE beat, and DATA | `make test TESTS='top_final_replay_*'` |
 | forced RAW, SPARSE and RICE on two lanes with a bitmap port, one patch full of defects (beside 3 and beside 15 empty patches), all distances with bursts on two lanes | exact | `make test TESTS='top_forced_modes top_one_patch_full* top_auto_2lane'` |
+| forced RAW at 4% at d = 25 from two links of six patches into one port, VOQ cap of 7 cells (the exact reservation of a round of 25 to 28 defects), 500 rounds (design review row 5) | every release word at its exact cycle, every defect set equal to the model; 1,811 rounds at the cap delivered and 1,386 above it refused as OVERFLOW, which the link counters give exactly (695 + 691). A model cap of 6 or 8 cells fails on the same dumps. Commit 3ad01e3 | `make test TESTS=top_forced_raw_4pct` |
 | full width: 8 links of 16 patches at mixed distances on 8 ports with bursts, 8 inputs contending for one port, two patches of every link on each port | every release word at its exact cycle, every delivered defect set equal to the model, at the CI lengths (300, 200 and 200 rounds) and at full length (1,000, 400 and 400 rounds) | `make test TESTS='top_full_*'`, `make accept` (`accept_full_*`) |
 | word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact at the CI lengths (300, 300 and 400 rounds) and at full length (600 rounds each) | `make test TESTS='top_link_errors_*'`, `make accept` (`accept_link_errors_*`) |
 | use case 1 at full width, 300 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes (CI length) | zero release deviation, every delivered defect set equal to the model, every hit segment recovered (48 of 48) | `make test TESTS=top_uc1_short` |
@@ -77,7 +78,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes, 6.0% fails (an OVERFLOW record at port 0 in round 50), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes, 2.5% fails (a DROPPED round at port 0), so 2.0% is the highest (target 2%). Commit a918853. The 200-round CI versions of the two target points pass as well | `make sweep`, `make test TESTS='top_density_8l_*'` |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles per patch round over 2,000 rounds, 99.9th percentile 62 (target 96), commit a918853; worst 66, mean 51.2 over the 300 rounds of the CI version | `make latency`, `make test TESTS=top_latency_8l_2l_010` |
-| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 60.6% (60 of 99) at 4% on commit 609bc02 (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on commit 9445fa4, whose RTL is the release RTL. Corrupted segments delivered as data: 0 in every run | `make accept`, `make test TESTS='top_uc4_short_*'` |
+| recovery of corrupted segments, one forward-lane word in 10,000, L = RTT + 384, 8 links, two lanes | 10,000 rounds at 1%: 99.90% (2,012 of 2,014), every one of the 80,000 release words at its exact cycle, no late beat. 300 rounds (CI version): 100% (72 of 72) at 1% and 60.6% (60 of 99) at 4% on commit 609bc02 (target 99%). 10,000 rounds at 4%: 61.97% (2,275 of 3,671), every one of the 80,000 release words at its exact cycle, no late beat; the recovery rate is the model check's only mismatch. Both 10,000-round runs on commit 9445fa4, whose RTL is the release RTL. With pair mode AUTO and half the events from measurement errors, simulated on commit b66ce1e and checked by the model of commit d93cb2e: 10,000 rounds at 1%: 99.85% (1,953 of 1,956), every one of the 80,000 release words at its exact cycle, every delivered defect set equal to the model, no late beat, 29.1% of the originals PAIR and no REFERENCE erasure; 10,000 rounds at 4%: 64.97% (2,361 of 3,634), all else exact, 0.4% PAIR (known issues). The CI version at 1% with pair mode AUTO (`top_pair_uc4_1pct`, 300 rounds): 100% (66 of 66), 29.1% PAIR, commit 3ad01e3. Corrupted segments delivered as data: 0 in every run | `make accept`, `make accept PAIR=auto`, `make test TESTS='top_uc4_short_* top_pair_uc4_1pct'` |
 | register header against the RTL, 8 x 8 and 2 x 2, both builds back to back | every name of the header equal to the RTL packages (the pair-coding registers, fields, release records, counters and IRQ_REFERENCE included), every reset value read back over APB, every word address of the map answering or refused as specified (no aliasing of the links and ports above the build's size at 2 x 2), read-only registers, partial strobes, the TX_STATUS and LANE_STATUS fields, every interrupt bit raised by its own cause and cleared, and the transmit registers through forwarded writes with their acknowledgement codes; current tree | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
@@ -95,14 +96,14 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | mutation table, 39 one-line faults | 35 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 609bc02. Ten rows were drawn on the pair-coding lines (M38 to M47) and M44 left with its line | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 609bc02 | lines 99.3% (4,944 of 4,979), branches 98.9% (1,965 of 1,986) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 183 coverage runs passed | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit 5083225, 1 minute; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace; receive build at 2 x 2 after the rebuild (commit 609bc02) 374,363 cells, 65,650 registers, 52 macros, +1.9 ps (ideal clock -1,101.4 ps, timing margin below), 208 s. Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
+| synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit b66ce1e, 2 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace (the run on commit f01ea45 was ended by the machine's out-of-memory killer after 42 minutes, so the rebuilt RTL has no 8 x 8 figure); receive build at 2 x 2 with the reference store's read address registered and the PAIR bound finished in the reservation cycle (commit a5402f1) 374,311 cells, 65,705 registers, 52 macros, +13.3 ps (ideal clock -173.6 ps, where the rebuild alone gave -1,101.4 ps on commit 609bc02). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
 | pair coding, receive side, commit 609bc02 | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (131, 230 and 240 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and 1.5 cycles per segment more; over 20 further seeds the 1% burst had 7 to 23 cycles to spare); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
-| pair coding, both builds back to back against the model, commit 609bc02 | 16 tests in the test command and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered) | `make test TESTS='top_pair_*'`, `make pair-full` |
+| pair coding, both builds back to back against the model, commit 609bc02 | 16 tests in the test command (17 with `top_pair_uc4_1pct`, above) and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered) | `make test TESTS='top_pair_*'`, `make pair-full` |
 | pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: 4.0% and 4.5% pass (target 4%); one lane: 1.5% and 2.0% pass (target 2%) and 2.5% fails with DROPPED rounds because the lane is full, as with pair coding off. At most 0.1% of the originals were PAIR. Only these points were run, on commits c5fab0c to 757f5ff, before reconstruction was rebuilt for the PAIR decode pace and before the scheduler's hold | `make sweep PAIR=auto PAIR_SHARE=0` with `--points` |
 | pair coding, mean payload bytes per patch round on two lanes, half the events from measurement errors, 1,000 rounds per point | pair coding off and AUTO: 6.47 and 6.02 at 1% (33.7% of the originals PAIR), 11.17 and 10.48 at 2% (44.6%), 18.85 and 18.06 at 4% (47.6%), every patch round delivered. Highest density under that noise not searched: two lanes 4.5% passes with pair coding off and AUTO, one lane 2.0% passes with both and 2.5% fails with both (lane full). Commit 757f5ff, before reconstruction was rebuilt for pace. There is no target for the gain | `make pairstats` |
-| layout, transmit build whole, with pair coding | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +525.3 / +1,546.1 ps and hold +60.6 / +14.7 ps at WC / BC on extracted parasitics, GDS merged in 52 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 97,712 cells and macros, 46.8% utilization. Commit db77090 (the pair-coding netlist case by `make pnr-gate` on commit dc340ae, same netlist). The scheduler's hold on new segments came after it | `make pnr`, `make pnr-gate` |
+| layout, transmit build whole, with pair coding and the scheduler's hold | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +593.6 / +1,609.9 ps and hold +63.5 / +20.4 ps at WC / BC on extracted parasitics, GDS merged in 32 seconds, routed netlist proved equivalent to the RTL (12 minutes), synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 98,636 cells and macros, 46.9% utilization. Commit b66ce1e, three flow threads, 32 minutes on a loaded machine (commit db77090 before the hold: setup +525.3 / +1,546.1 ps, hold +60.6 / +14.7 ps) | `make pnr LAYOUT_BUILDS=tx`, `make pnr-gate LAYOUT_BUILDS=tx` |
 | layout, receive build at 2 x 2, with pair coding | the same checks, all passed: 315 of 315 ports constrained, setup +312.4 / +1,255.8 ps and hold +53.5 / +19.6 ps at WC / BC, 52 macros (ten per link for the reference store), GDS merged in 1 minute 42 seconds, routed netlist proved equivalent to the RTL, both netlist cases and the reset check pass; 400,192 cells and macros, 41.8% utilization. Commit db77090, before reconstruction was rebuilt for the PAIR decode pace, and not rerun since | `make pnr`, `make pnr-gate` |
 
 ## Known issues
@@ -112,21 +113,20 @@ Every test or check named here still runs where its target runs and is reported 
 | issue | reason |
 | --- | --- |
 | `top_uc4_short_4pct`, use case 4 at 4% | 60 of 99 hit segments are recovered in the 300 rounds of the CI version on commit 609bc02 (60.6% against 99%). Over 10,000 rounds (`make accept`, commit 9445fa4, release RTL) 2,275 of 3,671 are recovered (61.97%). At 4% on two lanes a round's 16 segments leave between about 54 and 270 cycles after the strobe. A NAK reaches the transmitter about 225 cycles after the segment it names ended, so with D = 100 and SEND_DEADLINE = 356 only the first four segments of a round can be retried in time, and the idle lane time between the end of the burst and the deadline holds five or six proactive copies, which go to the last segments. The middle segments of a dense round get neither (`doc/replay.rst`, "Recovery budget"). A faster NAK at the receiver, a larger L or a lower density would raise the figure; the policy alone cannot reach 99% in this lane budget. No corrupted segment is delivered as data. |
-| open proofs (`make formal-open`) | The release word timing with P and L free is proved by composition in `make formal` (`release.timebase` for the timebase and its due-cycle rules, `release.timing_due` for the release unit behind any due cycles that keep them); the undivided check has no answer (35 minutes with yices, 43 with bitwuzla, 10 with boolector) and stays open. The round trip at d = 5 is taken stage by stage (`dv/formal/README.rst`, *The round trip by composition*): the specification's codings, extraction, sizing (at d = 5 in `make formal-open`, 43 and 46 minutes), choice, the coder's packer, the decoder for RAW and SPARSE, and reconstruction's record mapper and packer are proved, while the coder's pass two with its slice queue, its segment gate, reconstruction's front end, the last cell's final information and the decoder for RICE at d = 5 (no answer in two attempts) rest on the simulation runs, where each property runs as an assertion. So the undivided round trip at d = 5, which stalls at depth 23 of 42, stays open. The release proofs hold the decoder ready, so no proof covers a decoder stall. Planted faults in five stages are each caught by their stage's check (`make formal-mutants`). |
+| open proofs (`make formal-open`) | The release word timing with P and L free is proved by composition in `make formal` (`release.timebase` for the timebase and its due-cycle rules, `release.timing_due` for the release unit behind any due cycles that keep them); the undivided check has no answer (35 minutes with yices, 43 with bitwuzla, 10 with boolector) and stays open. The round trip at d = 5 is taken stage by stage (`dv/formal/README.rst`, *The round trip by composition*). Proved: the specification's codings, extraction, sizing (at d = 5 in `make formal-open`, 43 and 46 minutes), the choice with and without PAIR, the coder's segment gate, the coder's pass two with its slice queue at d = 3 with and without PAIR, the coder's packer, the decoder for RAW and SPARSE, reconstruction's front end (its input rules at d = 3 and 5, the reservation rule at d = 3, for segments other than PAIR; in `make formal-open`, 10 to 17 minutes), the record mapper and packer, and the last cell's final information. Undecided after two attempts each: pass two at d = 5 (bounded to step 9 of 14), the front end's reservation rule at d = 5 (step 3), the decoder for RICE at d = 5, and the PAIR engine's merge against the specification's pair decoder (no counterexample to depth 8 on the encoder's payloads, induction not closed). The reference store has no stage proof (not attempted). So the undivided round trip at d = 5, which stalls at depth 23 of 42, stays open, and the RTL's round trip at d = 5 is not closed by composition. The release proofs hold the decoder ready, so no proof covers a decoder stall. Planted faults in twelve stages are each caught by their stage's check (`make formal-mutants`). |
 | aged segment in reconstruction | Reconstruction drops a segment that is 3 or more rounds old when it reaches it (counted in LCNT_WINDOW). `top_aged_segments` brings retransmissions to reconstruction at ages 2 and 3, and an assertion checks in every run that each cell reaches a round slot that holds its own round. The model knows the receive timing only by its bounds, so near a round boundary it allows a range for the WINDOW count (30 to 32 in that test). Strobes closer together than P would drop a segment still in time. |
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
-| forced RAW at 4% (design review row 5) | No test drives forced RAW at 4% density on one port. The exact RAW reservation is checked at d = 25 on one lane (`top_raw_d25`) and at 3% with forced codings on two lanes (`top_forced_modes`), so the review row stays open. |
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
 | pair coding: reconstruction pace and cost | Reconstruction takes a PAIR segment at about one cycle per merged word plus one, so a burst of 16 PAIR segments at d = 25 on record ports takes 131, 230 and 240 cycles where the architecture's pace gives 106, 205 and 238, and `recon_ref_pace` allows 20 cycles of pipeline fill and 1.5 cycles per segment above the rule. A word that holds only new events is not a mask word but still costs the decoder a cycle; closing that gap would take a second 640-bit new-event bitmap per link. Every top-level pair test and the latency run with pair mode AUTO pass at this pace. The rebuild added about 385 registers per link (area below) and the receive build's worst ideal-clock path (timing margin below). |
-| pair coding: figures and use cases not yet measured | Of the runs outside CI with pair mode AUTO (`dv/README.rst`, *Pair-coding runs outside CI*), the density sweep ran only at its target points and the next above them, `make pairstats` ran its payload points at 1,000 rounds and did not search the highest density, and `make accept PAIR=auto` gave no figure: use case 4 at 1% was stopped for time before its model check closed, and use case 1 at 20,000 rounds, use case 4 at 4% and the full-width runs were not started (about three hours for use case 1 alone). These ran before reconstruction was rebuilt for the PAIR decode pace. |
-| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`, commit 9e4688c, `dv/formal/README.rst`). Of the RTL, only the coder's sizing stage is proved for PAIR: the mask length and the SPARSE and RICE totals of the new events match the specification at d = 3 (`coder.size_d3`, `make formal`, commit 50ced17) and d = 5 (`coder.size_d5_pair`, `make formal-open`, commit fd193e4, 46 minutes on a loaded machine). The PAIR decision (the choice check holds pair-allowed low), pass two's PAIR slices (inner code, mask words, new events) and reconstruction's PAIR path (reference store, walk and merge, rebuilt since for pace) have no proof and rest on the unit and top-level tests. |
-| pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The inner decoder of a PAIR segment is fed whole bytes, so a malformed SPARSE inner coding with no whole field could read index 0; a segment with a good CRC-32 from the transmitter never holds one. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
+| pair coding: use case 1 and the full-width runs not measured | `make accept PAIR=auto` ran use case 4 at 1% and 4% on commit b66ce1e (measured results). Use case 1 at 20,000 rounds was stopped after 3,573 rounds, because on the shared machine it would have needed some six hours, and the full-width and link-error runs of the acceptance list were not started, so use case 1 has no figure with pair coding at its acceptance length (its 300-round version `top_pair_uc1` passes, `make pair-full`). The model check now runs in time linear in the rounds (476 s of processor time for use case 4 at 10,000 rounds, against more than 62 minutes before), so use case 1 should take about 3.5 hours on a quiet machine. `make pairstats` ran its payload points at 1,000 rounds before the rebuild and did not search the highest density under half the events from measurement errors. |
+| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, and the reference store none, so both rest on the unit and top-level tests. The PAIR engine's harness was changed for the registered read address after its checks ran, and only its simulation runs were run since. |
+| pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The PAIR engine extends the inner stream with padding up to its byte count and decodes into it, so a payload that no transmitter sends parts from the specification's decoder: with D(r - 1) = {0, 2, 3, 7} at d = 3, the one-byte payload 11 (inner SPARSE, one inner bit left) merges {0, 2} where the specification's SPARSE rule gives {2}, and the one-byte payload 3B over {0, 2, 4, 6} (inner RICE3 cut inside its low bits, where the specification is silent) merges {0, 2, 4, 7} (`formal_pair_d3`, `formal_pair_d5` and the check `pair.d3`, listed in `dv/known_issues.txt`). A segment with a good CRC-32 from the transmitter never holds such a payload. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
-| file sizes | `ksc_rx_segment_parse.sv` (672 lines of logic), `ksc_rx_recon.sv` (605, after the decoder stage and the bitmap cells moved into modules of their own), `ksc_rx_release_sched.sv` (615) and `ksc_rx_recon_decode.sv` (606) are past the split guide of about 600. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
-| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit 5083225, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative (-430.8 ps with pair coding, at reconstruction's decode, its reference drain into the RAM address, its PAIR inner decode, the release scheduler and the parser; -363.7 ps in release 1.0). Reconstruction was rebuilt for the PAIR decode pace after that run, and the receive build at 8 x 8 has not been synthesized since. At 2 x 2 on commit 609bc02 (`make synth BUILDS=rx rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) it meets 2.78 ns by the estimate by only +1.9 ps (+12.2 ps before the rebuild), and its worst ideal-clock path is now -1,101.4 ps over 37 levels, from the PAIR engine's beat count to the read address of the reference store's macros, followed by the PAIR inner decoder (-225.5 ps) and the reference tag compare into the reservation (-136.5 ps). The read address must be registered before the receive build can be laid out with margin. The smallest margin in the layouts is the transmit build's hold at BC (+14.7 ps), into the write data of the ingest's history RAMs. |
-| area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register: the packer has 426 and 427 registers per link in the layout's synthesis at 2 x 2 (commit db77090) against 681 in release 1.0, about 254 fewer per link, whose source changed only by the queue. Scaled to 8 links that is about 2,040, not measured at 8 x 8 (`syn/README.rst`). Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. |
+| file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (606) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit b66ce1e, receive at 2 x 2 +13.3 ps on commit a5402f1, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. At 2 x 2 the PAIR decode-pace rebuild had made it -1,101.4 ps (commit 609bc02), on a 37-level path from the PAIR engine's beat count to the reference store's read address. That address now comes from a register that the engine loads a cycle ahead, and the reference count is added to the PAIR bound in the reservation cycle, so the worst ideal-clock path at 2 x 2 is -173.6 ps (commit a5402f1): the link decoder's RAW bit count into the reference store's count, followed by the PAIR inner decoder's bit buffer (-155.1 ps), whose loop it shares with the link decoder, the bitmap assembly (-61.1 ps) and the release scheduler (-54.4 ps). The 8 x 8 synthesis of the rebuilt RTL ran out of memory on the shared machine (commit f01ea45), so the full-size figure is still that of commit 2e1d87d (-430.8 ps ideal). The smallest margin in the layouts is the transmit build's hold at BC (+20.4 ps on commit b66ce1e), into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
+| area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register: the packer has 426 and 427 registers per link in the layout's synthesis at 2 x 2 (commit db77090) against 681 in release 1.0, about 254 fewer per link, whose source changed only by the queue. Scaled to 8 links that is about 2,040, not measured at 8 x 8 (`syn/README.rst`). Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. Registering the reference store's read address and finishing the PAIR bound in the reservation cycle added 55 registers at 2 x 2 (65,705 against 65,650, commits a5402f1 and 609bc02). |
 | coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
-| mutants | M36 (a signal that feeds only a cover point) survived 38 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. No rows have been drawn on the lines that the rebuild of reconstruction for the PAIR decode pace added (`ksc_rx_recon_feed.sv`, `ksc_rx_recon_bitmap.sv` and the PAIR engine) or on the transmit scheduler's hold. The rows whose lines moved follow them, and M44, whose line is gone, left the table. |
+| mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold has no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table, and no row has been drawn on the reference store's new lines. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
 | CI time | On two cores the test command took 5,512 s, 92 minutes, on commit db77090 (clean clone, `taskset -c 0,1`, empty HOME, other jobs loading the other six cores), over the 90-minute target; release 1.0 took 4,863 s on commit 025bc27 in the same way. The steps that grew are the tests (2,644 s against 2,453 s) and coverage (1,899 s against 1,211 s), with the pair-coding tests and the coverage build of the back-to-back testbench (746 s of compile on one core). Three coverage runs that add nothing have been left out since, and the two-core time has not been measured again. On eight cores it took 2,145 s on commit 609bc02, against about 30 minutes. |
