@@ -15,6 +15,7 @@ size_d5_alone
 size_d5_pair
 emit_d3
 emit_pair_d3
+emit_d5
 emit_pair_d5
 gate
 
@@ -36,8 +37,8 @@ size_d5_pair: depth 10
 pack: depth 3
 emit_d3: depth 3
 emit_pair_d3: depth 3
-emit_pair_d5: mode bmc
-emit_pair_d5: depth 14
+emit_d5: depth 3
+emit_pair_d5: depth 3
 gate: depth 3
 
 [engines]
@@ -97,7 +98,12 @@ emit_pair_d3: hierarchy -top ksc_formal_emit
 emit_pair_d3: proc
 emit_pair_d3: cutpoint w:u_coder.round_valid w:u_coder.round w:u_coder.store_rdata w:u_coder.prev_rdata w:u_coder.mask_rdata w:u_coder.pack_ready
 emit_pair_d3: prep -top ksc_formal_emit
-emit_pair_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR=1 --top ksc_formal_emit ksc_pkg.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_emit.sv
+emit_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G INDUCTION=1 --top ksc_formal_emit ksc_pkg.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_emit.sv
+emit_d5: hierarchy -top ksc_formal_emit
+emit_d5: proc
+emit_d5: cutpoint w:u_coder.round_valid w:u_coder.round w:u_coder.store_rdata w:u_coder.prev_rdata w:u_coder.mask_rdata w:u_coder.pack_ready
+emit_d5: prep -top ksc_formal_emit
+emit_pair_d5: read_slang -D SYNTHESIS -D FORMAL -G DIST_CODE=2 -G PAIR=1 -G INDUCTION=1 --top ksc_formal_emit ksc_pkg.sv ksc_ram_1r1w.sv ksc_tx_coder_pkg.sv ksc_tx_coder_extract.sv ksc_tx_coder_mask.sv ksc_tx_coder_size.sv ksc_tx_coder_emit.sv ksc_tx_coder_pack.sv ksc_tx_coder.sv ksc_formal_reset.sv ksc_formal_choose.sv ksc_formal_encode.sv ksc_formal_emit.sv
 emit_pair_d5: hierarchy -top ksc_formal_emit
 emit_pair_d5: proc
 emit_pair_d5: cutpoint w:u_coder.round_valid w:u_coder.round w:u_coder.store_rdata w:u_coder.prev_rdata w:u_coder.mask_rdata w:u_coder.pack_ready

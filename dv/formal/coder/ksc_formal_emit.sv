@@ -19,8 +19,9 @@ module ksc_formal_emit
 #(
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     parameter bit                    PAIR      = 1'b0,
-    // Invariants of pass two's pipeline for the induction, written for d = 3,
-    // where every item of a round is a single slice
+    // Invariants of pass two's pipeline for the induction: at d = 3 every
+    // item of a round is a single slice, at d = 5 an event word takes up to
+    // three
     parameter bit                    INDUCTION = 1'b0
 ) (
     input logic                                 clk_i,
@@ -249,7 +250,9 @@ module ksc_formal_emit
   logic [2:0] track_inner_q;
   logic [7:0] track_position_q;
   logic [BitsW-1:0] track_sent_q;
-  logic [1:0] track_popped_q;
+  localparam int unsigned PoppedW = (DIST_CODE == 1) ? 2 : 3;
+
+  logic [PoppedW-1:0] track_popped_q;
   logic start_tracking;
   logic ours;
 
@@ -833,6 +836,349 @@ module ksc_formal_emit
                                      (track_popped_q + tracked_seen == '0)))));
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction at d = 5: an event word of up to 24 defects
+  // goes out as up to three slices, so each entry is a slice of an item
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SliceNumberW = 3;
+  localparam int unsigned DefectNumberW = 5;
+  localparam int unsigned ListW = 3 * 8;
+
+  logic [KSC_WORD_W-1:0] w_events;
+  logic [6:0] w_ones;
+  logic [1:0] w_event_slices;
+  logic [SliceNumberW-1:0] w_total;
+  logic [2:0][ListW-1:0][KSC_STAB_W-1:0] w_list;
+  logic [3:0][BitsW-1:0] w_prefix;
+  logic [CountW-1:0] w_rounds;
+  logic w_read_final;
+  logic w_read_open;
+
+  // Defects of the tracked round's header, mask and event words in order,
+  // and the stream bits of the first 8s new defects
+  always_comb begin
+    logic [DefectNumberW-1:0] seen;
+    logic [KSC_STAB_W-1:0] below;
+    logic [BitsW-1:0] running;
+    logic [KSC_WORD_W-1:0] word;
+
+    w_events = p_pair ? p_new : (t_has_word ? track_events_q : '0);
+    w_ones = 7'($countones(track_events_q));
+    w_event_slices = (w_ones > 7'd16) ? 2'd3 : (w_ones > 7'd8) ? 2'd2 : 2'd1;
+    if (p_kind[p_items-1'b1] == ItemEvents && !t_raw) begin
+      w_total = SliceNumberW'(p_items) - 1'b1 + SliceNumberW'(w_event_slices);
+    end else begin
+      w_total = SliceNumberW'(p_items);
+    end
+
+    w_list = '0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      word = (k == 0) ? KSC_WORD_W'(track_inner_q) : (k == 1) ? p_mask : w_events;
+      seen = '0;
+      for (int unsigned i = 0; i < Stabilizers; i++) begin
+        if (word[i]) begin
+          for (int unsigned n = 0; n < ListW; n++) begin
+            if (seen == DefectNumberW'(n)) begin
+              w_list[k][n] = KSC_STAB_W'(i);
+            end
+          end
+          seen = seen + 1'b1;
+        end
+      end
+    end
+
+    w_prefix = '0;
+    seen = '0;
+    below = '0;
+    running = '0;
+    for (int unsigned i = 0; i < Stabilizers; i++) begin
+      if (w_events[i]) begin
+        if (seen == DefectNumberW'(8)) w_prefix[1] = running;
+        if (seen == DefectNumberW'(16)) w_prefix[2] = running;
+        if (p_code == 3'(CODING_SPARSE)) begin
+          running = running + BitsW'(ksc_index_width(DIST_CODE));
+        end else begin
+          running = running + BitsW'((KSC_STAB_W'(i) - below) >> p_code) + BitsW'(p_code) + 1'b1;
+        end
+        below = KSC_STAB_W'(i) + 1'b1;
+        seen = seen + 1'b1;
+      end
+    end
+    if (seen <= DefectNumberW'(8)) w_prefix[1] = running;
+    if (seen <= DefectNumberW'(16)) w_prefix[2] = running;
+    w_prefix[3] = running;
+  end
+
+  function automatic logic [1:0] slice_item(input logic [SliceNumberW-1:0] number);
+    return (number < SliceNumberW'(p_items)) ? 2'(number) : p_items - 1'b1;
+  endfunction
+
+  function automatic logic [1:0] slice_part(input logic [SliceNumberW-1:0] number);
+    return (number < SliceNumberW'(p_items)) ? '0 : 2'(number - (SliceNumberW'(p_items) - 1'b1));
+  endfunction
+
+  function automatic logic [1:0] slice_kind(input logic [SliceNumberW-1:0] number);
+    return p_kind[slice_item(number)];
+  endfunction
+
+  function automatic logic [BitsW-1:0] slice_offset(input logic [SliceNumberW-1:0] number);
+    if (number >= w_total) begin
+      return track_bits;
+    end
+    if (slice_kind(number) == ItemEvents && !t_raw) begin
+      return item_offset(ItemEvents) + w_prefix[slice_part(number)];
+    end
+    return item_offset(slice_kind(number));
+  endfunction
+
+  function automatic ksc_coder_slice_t part_slice(input logic [SliceNumberW-1:0] number);
+    ksc_coder_slice_t expected;
+    logic [BitsW-1:0] length;
+    logic [StreamW-1:0] keep;
+    length = slice_offset(number + 1'b1) - slice_offset(number);
+    keep = (StreamW'(1) << length) - 1'b1;
+    expected = '0;
+    expected.desc = track_desc_q;
+    expected.final_slice = (number == w_total - 1'b1);
+    expected.pad_ones = track_pad;
+    expected.length = KSC_CHUNK_LEN_W'(length);
+    expected.bits = t_data ? ((track_stream >> slice_offset(number)) & keep) : '0;
+    return expected;
+  endfunction
+
+  function automatic logic [SideWidth-1:0] part_side(input logic [SliceNumberW-1:0] number);
+    logic [SideWidth-1:0] side;
+    side = item_side(slice_item(number));
+    side[SideWidth-1] = (number == w_total - 1'b1);
+    return side;
+  endfunction
+
+  function automatic logic [1:0] list_of(input logic [1:0] kind);
+    return (kind == ItemHeader) ? 2'd0 : (kind == ItemMask) ? 2'd1 : 2'd2;
+  endfunction
+
+  function automatic logic [6:0] kind_ones(input logic [1:0] kind);
+    return 7'($countones(item_events(kind)));
+  endfunction
+
+  // Defect 8s + d of the item, its index and its gap
+  function automatic logic part_found(input logic [SliceNumberW-1:0] number, input int unsigned defect);
+    return 7'({slice_part(number), 3'(defect)}) < kind_ones(slice_kind(number));
+  endfunction
+
+  function automatic logic [KSC_STAB_W-1:0] part_index(input logic [SliceNumberW-1:0] number,
+                                                       input int unsigned defect);
+    return w_list[list_of(slice_kind(number))][{slice_part(number), 3'(defect)}];
+  endfunction
+
+  function automatic logic [KSC_STAB_W-1:0] part_gap(input logic [SliceNumberW-1:0] number,
+                                                     input int unsigned defect);
+    logic [4:0] n;
+    n = {slice_part(number), 3'(defect)};
+    return (n == '0) ? w_list[list_of(slice_kind(number))][0] :
+        w_list[list_of(slice_kind(number))][n] - w_list[list_of(slice_kind(number))][n-1'b1] - 1'b1;
+  endfunction
+
+  function automatic logic part_extract(input logic [SliceNumberW-1:0] number,
+                                        input logic [KSC_SLICE_DEFECTS-1:0] found,
+                                        input logic [KSC_SLICE_COUNT_W-1:0] count,
+                                        input logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] index);
+    logic result;
+    logic [KSC_SLICE_COUNT_W-1:0] expected_count;
+    expected_count = '0;
+    result = 1'b1;
+    for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+      result = result && (found[d] == part_found(number, d)) &&
+          (!part_found(number, d) || index[d] == part_index(number, d));
+      expected_count = expected_count + KSC_SLICE_COUNT_W'(part_found(number, d));
+    end
+    return result && (count == expected_count);
+  endfunction
+
+  function automatic logic part_gaps(input logic [SliceNumberW-1:0] number,
+                                     input logic [KSC_SLICE_DEFECTS-1:0][KSC_STAB_W-1:0] gap);
+    logic result;
+    result = 1'b1;
+    for (int unsigned d = 0; d < KSC_SLICE_DEFECTS; d++) begin
+      result = result && (!part_found(number, d) || gap[d] == part_gap(number, d));
+    end
+    return result;
+  endfunction
+
+  logic [Entries-1:0] part_tracked;
+  logic [Entries-1:0][SliceNumberW-1:0] part_number;
+  logic [Entries-1:0] part_match;
+  logic [Entries-1:0] part_final;
+  logic [CountW-1:0] part_finals;
+  logic [CountW-1:0] part_trailing;
+  logic [SliceNumberW-1:0] part_seen;
+  logic [SliceNumberW-1:0] part_issued;
+  logic [Items-1:0] part_pending;
+  logic [6:0] read_ones;
+  logic wide_structure_ok;
+  logic wide_tracked_ok;
+
+  always_comb begin
+    part_final = entry_final;
+    part_final[9] = u_coder.u_emit.read_end_q && u_coder.u_emit.read_last_slice;
+    w_read_open = u_coder.u_emit.read_valid_q && u_coder.u_emit.read_end_q &&
+        !u_coder.u_emit.read_last_slice;
+
+    part_finals = '0;
+    part_trailing = '0;
+    part_seen = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      part_tracked[e] = tracking_q && entry_valid[e] && (part_finals == ahead_q);
+      part_number[e] = SliceNumberW'(track_popped_q) + part_seen;
+      part_seen = part_seen + SliceNumberW'(part_tracked[e]);
+      if (entry_valid[e]) begin
+        part_trailing = part_final[e] ? '0 : part_trailing + 1'b1;
+        part_finals = part_finals + CountW'(part_final[e]);
+      end
+    end
+    w_read_final = part_tracked[9] && (slice_item(part_number[9]) == p_items - 1'b1);
+
+    for (int unsigned i = 0; i < 4; i++) begin
+      part_match[i] = u_coder.slices_q[u_coder.slices_rptr_q + 2'(i)] == part_slice(part_number[i]);
+    end
+    part_match[4] = u_coder.u_emit.slice_q == part_slice(part_number[4]);
+    part_match[5] = (u_coder.u_emit.code_side_q == part_side(part_number[5])) &&
+        (u_coder.u_emit.code_length_q == part_slice(part_number[5]).length) &&
+        (u_coder.u_emit.code_run_words_q == '0) &&
+        (u_coder.u_emit.chunk == part_slice(part_number[5]).bits);
+    part_match[6] = (u_coder.u_emit.u_extract.gap_side_q == part_side(part_number[6])) &&
+        (u_coder.u_emit.u_extract.gap_events_q == item_events(slice_kind(part_number[6]))) &&
+        part_extract(part_number[6], u_coder.u_emit.u_extract.gap_found_q,
+                     u_coder.u_emit.u_extract.gap_count_q, u_coder.u_emit.u_extract.gap_index_q) &&
+        part_gaps(part_number[6], u_coder.u_emit.u_extract.gap_gap_q);
+    part_match[7] = (u_coder.u_emit.u_extract.pick_side_q == part_side(part_number[7])) &&
+        (u_coder.u_emit.u_extract.pick_events_q == item_events(slice_kind(part_number[7]))) &&
+        (u_coder.u_emit.u_extract.pick_restart_q == (slice_part(part_number[7]) == '0)) &&
+        part_extract(part_number[7], u_coder.u_emit.u_extract.pick_found_q,
+                     u_coder.u_emit.u_extract.pick_count_q, u_coder.u_emit.u_extract.pick_index_q) &&
+        // The previous defect carried into a later slice of a word
+        (slice_part(part_number[7]) == '0 || !part_found(part_number[7], 0) ||
+         (part_tracked[6] && u_coder.u_emit.u_extract.next_base_q ==
+          part_index(part_number[7] - 1'b1, 7) + 1'b1));
+    part_match[8] = (u_coder.u_emit.u_extract.rank_side_q == part_side(part_number[8])) &&
+        (u_coder.u_emit.u_extract.rank_events_q == item_events(slice_kind(part_number[8]))) &&
+        (u_coder.u_emit.u_extract.rank_slice_q == KSC_SLICE_W'(slice_part(part_number[8]))) &&
+        (u_coder.u_emit.u_extract.rank_restart_q == (slice_part(part_number[8]) == '0)) &&
+        (slice_part(part_number[8]) == '0 || part_tracked[7]);
+    for (int unsigned b = 0; b < 8; b++) begin
+      part_match[8] = part_match[8] && (u_coder.u_emit.u_extract.rank_base_q[b] ==
+          KSC_POS_W'($countones(item_events(slice_kind(part_number[8])) &
+                                ((KSC_WORD_W'(1) << (8 * b)) - 1'b1))));
+    end
+    part_match[9] = (u_coder.u_emit.read_header_q == (slice_kind(part_number[9]) == ItemHeader)) &&
+        (u_coder.u_emit.read_mask_q == (slice_kind(part_number[9]) == ItemMask)) &&
+        (u_coder.u_emit.read_has_word_q == (slice_kind(part_number[9]) == ItemEvents)) &&
+        (u_coder.u_emit.read_pair_q == p_pair) && (u_coder.u_emit.read_desc_q == track_desc_q) &&
+        (u_coder.u_emit.read_end_q == (slice_item(part_number[9]) == p_items - 1'b1)) &&
+        (u_coder.u_emit.read_slice_q == KSC_SLICE_W'(slice_part(part_number[9]))) &&
+        (u_coder.u_emit.read_restart_q == (slice_part(part_number[9]) == '0)) &&
+        (slice_part(part_number[9]) == '0 ||
+         (part_tracked[8] && u_coder.u_emit.read_left_q ==
+          KSC_POP_W'(w_ones - 7'({slice_part(part_number[9]), 3'b000})))) &&
+        (!p_pair || (3'(u_coder.u_emit.read_inner_q) == track_inner_q &&
+                     u_coder.u_emit.read_mask_left_q == KSC_MASK_LEN_W'(p_m))) &&
+        (slice_kind(part_number[9]) != ItemEvents ||
+         (store_rdata_q == {KSC_POP_W'($countones(track_events_q)), track_events_q} &&
+          (!p_pair || prev_rdata_q == track_prev_q))) &&
+        (slice_kind(part_number[9]) != ItemMask || mask_rdata_q == p_mask);
+
+    // Items issued from the offer, each a single slice ahead of the events
+    part_issued = SliceNumberW'(track_popped_q) + part_seen;
+    part_pending = '0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (SliceNumberW'(i) >= part_issued && 2'(i) < p_items) begin
+        unique case (p_kind[i])
+          ItemHeader: part_pending[0] = 1'b1;
+          ItemMask: part_pending[1] = 1'b1;
+          ItemEvents: part_pending[KSC_MAX_BEATS+1] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+
+    read_ones = 7'(store_rdata_q[KSC_WORD_W+:KSC_POP_W]);
+    w_rounds = part_finals + CountW'(offer_valid_q) + CountW'(w_read_open);
+
+    wide_structure_ok = (in_flight_q == w_rounds) &&
+        (u_coder.slices_count_q <= 3'd4) &&
+        (u_coder.slices_full_q == (u_coder.slices_count_q == 3'd4)) &&
+        (u_coder.slices_wptr_q == u_coder.slices_rptr_q + 2'(u_coder.slices_count_q)) &&
+        !u_coder.u_emit.events_begun_q &&
+        (!u_coder.u_emit.loaded_q || offer_valid_q) &&
+        (u_coder.u_emit.loaded_q ?
+         (!w_read_open && part_trailing == CountW'(offer_count) -
+          CountW'($countones(u_coder.u_emit.pending_q))) :
+         (w_read_open || part_trailing == '0)) &&
+        (!u_coder.u_emit.loaded_q || (u_coder.u_emit.pending_q != '0 &&
+         (u_coder.u_emit.pending_q & ~offer_items) == '0 &&
+         (!u_coder.u_emit.pending_q[0] || !offer_q.pair) &&
+         (!u_coder.u_emit.pending_q[1] || u_coder.u_emit.pending_q[KSC_MAX_BEATS+1] ||
+          offer_q.read_mask == '0))) &&
+        (!offer_valid_q || (offer_q.mask_words[KSC_MAX_BEATS-1:1] == '0 &&
+                            offer_q.read_mask[KSC_MAX_BEATS-1:1] == '0 &&
+                            (offer_q.pair || offer_q.mask_words == '0) &&
+                            (offer_q.mask_words == '0) == (offer_q.mask_bits == '0) &&
+                            offer_q.mask_bits <= KSC_MASK_LEN_W'(Stabilizers) &&
+                            (offer_q.pair || offer_q.mask_bits == '0) &&
+                            word_legal(offer_word_q) &&
+                            (!offer_q.pair || (offer_mask_q >> offer_q.mask_bits) == '0))) &&
+        (PAIR || (!offer_q.pair && !u_coder.u_emit.loaded_q && !u_coder.u_emit.read_header_q &&
+                  !u_coder.u_emit.read_mask_q && !u_coder.u_emit.read_pair_q)) &&
+        (!u_coder.u_emit.read_valid_q ||
+         (u_coder.u_emit.read_beat_q == '0 &&
+          (!u_coder.u_emit.read_has_word_q || u_coder.u_emit.read_end_q) &&
+          u_coder.u_emit.read_restart_q == (u_coder.u_emit.read_slice_q == '0) &&
+          (u_coder.u_emit.read_slice_q == '0 ||
+           (u_coder.u_emit.read_has_word_q && !u_coder.u_emit.read_literal &&
+            u_coder.u_emit.read_slice_q < 3'd3 &&
+            read_ones > 7'({u_coder.u_emit.read_slice_q, 3'b000}) &&
+            7'(u_coder.u_emit.read_left_q) ==
+            read_ones - 7'({u_coder.u_emit.read_slice_q, 3'b000}))) &&
+          (!u_coder.u_emit.read_has_word_q || word_legal(store_rdata_q)) &&
+          (!u_coder.u_emit.read_mask_q ||
+           (u_coder.u_emit.read_mask_left_q != '0 &&
+            u_coder.u_emit.read_mask_left_q <= KSC_MASK_LEN_W'(Stabilizers) &&
+            (mask_rdata_q >> u_coder.u_emit.read_mask_left_q) == '0)))) &&
+        (!u_coder.u_emit.u_extract.rank_valid_q ||
+         (u_coder.u_emit.u_extract.rank_beat_q == '0 &&
+          u_coder.u_emit.u_extract.rank_restart_q == (u_coder.u_emit.u_extract.rank_slice_q == '0) &&
+          (u_coder.u_emit.u_extract.rank_events_q & ~EventMask) == '0));
+
+    wide_tracked_ok = !tracking_q || ((ahead_q < in_flight_q) &&
+        ((track_events_q & ~EventMask) == '0) && ((track_prev_q & ~EventMask) == '0) &&
+        (track_desc_q.distance == DIST_CODE) &&
+        (t_data ? ((p_pair ? (track_stream_bits <= BitsW'(RawBits) &&
+                              ((p_new == '0) == (track_inner_q == 3'(INNER_NONE))) &&
+                              track_inner_q <= 3'(INNER_RICE6) && !track_desc_q.reset) :
+                             (track_desc_q.coding < 3'(KSC_NUM_CODINGS) &&
+                              (t_raw || track_stream_bits <= BitsW'(RawBits))))) :
+                  (track_desc_q.kind == SEG_ERASURE && track_desc_q.coding < 3'd3 &&
+                   track_events_q == '0)) &&
+        (part_issued <= w_total) &&
+        (SliceNumberW'(track_popped_q) < w_total) &&
+        (track_sent_q == slice_offset(SliceNumberW'(track_popped_q))) &&
+        ((part_tracked & ~part_match) == '0) &&
+        // Slices not yet in the pipeline come from the read stage or the offer
+        ((part_issued == w_total) ? (part_finals > ahead_q) :
+         (w_read_final ? (part_finals == ahead_q && w_read_open) :
+          (part_finals + CountW'(w_read_open) == ahead_q &&
+           (offer_valid_q && (offer_q.desc == track_desc_q) && (offer_q.pair == p_pair) &&
+            (!p_pair || (3'(offer_q.inner) == track_inner_q &&
+                         offer_q.mask_bits == KSC_MASK_LEN_W'(p_m) && offer_prev_q == track_prev_q &&
+                         offer_mask_q == p_mask)) &&
+            (offer_q.read_mask == KSC_MAX_BEATS'(p_has_events)) &&
+            (!p_has_events ||
+             offer_word_q == {KSC_POP_W'($countones(track_events_q)), track_events_q}) &&
+            (u_coder.u_emit.loaded_q ? (u_coder.u_emit.pending_q == part_pending) :
+                                       (part_issued == '0)))))));
+  end
+
   // A slice offered to the packer is held until taken
   logic waiting_q;
   ksc_coder_slice_t waiting_slice_q;
@@ -865,29 +1211,39 @@ module ksc_formal_emit
   assert property (@(posedge clk_i) !rst_ni || !(ours && pop) || slice_exact);
   SliceHeld :
   assert property (@(posedge clk_i) !rst_ni || slice_held);
-  if (INDUCTION && !PAIR) begin : gen_induction
+  if (INDUCTION && DIST_CODE == 1 && !PAIR) begin : gen_induction
     StructureMatches :
     assert property (@(posedge clk_i) !rst_ni || structure_ok);
     TrackedMatches :
     assert property (@(posedge clk_i) !rst_ni || tracked_ok);
   end
-  if (INDUCTION && PAIR) begin : gen_pair_induction
+  if (INDUCTION && DIST_CODE == 1 && PAIR) begin : gen_pair_induction
     PairStructureMatches :
     assert property (@(posedge clk_i) !rst_ni || pair_structure_ok);
     PairTrackedMatches :
     assert property (@(posedge clk_i) !rst_ni || pair_tracked_ok);
   end
+  if (INDUCTION && DIST_CODE != 1) begin : gen_wide_induction
+    WideStructureMatches :
+    assert property (@(posedge clk_i) !rst_ni || wide_structure_ok);
+    WideTrackedMatches :
+    assert property (@(posedge clk_i) !rst_ni || wide_tracked_ok);
+  end
 `else
   `KSC_ASSERT(SliceStream, ours && pop |-> slice_exact)
   `KSC_ASSERT(SliceHeld, u_coder.pack_valid && !pack_ready_i |=> u_coder.pack_valid &&
               $stable(u_coder.pack_slice))
-  if (INDUCTION && !PAIR) begin : gen_induction
+  if (INDUCTION && DIST_CODE == 1 && !PAIR) begin : gen_induction
     `KSC_ASSERT(StructureMatches, structure_ok)
     `KSC_ASSERT(TrackedMatches, tracked_ok)
   end
-  if (INDUCTION && PAIR) begin : gen_pair_induction
+  if (INDUCTION && DIST_CODE == 1 && PAIR) begin : gen_pair_induction
     `KSC_ASSERT(PairStructureMatches, pair_structure_ok)
     `KSC_ASSERT(PairTrackedMatches, pair_tracked_ok)
+  end
+  if (INDUCTION && DIST_CODE != 1) begin : gen_wide_induction
+    `KSC_ASSERT(WideStructureMatches, wide_structure_ok)
+    `KSC_ASSERT(WideTrackedMatches, wide_tracked_ok)
   end
 `endif
 
