@@ -72,6 +72,7 @@ FORMAL_OPEN_CHECKS := \
   coder.size_d5_alone \
   coder.size_d5_pair \
   coder.emit_pair_d3 \
+  coder.emit_d5 \
   coder.emit_pair_d5 \
   decode.d5_raw \
   decode.d5_sparse \
