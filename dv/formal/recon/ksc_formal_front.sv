@@ -14,7 +14,10 @@ module ksc_formal_front
     parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1,
     parameter int unsigned MAX_CYCLES = 4,
     // Adds the specification's decoder and RecordsFit
-    parameter bit FIT = 1'b0
+    parameter bit FIT = 1'b0,
+    // Codings of DATA segments, so that a check may be split by coding
+    parameter int unsigned CODING_LOW = 0,
+    parameter int unsigned CODING_HIGH = 6
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -216,7 +219,8 @@ module ksc_formal_front
 
   assign decoder_free = !decode_start || !decode_busy || decode_done;
   assign start_legal = !decode_start || (decode_word_valid && decode_last &&
-      (decode_coding <= CODING_RICE6) && ((decode_coding == CODING_RAW) ?
+      (decode_coding <= CODING_RICE6) && (decode_coding >= 3'(CODING_LOW)) &&
+      (decode_coding <= 3'(CODING_HIGH)) && ((decode_coding == CODING_RAW) ?
       (decode_bytes == 4'(RawBytes)) : (decode_bytes <= 4'(RawBytes))));
 
   // ---------------------------------------------------------------------------
@@ -226,6 +230,7 @@ module ksc_formal_front
   logic [KSC_WORD_W-1:0] byte_mask;
   logic [KSC_WORD_W-1:0] expected;
   logic [KSC_COUNT_W-1:0] expected_count;
+  logic [2:0] spec_coding;
 
   always_comb begin
     byte_mask = '0;
@@ -236,11 +241,16 @@ module ksc_formal_front
     end
   end
 
+  // With one coding the specification's decoder gets it as a constant, so that
+  // the other codings' logic drops out of the model. StartLegal checks that the
+  // decoder is never given another.
+  assign spec_coding = (CODING_LOW == CODING_HIGH) ? 3'(CODING_LOW) : decode_coding;
+
   ksc_formal_decode #(
       .DIST_CODE(DIST_CODE),
       .MAX_BITS (RawBits)
   ) u_spec (
-      .coding_i (decode_coding),
+      .coding_i (spec_coding),
       .bits_i   (10'({decode_bytes, 3'b000})),
       .payload_i(decode_word[RawBits-1:0] & byte_mask[RawBits-1:0]),
       .events_o (expected),
@@ -354,6 +364,7 @@ module ksc_formal_front
   // seven codings with its own length, and RAW the count of its events
   assign header_legal = seg_i.first && seg_i.last && (seg_i.desc.distance == DIST_CODE) &&
       (!head_data || ((seg_i.desc.coding <= CODING_RICE6) &&
+      (seg_i.desc.coding >= 3'(CODING_LOW)) && (seg_i.desc.coding <= 3'(CODING_HIGH)) &&
       (32'(seg_i.bytes) == 32'(seg_i.desc.length)) &&
       ((seg_i.desc.coding == CODING_RAW) ?
       ((seg_i.bytes == 4'(RawBytes)) && (seg_i.desc.raw_count == raw_events)) :
