@@ -80,6 +80,9 @@ FORMAL_OPEN_CHECKS := \
   front.fit_d3 \
   front.d5 \
   front.fit_d5 \
+  front.fit_d5_raw \
+  front.fit_d5_sparse \
+  front.fit_d5_rice \
   pair.d3 \
   pair.spec_d3 \
   pair.spec_d3_fair
