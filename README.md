@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 609bc02 with an empty HOME, beside one latency run and one synthesis) it took 204 s for lint and elab, 904 s for test, 107 s for formal, 675 s for coverage and 255 s for mutants, 2,145 s (36 minutes) in all, with 558 passed, 1 failed and 1 known. The failure was `top_raw_d25`, whose checker took a STATUS segment still on the lane when the capture ended for a segment cut short; the check was corrected in the next commit, and the test passes there. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of commit db77090 with an empty HOME, while other jobs loaded the other six cores to a load average of about 20) it took 129 s for lint and elab, 2,644 s for test, 221 s for formal, 1,899 s for coverage and 619 s for mutants, 5,512 s (92 minutes) in all, over the target (known issues). For the first 15 minutes of that run's test step its simulations ran, two at a time, on the loaded cores. Since then three coverage runs that add nothing (246 s of its coverage step) are left out, and the proofs and tests gained a few checks; the two-core time has not been measured again. CI's own run of commit 4e4bda2 on eight cores took 2,063 s.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 20d52b3 with an empty HOME, while a receive layout with four threads, two proofs and two density-sweep simulations ran beside it, at a load average of 20 to 50) it took 255 s for lint and elab, 1,432 s for test, 225 s for formal, 1,109 s for coverage and 373 s for mutants, 3,394 s (57 minutes) in all, with 600 passed, 2 failed and 5 known. Both failures are the coverage run of `formal_front_d3`, a simulation run of a proof harness that fails in the coverage build only and is listed as a known issue since. The commits after it change only proof harnesses, their notes and the documents, and the harness changes were run in `make test TESTS='formal_front_* formal_emit_*'` and `make formal FORMAL_CHECKS=coder.emit_d3`. Verilator builds now compile through ccache, and the back-to-back build's C++ file by file. The two-core time was not measured again (known issues). On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
@@ -90,11 +90,11 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
 | relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
 | segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 31 checks of `make formal` pass on commit 609bc02, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`) | `make formal` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 35 checks of `make formal` pass in the test command's run on commit 20d52b3, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 39 one-line faults | 35 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 609bc02. Ten rows were drawn on the pair-coding lines (M38 to M47) and M44 left with its line | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 609bc02 | lines 99.3% (4,944 of 4,979), branches 98.9% (1,965 of 1,986) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 183 coverage runs passed | `make coverage` |
+| mutation table, 46 one-line faults | 42 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 20d52b3. Ten rows were drawn on the pair-coding lines (M38 to M47) and eight on reconstruction's PAIR decode-pace rebuild (M48 to M55); M44 and M54 left with their lines | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 20d52b3 | lines 99.3% (4,958 of 4,993), branches 98.9% (1,973 of 1,994) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 197 coverage runs passed, and the run of `formal_front_d3` failed (known issues) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit b66ce1e, 2 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace (the run on commit f01ea45 was ended by the machine's out-of-memory killer after 42 minutes, so the rebuilt RTL has no 8 x 8 figure); receive build at 2 x 2 with the reference store's read address registered and the PAIR bound finished in the reservation cycle (commit a5402f1) 374,311 cells, 65,705 registers, 52 macros, +13.3 ps (ideal clock -173.6 ps, where the rebuild alone gave -1,101.4 ps on commit 609bc02). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
@@ -104,7 +104,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes and 6.0% fails (an OVERFLOW record at port 0 in round 50, as with pair coding off), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes and 2.5% fails (4,807 patch rounds DROPPED, because the lane is full), so 2.0% is the highest (target 2%); the RICE2 pace point passes. Commit b66ce1e. The first runs of 5.5% and 6.0% lost their dumps to a full disk and were run again on their own; 6.5% was not run again | `make sweep PAIR=auto PAIR_SHARE=0`, then `SWEEP_ARGS="--no-pace --points 2:5.5,2:6.0"` |
 | pair coding, mean payload bytes per patch round on two lanes, half the events from measurement errors, 1,000 rounds per point | pair coding off and AUTO: 6.47 and 6.02 at 1% (33.7% of the originals PAIR), 11.17 and 10.48 at 2% (44.6%), 18.85 and 18.06 at 4% (47.6%), every patch round delivered. Highest density under that noise not searched: two lanes 4.5% passes with pair coding off and AUTO, one lane 2.0% passes with both and 2.5% fails with both (lane full). Commit 757f5ff, before reconstruction was rebuilt for pace. There is no target for the gain | `make pairstats` |
 | layout, transmit build whole, with pair coding and the scheduler's hold | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +593.6 / +1,609.9 ps and hold +63.5 / +20.4 ps at WC / BC on extracted parasitics, GDS merged in 32 seconds, routed netlist proved equivalent to the RTL (12 minutes), synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 98,636 cells and macros, 46.9% utilization. Commit b66ce1e, three flow threads, 32 minutes on a loaded machine (commit db77090 before the hold: setup +525.3 / +1,546.1 ps, hold +60.6 / +14.7 ps) | `make pnr LAYOUT_BUILDS=tx`, `make pnr-gate LAYOUT_BUILDS=tx` |
-| layout, receive build at 2 x 2, with pair coding | the same checks, all passed: 315 of 315 ports constrained, setup +312.4 / +1,255.8 ps and hold +53.5 / +19.6 ps at WC / BC, 52 macros (ten per link for the reference store), GDS merged in 1 minute 42 seconds, routed netlist proved equivalent to the RTL, both netlist cases and the reset check pass; 400,192 cells and macros, 41.8% utilization. Commit db77090, before reconstruction was rebuilt for the PAIR decode pace, and not rerun since | `make pnr`, `make pnr-gate` |
+| layout, receive build at 2 x 2, with pair coding | every net routed, no DRC violation, 315 of 315 ports with a minimum and a maximum delay, setup +439.1 / +1,277.4 ps and hold +52.2 / +17.7 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 23 seconds, routed netlist proved equivalent to the RTL, both netlist cases (RAW and pair mode AUTO) and the reset check pass; 407,084 cells and macros, 41.8% utilization. Commit 7f9c1f0, whose RTL is the current one (reference store with the registered read address), four flow threads, 62 minutes on a loaded machine. Before the PAIR decode-pace rebuild (commit db77090): setup +312.4 / +1,255.8 ps, hold +53.5 / +19.6 ps | `make pnr LAYOUT_BUILDS=rx` |
 
 ## Known issues
 
@@ -123,10 +123,10 @@ Every test or check named here still runs where its target runs and is reported 
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The PAIR engine extends the inner stream with padding up to its byte count and decodes into it, so a payload that no transmitter sends parts from the specification's decoder: with D(r - 1) = {0, 2, 3, 7} at d = 3, the one-byte payload 11 (inner SPARSE, one inner bit left) merges {0, 2} where the specification's SPARSE rule gives {2}, and the one-byte payload 3B over {0, 2, 4, 6} (inner RICE3 cut inside its low bits, where the specification is silent) merges {0, 2, 4, 7} (`formal_pair_d3`, `formal_pair_d5` and the check `pair.d3`, listed in `dv/known_issues.txt`). A segment with a good CRC-32 from the transmitter never holds such a payload. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
 | file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (606) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
-| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit b66ce1e, receive at 2 x 2 +13.3 ps on commit a5402f1, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. At 2 x 2 the PAIR decode-pace rebuild had made it -1,101.4 ps (commit 609bc02), on a 37-level path from the PAIR engine's beat count to the reference store's read address. That address now comes from a register that the engine loads a cycle ahead, and the reference count is added to the PAIR bound in the reservation cycle, so the worst ideal-clock path at 2 x 2 is -173.6 ps (commit a5402f1): the link decoder's RAW bit count into the reference store's count, followed by the PAIR inner decoder's bit buffer (-155.1 ps), whose loop it shares with the link decoder, the bitmap assembly (-61.1 ps) and the release scheduler (-54.4 ps). The 8 x 8 synthesis of the rebuilt RTL ran out of memory on the shared machine (commit f01ea45), so the full-size figure is still that of commit 2e1d87d (-430.8 ps ideal). The smallest margin in the layouts is the transmit build's hold at BC (+20.4 ps on commit b66ce1e), into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit b66ce1e, receive at 2 x 2 +13.3 ps on commit a5402f1, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. At 2 x 2 the PAIR decode-pace rebuild had made it -1,101.4 ps (commit 609bc02), on a 37-level path from the PAIR engine's beat count to the reference store's read address. That address now comes from a register that the engine loads a cycle ahead, and the reference count is added to the PAIR bound in the reservation cycle, so the worst ideal-clock path at 2 x 2 is -173.6 ps (commit a5402f1): the link decoder's RAW bit count into the reference store's count, followed by the PAIR inner decoder's bit buffer (-155.1 ps), whose loop it shares with the link decoder, the bitmap assembly (-61.1 ps) and the release scheduler (-54.4 ps). The 8 x 8 synthesis of the rebuilt RTL ran out of memory on the shared machine (commit f01ea45), so the full-size figure is still that of commit 2e1d87d (-430.8 ps ideal). The smallest margins in the layouts are the hold at BC of the receive build (+17.7 ps on commit 7f9c1f0) and of the transmit build (+20.4 ps on commit b66ce1e), the latter, into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
 | area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register: the packer has 426 and 427 registers per link in the layout's synthesis at 2 x 2 (commit db77090) against 681 in release 1.0, about 254 fewer per link, whose source changed only by the queue. Scaled to 8 links that is about 2,040, not measured at 8 x 8 (`syn/README.rst`). Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. Registering the reference store's read address and finishing the PAIR bound in the reservation cycle added 55 registers at 2 x 2 (65,705 against 65,650, commits a5402f1 and 609bc02). |
 | coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold has no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table, and no row has been drawn on the reference store's new lines. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 5,512 s, 92 minutes, on commit db77090 (clean clone, `taskset -c 0,1`, empty HOME, other jobs loading the other six cores), over the 90-minute target; release 1.0 took 4,863 s on commit 025bc27 in the same way. The steps that grew are the tests (2,644 s against 2,453 s) and coverage (1,899 s against 1,211 s), with the pair-coding tests and the coverage build of the back-to-back testbench (746 s of compile on one core). Three coverage runs that add nothing have been left out since, and the two-core time has not been measured again. On eight cores it took 2,145 s on commit 609bc02, against about 30 minutes. |
+| CI time | On two cores the test command took 5,512 s, 92 minutes, on commit db77090 (clean clone, `taskset -c 0,1`, empty HOME, other jobs loading the other six cores), over the 90-minute target. It has not been measured on two cores since. From the processor time of that run, compiling the Verilator builds through ccache should save about 260 s of it, and the checks added since (four proofs in `make formal`, eight mutant rows, two top-level tests and the stage checks' simulation runs) add some 300 to 400 s of processor time, so the two-core time is expected to stay near 90 minutes, inside CI's 120-minute limit but not clearly under the target. On eight cores it took 2,145 s on commit 609bc02 on a quiet machine and 3,394 s on commit 20d52b3 on a loaded one, against about 30 minutes. |
