@@ -100,7 +100,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
 | pair coding, receive side, commit 609bc02 | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (131, 230 and 240 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and 1.5 cycles per segment more; over 20 further seeds the 1% burst had 7 to 23 cycles to spare); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
 | pair coding, both builds back to back against the model, commit 609bc02 | 16 tests in the test command (17 with `top_pair_uc4_1pct`, above) and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered) | `make test TESTS='top_pair_*'`, `make pair-full` |
-| pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
+| pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02, and the same three figures on commit 930b3af with the reference store's registered read address. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes and 6.0% fails (an OVERFLOW record at port 0 in round 50, as with pair coding off), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes and 2.5% fails (4,807 patch rounds DROPPED, because the lane is full), so 2.0% is the highest (target 2%); the RICE2 pace point passes. Commit b66ce1e. The first runs of 5.5% and 6.0% lost their dumps to a full disk and were run again on their own; 6.5% was not run again | `make sweep PAIR=auto PAIR_SHARE=0`, then `SWEEP_ARGS="--no-pace --points 2:5.5,2:6.0"` |
 | pair coding, mean payload bytes per patch round on two lanes, half the events from measurement errors, 1,000 rounds per point | pair coding off and AUTO: 6.47 and 6.02 at 1% (33.7% of the originals PAIR), 11.17 and 10.48 at 2% (44.6%), 18.85 and 18.06 at 4% (47.6%), every patch round delivered. Highest density under that noise not searched: two lanes 4.5% passes with pair coding off and AUTO, one lane 2.0% passes with both and 2.5% fails with both (lane full). Commit 757f5ff, before reconstruction was rebuilt for pace. There is no target for the gain | `make pairstats` |
 | layout, transmit build whole, with pair coding and the scheduler's hold | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +593.6 / +1,609.9 ps and hold +63.5 / +20.4 ps at WC / BC on extracted parasitics, GDS merged in 32 seconds, routed netlist proved equivalent to the RTL (12 minutes), synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 98,636 cells and macros, 46.9% utilization. Commit b66ce1e, three flow threads, 32 minutes on a loaded machine (commit db77090 before the hold: setup +525.3 / +1,546.1 ps, hold +60.6 / +14.7 ps) | `make pnr LAYOUT_BUILDS=tx`, `make pnr-gate LAYOUT_BUILDS=tx` |
