@@ -685,6 +685,8 @@ module ksc_formal_emit
   logic [Items-1:0] expected_pending;
   logic [1:0] offer_count;
   logic pair_structure_ok;
+  logic pending_shape_ok;
+  logic offer_shape_ok;
   logic pair_tracked_ok;
 
   function automatic logic [Items-1:0] items_of(input ksc_coder_round_t round);
@@ -781,19 +783,7 @@ module ksc_formal_emit
         (!u_coder.u_emit.loaded_q || offer_valid_q) &&
         (trailing == (u_coder.u_emit.loaded_q ?
                       CountW'(offer_count) - CountW'($countones(u_coder.u_emit.pending_q)) : '0)) &&
-        (!u_coder.u_emit.loaded_q || (u_coder.u_emit.pending_q != '0 &&
-         (u_coder.u_emit.pending_q & ~offer_items) == '0 &&
-         (!u_coder.u_emit.pending_q[0] || !offer_q.pair) &&
-         (!u_coder.u_emit.pending_q[1] || u_coder.u_emit.pending_q[KSC_MAX_BEATS+1] ||
-          offer_q.read_mask == '0))) &&
-        (!offer_valid_q || (offer_q.mask_words[KSC_MAX_BEATS-1:1] == '0 &&
-                            offer_q.read_mask[KSC_MAX_BEATS-1:1] == '0 &&
-                            (offer_q.pair || offer_q.mask_words == '0) &&
-                            (offer_q.mask_words == '0) == (offer_q.mask_bits == '0) &&
-                            offer_q.mask_bits <= KSC_MASK_LEN_W'(Stabilizers) &&
-                            (offer_q.pair || offer_q.mask_bits == '0) &&
-                            word_legal(offer_word_q) &&
-                            (!offer_q.pair || (offer_mask_q >> offer_q.mask_bits) == '0))) &&
+        pending_shape_ok && offer_shape_ok &&
         (!u_coder.u_emit.read_valid_q ||
          (u_coder.u_emit.read_slice_q == '0 && u_coder.u_emit.read_restart_q &&
           u_coder.u_emit.read_beat_q == '0 &&
@@ -835,6 +825,21 @@ module ksc_formal_emit
           (u_coder.u_emit.loaded_q ? (u_coder.u_emit.pending_q == expected_pending) :
                                      (track_popped_q + tracked_seen == '0)))));
   end
+
+  // Loaded slices and the offered round, as both checks read them
+  assign pending_shape_ok = !u_coder.u_emit.loaded_q || (u_coder.u_emit.pending_q != '0 &&
+      (u_coder.u_emit.pending_q & ~offer_items) == '0 &&
+      (!u_coder.u_emit.pending_q[0] || !offer_q.pair) &&
+      (!u_coder.u_emit.pending_q[1] || u_coder.u_emit.pending_q[KSC_MAX_BEATS+1] ||
+       offer_q.read_mask == '0));
+  assign offer_shape_ok = !offer_valid_q || (offer_q.mask_words[KSC_MAX_BEATS-1:1] == '0 &&
+      offer_q.read_mask[KSC_MAX_BEATS-1:1] == '0 &&
+      (offer_q.pair || offer_q.mask_words == '0) &&
+      (offer_q.mask_words == '0) == (offer_q.mask_bits == '0) &&
+      offer_q.mask_bits <= KSC_MASK_LEN_W'(Stabilizers) &&
+      (offer_q.pair || offer_q.mask_bits == '0) &&
+      word_legal(offer_word_q) &&
+      (!offer_q.pair || (offer_mask_q >> offer_q.mask_bits) == '0));
 
   // ---------------------------------------------------------------------------
   // Invariants for the induction at d = 5: an event word of up to 24 defects
@@ -1115,19 +1120,7 @@ module ksc_formal_emit
          (!w_read_open && part_trailing == CountW'(offer_count) -
           CountW'($countones(u_coder.u_emit.pending_q))) :
          (w_read_open || part_trailing == '0)) &&
-        (!u_coder.u_emit.loaded_q || (u_coder.u_emit.pending_q != '0 &&
-         (u_coder.u_emit.pending_q & ~offer_items) == '0 &&
-         (!u_coder.u_emit.pending_q[0] || !offer_q.pair) &&
-         (!u_coder.u_emit.pending_q[1] || u_coder.u_emit.pending_q[KSC_MAX_BEATS+1] ||
-          offer_q.read_mask == '0))) &&
-        (!offer_valid_q || (offer_q.mask_words[KSC_MAX_BEATS-1:1] == '0 &&
-                            offer_q.read_mask[KSC_MAX_BEATS-1:1] == '0 &&
-                            (offer_q.pair || offer_q.mask_words == '0) &&
-                            (offer_q.mask_words == '0) == (offer_q.mask_bits == '0) &&
-                            offer_q.mask_bits <= KSC_MASK_LEN_W'(Stabilizers) &&
-                            (offer_q.pair || offer_q.mask_bits == '0) &&
-                            word_legal(offer_word_q) &&
-                            (!offer_q.pair || (offer_mask_q >> offer_q.mask_bits) == '0))) &&
+        pending_shape_ok && offer_shape_ok &&
         (PAIR || (!offer_q.pair && !u_coder.u_emit.loaded_q && !u_coder.u_emit.read_header_q &&
                   !u_coder.u_emit.read_mask_q && !u_coder.u_emit.read_pair_q)) &&
         (!u_coder.u_emit.read_valid_q ||
