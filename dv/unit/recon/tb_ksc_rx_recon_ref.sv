@@ -1005,6 +1005,92 @@ module tb_ksc_rx_recon_ref;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reference tag set in the cycle of its lookup
+  // ---------------------------------------------------------------------------
+
+  // Front end states (the head, a PAIR segment waiting for its reference and
+  // its sizing cycle)
+  localparam int FrontHead = 0;
+  localparam int FrontPairWait = 9;
+  localparam int FrontPairSize = 10;
+
+  // Checked in every run. When the store sets the tag of the lookup's patch
+  // in the cycle of the lookup and no other capture of that patch is in the
+  // store or waits in the PAIR engine, the front end takes the tag at once
+  // and sizes the segment in the next cycle. We count these cycles by whether
+  // the store's other bitmap was idle or held another patch.
+  int bypass_alone;
+  int bypass_beside;
+  bit bypass_due;
+  logic [KSC_PATCH_W-1:0] waiting_patch;
+
+  always @(posedge clk) begin
+    bit looking;
+    bit drained;
+    bit other_idle;
+    bit other_holds;
+    logic [KSC_PATCH_W-1:0] patch;
+    logic [15:0] age;
+    if (bypass_due) begin
+      tb_check(dut.state_q == FrontPairSize, $sformatf(
+               "PAIR segment of patch %0d waited although the store set its reference tag in the cycle of the lookup",
+               waiting_patch));
+    end
+    bypass_due = 1'b0;
+    age = current_round - seg.desc.round;
+    looking = 1'b0;
+    patch = waiting_patch;
+    if (rst_n && dut.state_q == FrontHead && seg_valid && seg.desc.coding == CODING_PAIR &&
+        seg.desc.status inside {REC_DATA, REC_DATA_RESET} && age < 16'd3) begin
+      looking = 1'b1;
+      patch = seg.desc.patch;
+    end else if (rst_n && dut.state_q == FrontPairWait) begin
+      looking = 1'b1;
+    end
+    drained = dut.u_feed.u_ref.drain_done &&
+        dut.u_feed.u_ref.patch_q[dut.u_feed.u_ref.drain_q] == patch;
+    other_idle = dut.u_feed.u_ref.state_q[!dut.u_feed.u_ref.drain_q] == 0;
+    other_holds = !other_idle && dut.u_feed.u_ref.patch_q[!dut.u_feed.u_ref.drain_q] == patch;
+    if (looking && drained && !other_holds && !(dut.pair_pending && dut.pair_patch == patch)) begin
+      bypass_due = 1'b1;
+      if (other_idle) bypass_alone++;
+      else bypass_beside++;
+    end
+    if (looking) waiting_patch = patch;
+  end
+
+  // A reference of round r - 1 whose last word goes into the store just as
+  // the PAIR segment of round r waits for it, at d = 25 with one event in
+  // each of the first 1 to 10 words, so the store drains for as many cycles.
+  // With a short segment of another patch in between, the store's other
+  // bitmap holds that patch at the time.
+  task automatic bypass_cases();
+    index_list_t previous;
+    index_list_t events;
+    int round_number;
+    for (int beside = 0; beside < 2; beside++) begin
+      for (int words = 1; words <= 10; words++) begin
+        previous.delete();
+        for (int w = 0; w < words; w++) previous.push_back(64 * w + 5);
+        events = previous[1:$];
+        events.push_front(3);
+        set_round(int'(current_round) + 100);
+        next_round();
+        round_number = int'(current_round);
+        send_plain(6, round_number - 1, 12, previous, 1, 0);
+        if (beside != 0) send_plain(8, round_number, 12, list_of('{7}), 1, 0);
+        send_pair(6, round_number, 12, previous, events, -1, 0);
+      end
+    end
+    settle();
+    $display("reference tags taken in the cycle they were set: %0d with the other bitmap idle, %0d beside another patch",
+             bypass_alone, bypass_beside);
+    tb_check(bypass_alone > 0, "no PAIR lookup met its reference tag being set with the other bitmap idle");
+    tb_check(bypass_beside > 0,
+             "no PAIR lookup met its reference tag being set while the other bitmap held another patch");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random rounds
   // ---------------------------------------------------------------------------
 
@@ -1094,6 +1180,8 @@ module tb_ksc_rx_recon_ref;
       pace_rule(12, 30, 90);
     end else if ($test$plusargs("early_bitmap")) begin
       early_bitmap();
+    end else if ($test$plusargs("bypass")) begin
+      bypass_cases();
     end else begin
       directed();
     end
@@ -1122,7 +1210,7 @@ module tb_ksc_rx_recon_ref;
              "%0d aged pulses, expected %0d", aged_seen, expect_aged));
     tb_check(overflow_seen == expect_overflow, $sformatf(
              "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
-    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap")) begin
+    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap") && !$test$plusargs("bypass")) begin
       tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
     end
 
