@@ -93,7 +93,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 35 checks of `make formal` pass in the test command's run on commit 20d52b3, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 46 one-line faults | 42 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 20d52b3. Ten rows were drawn on the pair-coding lines (M38 to M47) and eight on reconstruction's PAIR decode-pace rebuild (M48 to M55); M44 and M54 left with their lines | `make mutants` |
+| mutation table, 46 one-line faults | 42 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 20d52b3. Ten rows were drawn on the pair-coding lines (M38 to M47) and eight on reconstruction's PAIR decode-pace rebuild (M48 to M55); M44 and M54 left with their lines. Six rows drawn later on the reference store and the scheduler's hold (M56 to M61) are all killed in `make mutants MUTANTS='M5[6-9] M6[01]'` on commit adc7a89, so the table now holds 52 rows, 48 of them killed | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 20d52b3 | lines 99.3% (4,958 of 4,993), branches 98.9% (1,973 of 1,994) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 197 coverage runs passed, and the run of `formal_front_d3` failed (known issues) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit b66ce1e, 2 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace (the run on commit f01ea45 was ended by the machine's out-of-memory killer after 42 minutes, so the rebuilt RTL has no 8 x 8 figure); receive build at 2 x 2 with the reference store's read address registered and the PAIR bound finished in the reservation cycle (commit a5402f1) 374,311 cells, 65,705 registers, 52 macros, +13.3 ps (ideal clock -173.6 ps, where the rebuild alone gave -1,101.4 ps on commit 609bc02). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
@@ -126,7 +126,7 @@ Every test or check named here still runs where its target runs and is reported 
 | timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit b66ce1e, receive at 2 x 2 +13.3 ps on commit a5402f1, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. At 2 x 2 the PAIR decode-pace rebuild had made it -1,101.4 ps (commit 609bc02), on a 37-level path from the PAIR engine's beat count to the reference store's read address. That address now comes from a register that the engine loads a cycle ahead, and the reference count is added to the PAIR bound in the reservation cycle, so the worst ideal-clock path at 2 x 2 is -173.6 ps (commit a5402f1): the link decoder's RAW bit count into the reference store's count, followed by the PAIR inner decoder's bit buffer (-155.1 ps), whose loop it shares with the link decoder, the bitmap assembly (-61.1 ps) and the release scheduler (-54.4 ps). The 8 x 8 synthesis of the rebuilt RTL ran out of memory on the shared machine (commit f01ea45), so the full-size figure is still that of commit 2e1d87d (-430.8 ps ideal). The smallest margins in the layouts are the hold at BC of the receive build (+17.7 ps on commit 7f9c1f0) and of the transmit build (+20.4 ps on commit b66ce1e), the latter, into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
 | area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register: the packer has 426 and 427 registers per link in the layout's synthesis at 2 x 2 (commit db77090) against 681 in release 1.0, about 254 fewer per link, whose source changed only by the queue. Scaled to 8 links that is about 2,040, not measured at 8 x 8 (`syn/README.rst`). Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. Registering the reference store's read address and finishing the PAIR bound in the reservation cycle added 55 registers at 2 x 2 (65,705 against 65,650, commits a5402f1 and 609bc02). |
 | coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
-| mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold has no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table, and no row has been drawn on the reference store's new lines. The rows whose lines moved follow their text. |
+| mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
 | CI time | On two cores the test command took 5,512 s, 92 minutes, on commit db77090 (clean clone, `taskset -c 0,1`, empty HOME, other jobs loading the other six cores), over the 90-minute target. It has not been measured on two cores since. From the processor time of that run, compiling the Verilator builds through ccache should save about 260 s of it, and the checks added since (four proofs in `make formal`, eight mutant rows, two top-level tests and the stage checks' simulation runs) add some 300 to 400 s of processor time, so the two-core time is expected to stay near 90 minutes, inside CI's 120-minute limit but not clearly under the target. On eight cores it took 2,145 s on commit 609bc02 on a quiet machine and 3,394 s on commit 20d52b3 on a loaded one, against about 30 minutes. |
