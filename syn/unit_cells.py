@@ -5,7 +5,9 @@ A register or macro belongs to the unit named by the first two u_* levels of
 its instance name. A gate has no such name after flattening, so it is given to
 the unit of the nearest register or macro that it feeds, by a breadth-first
 walk back from all of them at once; gates that feed only ports count as "top".
-Usage: unit_cells.py NETLIST
+With the synthesis cell report (cells.txt, count and area of each cell type)
+it also sums each unit's area.
+Usage: unit_cells.py NETLIST [CELL_REPORT]
 """
 
 import collections
@@ -13,6 +15,7 @@ import re
 import sys
 
 OUTPUT_PINS = {"Y", "QN", "Q", "CON", "SN"}
+REPORT_ROW = re.compile(r"^\s+(\d+)\s+([\d.]+)\s+(\S+)$")
 INSTANCE = re.compile(r"^\s+(\w+)\s+\\?(\S+)\s+\($")
 PIN = re.compile(r"^\s+\.(\w+)\((.*)\),?$")
 
@@ -30,7 +33,20 @@ def kind_of(cell):
     return "gate"
 
 
+def cell_areas(path):
+    areas = {}
+    with open(path) as report:
+        for line in report:
+            match = REPORT_ROW.match(line)
+            if match and match.group(3) != "cells":
+                areas[match.group(3)] = float(match.group(2)) / int(match.group(1))
+    if not areas:
+        sys.exit(f"{path}: no cell rows")
+    return areas
+
+
 def main():
+    areas = cell_areas(sys.argv[2]) if len(sys.argv) > 2 else None
     cells = []
     driver = {}
     current = None
@@ -66,15 +82,24 @@ def main():
                 queue.append(source)
 
     counts = collections.defaultdict(collections.Counter)
+    area = collections.Counter()
     for index, (cell, _, _) in enumerate(cells):
         counts[unit[index] or "top"][kind_of(cell)] += 1
         counts[unit[index] or "top"]["cell"] += 1
-    print(f"{'unit':<24} {'cells':>9} {'registers':>9} {'macros':>6}")
+        if areas is not None:
+            if cell not in areas:
+                sys.exit(f"cell type {cell} is not in the cell report")
+            area[unit[index] or "top"] += areas[cell]
+
+    def row(name, count, unit_area):
+        text = f"{name:<24} {count['cell']:>9} {count['register']:>9} {count['macro']:>6}"
+        return text + (f" {unit_area:>12.1f}" if areas is not None else "")
+
+    print(f"{'unit':<24} {'cells':>9} {'registers':>9} {'macros':>6}" + (f" {'area (um2)':>12}" if areas else ""))
     for name in sorted(counts):
-        count = counts[name]
-        print(f"{name:<24} {count['cell']:>9} {count['register']:>9} {count['macro']:>6}")
+        print(row(name, counts[name], area[name]))
     total = sum((count for count in counts.values()), collections.Counter())
-    print(f"{'total':<24} {total['cell']:>9} {total['register']:>9} {total['macro']:>6}")
+    print(row("total", total, sum(area.values())))
 
 
 if __name__ == "__main__":
