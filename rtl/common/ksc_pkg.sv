@@ -22,6 +22,7 @@ package ksc_pkg;
 
   localparam int unsigned KSC_WORD_W = 64;
   localparam int unsigned KSC_BYTES_PER_WORD = 8;
+  localparam int unsigned KSC_WORD_BITS_W = $clog2(KSC_WORD_W + 1);
   localparam int unsigned KSC_MAX_BEATS = 10;
   localparam int unsigned KSC_BEAT_W = 4;
   localparam int unsigned KSC_HISTORY_DEPTH = KSC_MAX_PATCHES * KSC_MAX_BEATS;

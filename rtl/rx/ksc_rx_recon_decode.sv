@@ -12,19 +12,19 @@ module ksc_rx_recon_decode
 #(
     parameter int unsigned IndexPerCycle = 2
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     start_i,
-    input  logic [              2:0]                 coding_i,
-    input  logic [   KSC_DIST_W-1:0]                 code_i,
-    input  logic                                     word_valid_i,
-    output logic                                     word_ready_o,
-    input  logic [   KSC_WORD_W-1:0]                 word_i,
-    input  logic [              3:0]                 word_bytes_i,
-    input  logic                                     word_last_i,
-    output logic [IndexPerCycle-1:0]                 index_valid_o,
-    output logic [IndexPerCycle-1:0][KSC_STAB_W-1:0] index_o,
-    output logic                                     done_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       start_i,
+    input  logic [                2:0]                 coding_i,
+    input  logic [     KSC_DIST_W-1:0]                 code_i,
+    input  logic                                       word_valid_i,
+    output logic                                       word_ready_o,
+    input  logic [     KSC_WORD_W-1:0]                 word_i,
+    input  logic [KSC_WORD_BITS_W-1:0]                 word_bits_i,
+    input  logic                                       word_last_i,
+    output logic [  IndexPerCycle-1:0]                 index_valid_o,
+    output logic [  IndexPerCycle-1:0][KSC_STAB_W-1:0] index_o,
+    output logic                                       done_o
 );
 
   localparam int unsigned Lanes = IndexPerCycle;
@@ -49,13 +49,10 @@ module ksc_rx_recon_decode
   localparam int unsigned RawLimit = 2 * Lanes + 1;
   localparam int unsigned CountW = $clog2(RawLimit + 1);
 
-  function automatic logic [KSC_WORD_W-1:0] byte_mask(input logic [3:0] bytes);
+  function automatic logic [KSC_WORD_W-1:0] bit_mask(input logic [KSC_WORD_BITS_W-1:0] bits);
     logic [KSC_WORD_W-1:0] mask;
-    mask = '0;
-    for (int b = 0; b < KSC_BYTES_PER_WORD; b++) begin
-      if (4'(b) < bytes) begin
-        mask[8*b+:8] = 8'hFF;
-      end
+    for (int b = 0; b < KSC_WORD_W; b++) begin
+      mask[b] = KSC_WORD_BITS_W'(b) < bits;
     end
     return mask;
   endfunction
@@ -109,7 +106,9 @@ module ksc_rx_recon_decode
   logic take_word;
   logic [KSC_WORD_W-1:0] word_masked;
 
-  assign word_masked = word_i & byte_mask(word_bytes_i);
+  // Words come with a bit count rather than bytes, because the inner stream
+  // of a PAIR payload starts at bit 3 + m and so can end inside a byte
+  assign word_masked = word_i & bit_mask(word_bits_i);
 
   // ---------------------------------------------------------------------------
   // RAW: the lowest Lanes set bits per cycle
@@ -674,7 +673,7 @@ module ksc_rx_recon_decode
           raw_few_q    <= at_most_lanes(word_masked);
         end else begin
           buffer_q <= BufW'(word_masked);
-          bits_q   <= BitsW'({word_bytes_i, 3'b000});
+          bits_q   <= BitsW'(word_bits_i);
         end
       end
     end else if (busy_q) begin
@@ -708,7 +707,7 @@ module ksc_rx_recon_decode
         token_end_q   <= 1'b0;
         if (scan) begin
           buffer_q <= buffer_filled >> used_after;
-          bits_q   <= bits_q - used + (buffer_take ? BitsW'({word_bytes_i, 3'b000}) : '0);
+          bits_q   <= bits_q - used + (buffer_take ? BitsW'(word_bits_i) : '0);
           if (sparse_q) begin
             token_codes_q <= sparse_codes;
             token_end_q   <= sparse_end;
@@ -755,8 +754,10 @@ module ksc_rx_recon_decode
   `KSC_ASSERT(CodesInOrder, ((token_codes_q + 1'b1) & token_codes_q) == '0)
   `KSC_ASSERT(ValidInOrder, ((index_valid_o + 1'b1) & index_valid_o) == '0)
   `KSC_ASSERT(RawFewMatches, (busy_q && raw_q && raw_loaded_q) |-> (raw_few_q == (raw_left == '0)))
-  `KSC_ASSERT(WordBytesInRange, take_word |-> (word_bytes_i <= 4'd8))
-  `KSC_ASSERT(RawWordsFull, (take_word && raw_q && !word_last_i) |-> (word_bytes_i == 4'd8))
+  `KSC_ASSERT(WordBitsInRange, take_word |-> (word_bits_i <= KSC_WORD_BITS_W'(KSC_WORD_W)))
+  `KSC_ASSERT(
+      RawWordsFull,
+      (take_word && raw_q && !word_last_i) |-> (word_bits_i == KSC_WORD_BITS_W'(KSC_WORD_W)))
 
   for (genvar lane = 1; lane < Lanes; lane++) begin : gen_lane_checks
     `KSC_ASSERT(IndicesAscend, index_valid_o[lane] |-> (index_o[lane] > index_o[lane-1]))

@@ -172,7 +172,7 @@ module ksc_rx_recon_feed
       .word_valid_i (decode_word_valid),
       .word_ready_o (decode_ready),
       .word_i       (decode_word),
-      .word_bytes_i (decode_bytes),
+      .word_bits_i  (KSC_WORD_BITS_W'({decode_bytes, 3'b000})),
       .word_last_i  (decode_last),
       .index_valid_o(decode_valid),
       .index_o      (raw_index),

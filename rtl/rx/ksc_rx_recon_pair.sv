@@ -177,14 +177,13 @@ module ksc_rx_recon_pair
   logic [KSC_BEAT_W-1:0] inner_high_q;
   logic feed_valid_q;
   logic [KSC_WORD_W-1:0] feed_word_q;
-  logic [3:0] feed_bytes_q;
+  logic [KSC_WORD_BITS_W-1:0] feed_bits_q;
   logic feed_last_q;
 
   logic [KSC_BEAT_W-1:0] inner_words;
   logic [KSC_LEN_W+2:0] inner_left;
-  logic inner_rice;
   logic [KSC_WORD_W-1:0] inner_word;
-  logic [3:0] inner_bytes;
+  logic [KSC_WORD_BITS_W-1:0] inner_word_bits;
   logic inner_last;
   logic [BitW-1:0] inner_end;
   logic feed_load;
@@ -197,23 +196,14 @@ module ksc_rx_recon_pair
 
   assign inner_words = KSC_BEAT_W'((inner_bits_q + (KSC_LEN_W + 3)'(63)) >> 6);
   assign inner_left = inner_bits_q - (KSC_LEN_W + 3)'({inner_index_q, 6'b000000});
-  assign inner_rice = inner_q != 3'(INNER_SPARSE);
-  assign inner_end = (inner_left < (KSC_LEN_W + 3)'(KSC_WORD_W)) ?
-      inner_at_q + BitW'(inner_left) : inner_at_q + BitW'(KSC_WORD_W);
+  assign inner_word = bits_from(payload_q, inner_at_q);
+  assign inner_last = (inner_index_q + 1'b1 == inner_words);
+  assign inner_end = inner_at_q + BitW'(inner_word_bits);
 
-  // RICE pads with ones and SPARSE with zeros, so the bits that the byte
-  // count adds past the stream's end read like more padding
-  always_comb begin
-    inner_word = bits_from(payload_q, inner_at_q);
-    inner_bytes = 4'd8;
-    inner_last = (inner_index_q + 1'b1 == inner_words);
-    if (inner_left < (KSC_LEN_W + 3)'(KSC_WORD_W)) begin
-      inner_bytes = 4'((inner_left + (KSC_LEN_W + 3)'(7)) >> 3);
-      if (inner_rice) begin
-        inner_word = inner_word | ~((KSC_WORD_W'(1) << inner_left) - 1'b1);
-      end
-    end
-  end
+  // The last word carries the stream's exact bit count, so the inner decoder
+  // reads nothing past the payload's end even where that falls inside a byte
+  assign inner_word_bits = (inner_left < (KSC_LEN_W + 3)'(KSC_WORD_W)) ?
+      KSC_WORD_BITS_W'(inner_left) : KSC_WORD_BITS_W'(KSC_WORD_W);
 
   // The word register keeps the payload's shift out of the decoder's cycle
   assign inner_start = feed_valid_q && !inner_started_q;
@@ -229,7 +219,6 @@ module ksc_rx_recon_pair
   logic [5:0] first_at;
   logic first_load;
   logic [KSC_WORD_W-1:0] first_word;
-  logic [3:0] first_bytes;
 
   assign first_inner_bits = inner_bits;
   assign first_at = 6'(KSC_COUNT_W'(MaskStart) + tag_i.count);
@@ -237,13 +226,7 @@ module ksc_rx_recon_pair
       ((KSC_LEN_W + 4)'(needed_bits) + (KSC_LEN_W + 4)'(first_inner_bits) <=
        (KSC_LEN_W + 4)'(KSC_WORD_W));
 
-  always_comb begin
-    first_word = (word_i & byte_mask(word_bytes_i)) >> first_at;
-    first_bytes = 4'((first_inner_bits + (KSC_LEN_W + 3)'(7)) >> 3);
-    if (inner_i != 3'(INNER_SPARSE)) begin
-      first_word = first_word | ~((KSC_WORD_W'(1) << first_inner_bits) - 1'b1);
-    end
-  end
+  assign first_word = (word_i & byte_mask(word_bytes_i)) >> first_at;
 
   ksc_rx_recon_decode #(
       .IndexPerCycle(Lanes)
@@ -256,7 +239,7 @@ module ksc_rx_recon_pair
       .word_valid_i (feed_valid_q || first_load),
       .word_ready_o (inner_ready),
       .word_i       (feed_valid_q ? feed_word_q : first_word),
-      .word_bytes_i (feed_valid_q ? feed_bytes_q : first_bytes),
+      .word_bits_i  (feed_valid_q ? feed_bits_q : KSC_WORD_BITS_W'(first_inner_bits)),
       .word_last_i  (feed_valid_q ? feed_last_q : 1'b1),
       .index_valid_o(new_valid),
       .index_o      (new_index),
@@ -560,7 +543,7 @@ module ksc_rx_recon_pair
       inner_high_q <= '0;
       feed_valid_q <= 1'b0;
       feed_word_q <= '0;
-      feed_bytes_q <= '0;
+      feed_bits_q <= '0;
       feed_last_q <= 1'b0;
       new_q <= '0;
       new_nonzero_q <= '0;
@@ -633,7 +616,7 @@ module ksc_rx_recon_pair
       if (feed_load) begin
         feed_valid_q <= 1'b1;
         feed_word_q <= inner_word;
-        feed_bytes_q <= inner_bytes;
+        feed_bits_q <= inner_word_bits;
         feed_last_q <= inner_last;
         inner_index_q <= inner_index_q + 1'b1;
         inner_at_q <= inner_at_q + BitW'(KSC_WORD_W);
@@ -695,6 +678,8 @@ module ksc_rx_recon_pair
               == (start_i ? start_base : walk_base_q) + KSC_RECON_REF_ADDR_W'(read_word)))
   `KSC_ASSERT(PayloadFits, (take_word && !start_i) |-> (in_words_q < (KSC_BEAT_W + 1)'(Words)))
   `KSC_ASSERT(FeedWordsFit, feed_load |-> (inner_index_q < inner_words))
+  `KSC_ASSERT(LastFeedEndsStream,
+              (feed_load && inner_last) |-> (32'(inner_word_bits) == 32'(inner_left)))
   `KSC_ASSERT(RanksWithinMask, rank_move |-> (32'(offset_q) + 32'(rank_events) <= 32'(mask_length_q)))
   `KSC_ASSERT(DepositInOrder,
               deposit_take |-> (deposit_word_q == (from_mask ? next_word : second_word)))

@@ -87,7 +87,7 @@ module ksc_formal_rx_decode
       .word_valid_i (word_valid_i),
       .word_ready_o (word_ready),
       .word_i       (word_i),
-      .word_bytes_i (word_bytes_i),
+      .word_bits_i  (KSC_WORD_BITS_W'({word_bytes_i, 3'b000})),
       .word_last_i  (word_last_i),
       .index_valid_o(index_valid),
       .index_o      (index),

@@ -36,7 +36,7 @@ module tb_ksc_rx_recon_decode;
       .word_valid_i (word_valid),
       .word_ready_o (word_ready),
       .word_i       (word),
-      .word_bytes_i (word_bytes),
+      .word_bits_i  (KSC_WORD_BITS_W'({word_bytes, 3'b000})),
       .word_last_i  (word_last),
       .index_valid_o(index_valid),
       .index_o      (index),
