@@ -336,7 +336,7 @@ RAW
 SPARSE
    The indices of the defects in strictly ascending order, each in ceil(log2 n) bits, padded with zeros to a byte. A decoder reads fields while a whole field remains and stops at the first field that is not greater than the one before it. Zero padding can therefore never add an index, even at d = 3 where the padding can hold two whole fields.
 RICE k
-   For each defect, the gap g (the number of quiet stabilizers since the previous defect, or since index 0 for the first) as a Rice code: g >> k ones, a zero, then the k low bits of g. The stream is padded with ones to a byte. A decoder stops when the stream ends inside a unary run. For SPARSE and RICE alike, the receiver also stops at an index of n or more, which a correct payload never holds, and keeps the indices before it.
+   For each defect, the gap g (the number of quiet stabilizers since the previous defect, or since index 0 for the first) as a Rice code: g >> k ones, a zero, then the k low bits of g. The stream is padded with ones to a byte. A decoder stops when the stream ends inside a unary run. A stream that ends inside a code's k low bits also ends there, and that code gives no index. For SPARSE and RICE alike, the receiver also stops at an index of n or more, which a correct payload never holds, and keeps the indices before it.
 
 The coder sizes all seven codings of a DATA round and sends the shortest payload in bytes. Ties go to the lowest coding number, so RAW wins over SPARSE and SPARSE over every RICE k. A round with no defects is therefore SPARSE with length 0. The per-patch compression mode can force a coding: RAW sends RAW, SPARSE sends SPARSE and RICE sends the shortest RICE k (ties to the smaller k), but a forced SPARSE or RICE longer than RAW is sent as RAW.
 
@@ -395,7 +395,7 @@ A measurement error flips one stabilizer's result in one round, so it shows as a
    * - 3 to 2 + m
      - repeat mask. Bit 3 + j is set if the j-th smallest index of D(r − 1) (counting from 0) is an event of round r again
    * - 3 + m on
-     - N(r) in the inner coding, with the fields, stop rules and padding of that coding, read from bit 3 + m. With NONE the payload ends after the mask and its padding (zeros) is ignored
+     - N(r) in the inner coding, with the fields, stop rules and padding of that coding, read from bit 3 + m to the end of the payload. With NONE the payload ends after the mask and its padding (zeros) is ignored
 
 A decoder therefore needs m from its own copy of D(r − 1). The events of round r are the masked elements of D(r − 1) together with N(r). NONE exists because zero padding after the mask would otherwise read as a SPARSE field of index 0. The inner code 7 is never sent, and a receiver reads it as NONE.
 

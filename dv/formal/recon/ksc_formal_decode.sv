@@ -11,9 +11,8 @@
 // RICE k: each code is a run of ones (the quotient), a zero and k low bits,
 // and gives the gap g = quotient * 2^k + low bits; the index is the previous
 // index + 1 + g, or g for the first code. Reading stops when the stream ends
-// inside a unary run, and at an index of n or more. The specification does
-// not name a stream that ends inside the k low bits, which a correct payload
-// never does; here that ends the stream too, without an index.
+// inside a unary run or inside a code's k low bits (that code gives no index),
+// and at an index of n or more.
 `include "ksc_assert.svh"
 
 module ksc_formal_decode
