@@ -75,7 +75,7 @@ A status segment (any status other than DATA and DATA_RESET), a disabled entry a
 
 A bitmap segment runs alone. It waits until the back end, the decoder and the PAIR engine are empty and a reference bitmap is free, then decodes into a 640-bit register and writes its bitmap cells and FINAL cell itself (``ksc_rx_recon_bitmap``), since none of its cells can leave before the whole payload is decoded. A RAW payload or a PAIR segment's merged words go out as bitmap cells as they come.
 
-A PAIR segment goes to the **PAIR engine** (``ksc_rx_recon_pair``) instead of the decoder. In the head cycle the front end also looks up the reference tag of round r − 1 of the patch, unless an earlier segment of the same patch is still on its way into the reference store, in which case it waits. A tag that the store sets in the cycle of the lookup is taken at once, which is the bypass for a retransmission of round r − 1 followed at once by the original of round r. The next cycle works out from the tag and the length how many new events the inner code can hold, the reservation's cycle adds the reference's count and caps the sum at the stabilizer count, and the engine takes the segment with its first word in the reservation's cycle, or as soon as it is free. Three things then run side by side. The payload streams into a 640-bit register at one word a cycle. The walk reads the reference words named in the tag's mask, one a cycle, ranks each word's events and deposits the repeat mask bits on them as soon as those payload bits are in. A second decoder reads the new events from bit 3 + m into a 640-bit bitmap as soon as their payload words are in, and an inner stream that ends in the first word starts with that word. The engine merges the words in order, each as soon as the walk and the new events are both past it, and hands them to the link's decoder as RAW words, which become records; on a bitmap port the front end writes them as the bitmap cells. The front end is free for the next segment once the payload is in.
+A PAIR segment goes to the **PAIR engine** (``ksc_rx_recon_pair``) instead of the decoder. In the head cycle the front end also looks up the reference tag of round r − 1 of the patch, unless an earlier segment of the same patch is still on its way into the reference store, in which case it waits. A tag that the store sets in the cycle of the lookup is taken at once, which is the bypass for a retransmission of round r − 1 followed at once by the original of round r. The next cycle works out from the tag and the length how many new events the inner code can hold, the reservation's cycle adds the reference's count and caps the sum at the stabilizer count, and the engine takes the segment with its first word in the reservation's cycle, or as soon as it is free. Three things then run side by side. The payload streams into a 640-bit register at one word a cycle. The walk reads the reference words named in the tag's mask, one a cycle, ranks each word's events and deposits the repeat mask bits on them as soon as those payload bits are in. A second decoder reads the new events from bit 3 + m into a 640-bit bitmap as soon as their payload words are in, and an inner stream that ends in the first word starts with that word. The decoder gets a bit count with each word, so the inner stream ends at the payload's last bit, even inside a byte, and its stop rules are those of an independent payload. The engine merges the words in order, each as soon as the walk and the new events are both past it, and hands them to the link's decoder as RAW words, which become records; on a bitmap port the front end writes them as the bitmap cells. The front end is free for the next segment once the payload is in.
 
 The **decoder stage** (``ksc_rx_recon_feed``) keeps the segment order around the one decoder. The engine claims the decoder when it takes a segment and starts it when the first merged word is out and every earlier segment and status marker has gone in, and the engine takes the next PAIR segment in the cycle it merges the last word of the one before. Once the walk and the new events are done, the last two words of a segment on a record port merge in one cycle into a three-entry output queue. A PAIR segment on a record port therefore costs one cycle per merged word, a word of the mask or a word with new events (more where a word holds more than four events), plus one or two cycles of start-up that the next segment does not overlap: at d = 25 and 1% that is within about 1.5 cycles of the architecture's pace of one cycle per mask word plus a quarter cycle per event, the difference being mostly the words that hold new events alone (``recon_ref_pace``). The **reference store** (``ksc_rx_recon_ref``) fills one of two 640-bit bitmaps for each decoded DATA segment, from the decoder's indices or from RAW words, and writes the words with an event into its 640 x 64 RAM through a write register, one a cycle, setting the tag in flops with the last word. With two bitmaps one segment's words drain while the next segment decodes. The RAM's read address comes from a register in the store, so the macros' address pins are driven from a flop. The engine loads it a cycle ahead with the address of its next read, picking among four candidates (the first or second mask word of the segment at its inputs, and the current or next word of the walk under way) with the late start and read signals last. While no walk is under way the register holds the first mask word of the segment waiting at the engine's inputs, which stay put from the sizing cycle on, so the first read still falls in the cycle the engine takes the segment and the pace is unchanged.
 
