@@ -1,4 +1,5 @@
-// Random PAIR segments through the PAIR engine harness, back to back
+// PAIR segments through the PAIR engine harness, back to back: two directed
+// payloads in the free-payload runs, then random ones
 `timescale 1ns / 1ps
 
 module tb_formal_pair;
@@ -50,6 +51,51 @@ module tb_formal_pair;
 
   int unsigned segments;
   int unsigned merged;
+  int unsigned directed_errors;
+
+  // One PAIR segment of a one-byte payload whose inner stream ends inside a
+  // byte, with the events that the specification gives it
+  task automatic directed_segment(input logic [KSC_WORD_W-1:0] reference, input logic [7:0] payload,
+                                  input logic [KSC_WORD_W-1:0] want);
+    bit started;
+    bit merged_seen;
+    started = 1'b0;
+    merged_seen = 1'b0;
+    previous <= reference;
+    word <= KSC_WORD_W'(payload);
+    length <= KSC_LEN_W'(1);
+    every <= 1'b0;
+    out_ready <= 1'b1;
+    start <= 1'b0;
+    @(posedge clk);
+    start <= 1'b1;
+    for (int unsigned c = 0; c < 20 && !merged_seen; c++) begin
+      @(negedge clk);
+      if (!started && u_harness.start) begin
+        started = 1'b1;
+        if (u_harness.expected != want) begin
+          $error("payload %h: specification gives %h, expected %h", payload, u_harness.expected,
+                 want);
+          directed_errors++;
+        end
+      end else if (started && u_harness.out_take) begin
+        merged_seen = 1'b1;
+        if (u_harness.out_word != want) begin
+          $error("payload %h: engine merged %h, expected %h", payload, u_harness.out_word, want);
+          directed_errors++;
+        end
+      end
+      @(posedge clk);
+      if (started) begin
+        start <= 1'b0;
+      end
+    end
+    start <= 1'b0;
+    if (!merged_seen) begin
+      $error("payload %h: the segment was not started and merged", payload);
+      directed_errors++;
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && u_harness.start) begin
@@ -65,6 +111,7 @@ module tb_formal_pair;
     init = 1'b1;
     segments = 0;
     merged = 0;
+    directed_errors = 0;
     start = 1'b0;
     length = '0;
     word = '0;
@@ -76,6 +123,12 @@ module tb_formal_pair;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     init  <= 1'b0;
+    @(posedge clk);
+    // Inner RICE3 cut inside its low bits, then inner SPARSE with no whole field
+    if (!SPEC_SOURCE) begin
+      directed_segment(KSC_WORD_W'(8'h55), 8'h3B, KSC_WORD_W'(8'h15));
+      directed_segment(KSC_WORD_W'(8'h8D), 8'h11, KSC_WORD_W'(8'h04));
+    end
     for (int unsigned c = 0; c < CYCLES; c++) begin
       automatic logic [KSC_WORD_W-1:0] events = '0;
       // Sparse references most of the time, so that the mask fits
@@ -100,10 +153,10 @@ module tb_formal_pair;
       @(posedge clk);
     end
     $display("%0d segments, %0d merged words checked", segments, merged);
-    if (segments > 2000 && merged + 8 > segments) begin
+    if (segments > 2000 && merged + 8 > segments && directed_errors == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED (too few segments or merged words)");
+      $display("TEST FAILED (a directed segment failed, or too few segments or merged words)");
     end
     $finish;
   end
