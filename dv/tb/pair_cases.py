@@ -171,6 +171,18 @@ def reference_cases():
                      "loss_chain": {"link": 0, "patch": 1, "hit": ["CORRUPTED"], "references": [2, 2],
                                     "messages": [[0, "nak", "lost"], [1, "nak_report", "lost"],
                                                  [2, "nak_report", "arrived"]]}}),
+        case("pair_report_lost_interval", 320, 60, "A lost NAK and a lost NAK_REPORT with KEY_INTERVAL 2, the hit "
+             "round the first of a PAIR run: no message reaches the transmitter, so the KEY_INTERVAL key round "
+             "two rounds after the hit ends the REFERENCE erasures", four, density=0.02, lanes=2, ports=2,
+             pair="always", measurement_share=1.0, key_interval=2,
+             events=[{"type": "segment_flip", "round": 20, "link": 0, "patch": 1, "byte": 9, "mask": 16,
+                      "find_pair": [0, 1]},
+                     {"type": "message_flip", "round": 20, "link": 0, "patch": 1, "message": "nak"},
+                     {"type": "message_flip", "round": 20, "after": 1, "link": 0, "patch": 1,
+                      "message": "nak_report"}],
+             checks={"reference_releases": [1, 1],
+                     "loss_chain": {"link": 0, "patch": 1, "hit": ["CORRUPTED"], "references": [1, 1],
+                                    "messages": [[0, "nak", "lost"], [1, "nak_report", "lost"]]}}),
         case("pair_crc_late", 316, 60, "A CRC failure too late to retry (the retry budget covers no retry): "
              "a NAK_REPORT and no NAK, and the next round a key round", four, density=0.02, lanes=2, ports=2,
              measurement_share=1.0, retry_budget=60000,
