@@ -249,10 +249,12 @@ def mode_cases():
              checks={"reference_releases": [0, 0], "rx_enable_pair": [0, 3]}),
         case("pair_config_change", 323, 500, "Distance change, history reset, remap, and a patch disabled and "
              "enabled again at round boundaries with pair mode ALWAYS and every event from measurement errors, "
-             "so that the untouched patches pair across each switch round", config["patches"],
+             "so that the untouched patches pair across each switch round. No round may be released LATE or "
+             "DROPPED, because use case 5 lets no patch receive a round late", config["patches"],
              density=config["density"], lanes=config["lanes"], ports=config["ports"], events=config_events,
              pair="always", measurement_share=1.0,
-             checks={"pair_windows": [[event["round"], event["round"] + 20, 40] for event in config_events]}),
+             checks={"strict_timing": True,
+                     "pair_windows": [[event["round"], event["round"] + 20, 40] for event in config_events]}),
         case("pair_tx_reset", 324, 400, "Transmitter reset alone in mid-traffic with pair coding on",
              tx_reset["patches"], density=tx_reset["density"], lanes=tx_reset["lanes"],
              events=tx_reset["events"], checks={"pair_windows": [[290, 299, 10], [326, 345, 10]]}),
