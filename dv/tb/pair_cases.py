@@ -4,6 +4,7 @@
 Usage: pair_cases.py
 """
 
+import copy
 import json
 import sys
 from pathlib import Path
@@ -278,8 +279,27 @@ def mode_cases():
     ]
 
 
+# Loss cases that run ALWAYS so that their rounds surely pair, run again under AUTO
+AUTO_TWINS = ("pair_retx_older_slot", "pair_nak_after_next", "pair_nak_lost", "pair_report_lost")
+
+
+def auto_twins(scenarios):
+    twins = []
+    for scenario in scenarios:
+        if scenario["name"] not in AUTO_TWINS:
+            continue
+        twin = copy.deepcopy(scenario)
+        twin["name"] += "_auto"
+        twin["pair"] = "auto"
+        twin["description"] = (f"As {scenario['name']} with pair mode AUTO, where the coder sends each PAIR round "
+                               f"only when it is the shortest coding. {NOTE}")
+        twins.append(twin)
+    return twins
+
+
 def main():
     scenarios = load_cases() + reference_cases() + mode_cases()
+    scenarios += auto_twins(scenarios)
     for scenario in scenarios:
         path = CASES / f"{scenario['name']}.json"
         path.write_text(json.dumps(scenario, indent=1) + "\n")
