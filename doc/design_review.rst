@@ -272,7 +272,7 @@ The architecture's section on pair coding was reviewed the same way before any d
      - D = 200, P = 360, L = RTT + 384: round r − 1 is hit and NAKed, round r is pair-coded before the NAK arrives and reaches reconstruction before the retransmission of r − 1, so it is erased although its reference arrives in time. Every recovered round would cost the next one.
      - high
      - Round r may pair only when its patch is pair-ready (NAK_WAIT after the original of r − 1 ended), and a missing reference releases REFERENCE and sends a NAK_REPORT, so the next round is a key round.
-     - ``txlink_pair_keys`` (pair-ready after NAK_WAIT, no pairing with NAK_WAIT above the period), ``top_pair_nak_after_next`` (one REFERENCE, then a key round), ``top_pair_nak_lost`` and ``top_pair_report_lost`` (a lost NAK and a lost NAK_REPORT), ``top_pair_retx_older_slot`` (a retransmission decoded from the older slot after the originals of rounds r + 1 and r + 2). ``top_pair_long_delay`` shows pairing stop at D = 200 (no round of 9,600 pair-coded) and, with RETRY_HORIZON set by the rule of the replay protocol's recovery budget, recovers all 15 hit segments. ``top_pair_long_delay_h32`` (``make pair-full``) runs the same channel on another seed
+     - ``txlink_pair_keys`` (pair-ready after NAK_WAIT, no pairing with NAK_WAIT above the period), ``top_pair_nak_after_next`` (one REFERENCE, then a key round), ``top_pair_nak_lost`` and ``top_pair_report_lost`` (a lost NAK and a lost NAK_REPORT), ``top_pair_report_lost_interval`` (the NAK and the NAK_REPORT both lost with KEY_INTERVAL 2, so that the KEY_INTERVAL key round two rounds after the hit ends the chain after one REFERENCE; added after the commit named above, and passed in the simulator and in Verilator on commit cba0acb), ``top_pair_retx_older_slot`` (a retransmission decoded from the older slot after the originals of rounds r + 1 and r + 2). These cases run under pair mode ALWAYS, and ``top_pair_retx_older_slot_auto``, ``top_pair_nak_after_next_auto``, ``top_pair_nak_lost_auto`` and ``top_pair_report_lost_auto`` (``make pair-full``) run the same four under AUTO (passed in the simulator and in Verilator on commit 8329ddf). ``top_pair_long_delay`` shows pairing stop at D = 200 (no round of 9,600 pair-coded) and, with RETRY_HORIZON set by the rule of the replay protocol's recovery budget, recovers all 15 hit segments. ``top_pair_long_delay_h32`` (``make pair-full``) runs the same channel on another seed
    * - P4
      - 1%, d = 25, round r − 1 has 6 events, round r repeats 3 and adds 3. A 5-byte PAIR payload holds 6 events (2 cells), while the SPARSE length bound gives 1 cell, so with the VOQ at its cap reconstruction would have to stall or drop a cell.
      - high
