@@ -4,6 +4,7 @@
 Usage: pair_cases.py
 """
 
+import copy
 import json
 import sys
 from pathlib import Path
@@ -171,6 +172,18 @@ def reference_cases():
                      "loss_chain": {"link": 0, "patch": 1, "hit": ["CORRUPTED"], "references": [2, 2],
                                     "messages": [[0, "nak", "lost"], [1, "nak_report", "lost"],
                                                  [2, "nak_report", "arrived"]]}}),
+        case("pair_report_lost_interval", 320, 60, "A lost NAK and a lost NAK_REPORT with KEY_INTERVAL 2, the hit "
+             "round the first of a PAIR run: no message reaches the transmitter, so the KEY_INTERVAL key round "
+             "two rounds after the hit ends the REFERENCE erasures", four, density=0.02, lanes=2, ports=2,
+             pair="always", measurement_share=1.0, key_interval=2,
+             events=[{"type": "segment_flip", "round": 20, "link": 0, "patch": 1, "byte": 9, "mask": 16,
+                      "find_pair": [0, 1]},
+                     {"type": "message_flip", "round": 20, "link": 0, "patch": 1, "message": "nak"},
+                     {"type": "message_flip", "round": 20, "after": 1, "link": 0, "patch": 1,
+                      "message": "nak_report"}],
+             checks={"reference_releases": [1, 1],
+                     "loss_chain": {"link": 0, "patch": 1, "hit": ["CORRUPTED"], "references": [1, 1],
+                                    "messages": [[0, "nak", "lost"], [1, "nak_report", "lost"]]}}),
         case("pair_crc_late", 316, 60, "A CRC failure too late to retry (the retry budget covers no retry): "
              "a NAK_REPORT and no NAK, and the next round a key round", four, density=0.02, lanes=2, ports=2,
              measurement_share=1.0, retry_budget=60000,
@@ -237,10 +250,12 @@ def mode_cases():
              checks={"reference_releases": [0, 0], "rx_enable_pair": [0, 3]}),
         case("pair_config_change", 323, 500, "Distance change, history reset, remap, and a patch disabled and "
              "enabled again at round boundaries with pair mode ALWAYS and every event from measurement errors, "
-             "so that the untouched patches pair across each switch round", config["patches"],
+             "so that the untouched patches pair across each switch round. No round may be released LATE or "
+             "DROPPED, because use case 5 lets no patch receive a round late", config["patches"],
              density=config["density"], lanes=config["lanes"], ports=config["ports"], events=config_events,
              pair="always", measurement_share=1.0,
-             checks={"pair_windows": [[event["round"], event["round"] + 20, 40] for event in config_events]}),
+             checks={"strict_timing": True,
+                     "pair_windows": [[event["round"], event["round"] + 20, 40] for event in config_events]}),
         case("pair_tx_reset", 324, 400, "Transmitter reset alone in mid-traffic with pair coding on",
              tx_reset["patches"], density=tx_reset["density"], lanes=tx_reset["lanes"],
              events=tx_reset["events"], checks={"pair_windows": [[290, 299, 10], [326, 345, 10]]}),
@@ -264,8 +279,27 @@ def mode_cases():
     ]
 
 
+# Loss cases that run ALWAYS so that their rounds surely pair, run again under AUTO
+AUTO_TWINS = ("pair_retx_older_slot", "pair_nak_after_next", "pair_nak_lost", "pair_report_lost")
+
+
+def auto_twins(scenarios):
+    twins = []
+    for scenario in scenarios:
+        if scenario["name"] not in AUTO_TWINS:
+            continue
+        twin = copy.deepcopy(scenario)
+        twin["name"] += "_auto"
+        twin["pair"] = "auto"
+        twin["description"] = (f"As {scenario['name']} with pair mode AUTO, where the coder sends each PAIR round "
+                               f"only when it is the shortest coding. {NOTE}")
+        twins.append(twin)
+    return twins
+
+
 def main():
     scenarios = load_cases() + reference_cases() + mode_cases()
+    scenarios += auto_twins(scenarios)
     for scenario in scenarios:
         path = CASES / f"{scenario['name']}.json"
         path.write_text(json.dumps(scenario, indent=1) + "\n")
