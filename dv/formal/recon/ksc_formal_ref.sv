@@ -487,9 +487,51 @@ module ksc_formal_ref
   assign patch_settled_exact = patch_settled == !patch_busy;
   assign bypass_exact = lookup_bypass == (commit && (head.patch == lookup_patch_i) && !other_busy);
 
+  // DrainInTime: the oldest capture, once full, has its tag set within one
+  // cycle per word with an event (one cycle without events)
+  logic [KSC_BEAT_W-1:0] head_wait_q;
+  logic [KSC_BEAT_W-1:0] head_words;
+  logic drain_in_time;
+
+  always_comb begin
+    head_words = '0;
+    for (int w = 0; w < Words; w++) begin
+      head_words = head_words + KSC_BEAT_W'(head.mask[w]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+    end else if (commit || (head.state != ENTRY_FULL)) begin
+      head_wait_q <= '0;
+    end else begin
+      head_wait_q <= head_wait_q + 1'b1;
+    end
+  end
+
+  assign drain_in_time = (!commit || (head.state == ENTRY_FULL)) &&
+      ((head.state != ENTRY_FULL) || (head_wait_q == '0) || (head_wait_q < head_words));
+
   // ---------------------------------------------------------------------------
   // Invariants of the induction, on the store's registers by name
   // ---------------------------------------------------------------------------
+
+  // The drain has written the lowest words of the mask, one per cycle
+  logic drain_order;
+
+  always_comb begin
+    automatic logic [KSC_BEAT_W-1:0] rank = '0;
+    automatic logic [Words-1:0] done = '0;
+    for (int w = 0; w < Words; w++) begin
+      if (head.mask[w]) begin
+        done[w] = rank < head_wait_q;
+        rank = rank + 1'b1;
+      end
+    end
+    drain_order = (head.state == ENTRY_FULL) ? (u_ref.written_q[drain_q] == done) :
+        (head_wait_q == '0);
+  end
 
   logic pointers_match;
   logic entries_match;
@@ -635,6 +677,10 @@ module ksc_formal_ref
   assert property (@(posedge clk_i) !rst_ni || word_stored);
   AddressMatches :
   assert property (@(posedge clk_i) !rst_ni || address_matches);
+  DrainInTime :
+  assert property (@(posedge clk_i) !rst_ni || drain_in_time);
+  DrainOrder :
+  assert property (@(posedge clk_i) !rst_ni || drain_order);
 `else
   `KSC_ASSUME(ClearAtStrobe, rule_clear_at_strobe)
   `KSC_ASSUME(RoundSteps, rule_round_steps)
@@ -660,6 +706,8 @@ module ksc_formal_ref
   `KSC_ASSERT(ShadowShape, shadow_shape)
   `KSC_ASSERT(WordStored, word_stored)
   `KSC_ASSERT(AddressMatches, address_matches)
+  `KSC_ASSERT(DrainInTime, drain_in_time)
+  `KSC_ASSERT(DrainOrder, drain_order)
   `KSC_COVER(ReadAfterBypass, read_tracked && expect_q && $past(lookup_bypass && lookup_tracked, 2))
 `endif
 
