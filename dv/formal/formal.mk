@@ -44,7 +44,8 @@ FORMAL_CHECKS := \
   pack.inputs \
   pack.reservation \
   pack.records \
-  pack.final
+  pack.final \
+  ref.store
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
