@@ -487,6 +487,13 @@ module ksc_formal_ref
   assign patch_settled_exact = patch_settled == !patch_busy;
   assign bypass_exact = lookup_bypass == (commit && (head.patch == lookup_patch_i) && !other_busy);
 
+  // TagRecent: a reference that a lookup shows is at most four rounds old,
+  // and four only in the cycle of the strobe that clears it
+  logic tag_recent;
+
+  assign tag_recent = !(lookup_tracked && lookup_tag.valid && !clear_i) ||
+      ((round_i - lookup_tag.round) <= KSC_ROUND_W'(4));
+
   // DrainInTime: the oldest capture, once full, has its tag set within one
   // cycle per word with an event (one cycle without events)
   logic [KSC_BEAT_W-1:0] head_wait_q;
@@ -616,7 +623,8 @@ module ksc_formal_ref
       ((row_tag.round == shadow_q.round) && (row_tag.distance == shadow_q.distance) &&
       (row_tag.count == shadow_q.count) && (row_tag.mask == shadow_q.mask)));
   assign shadow_shape = !shadow_q.valid || ((shadow_q.round[SlotW-1:0] == track_slot) &&
-      (shadow_q.mask[track_word] == (shadow_q.word != '0)));
+      (shadow_q.mask[track_word] == (shadow_q.word != '0)) &&
+      (!running_q || ((round_last_q - shadow_q.round) <= KSC_ROUND_W'(3))));
 
   // The tracked word as the RAM will hold it once the write register is out
   assign pending = u_ref.write_q && (u_ref.write_addr_q == track_address);
@@ -665,6 +673,8 @@ module ksc_formal_ref
   assert property (@(posedge clk_i) !rst_ni || patch_settled_exact);
   BypassExact :
   assert property (@(posedge clk_i) !rst_ni || bypass_exact);
+  TagRecent :
+  assert property (@(posedge clk_i) !rst_ni || tag_recent);
   PointersMatch :
   assert property (@(posedge clk_i) !rst_ni || pointers_match);
   EntriesMatch :
@@ -700,6 +710,7 @@ module ksc_formal_ref
   `KSC_ASSERT(ReadHeld, $past(read_i) || $stable(read_data))
   `KSC_ASSERT(PatchSettledExact, patch_settled_exact)
   `KSC_ASSERT(BypassExact, bypass_exact)
+  `KSC_ASSERT(TagRecent, tag_recent)
   `KSC_ASSERT(PointersMatch, pointers_match)
   `KSC_ASSERT(EntriesMatch, entries_match)
   `KSC_ASSERT(TagMatches, tag_matches)
