@@ -1,9 +1,4 @@
-// Proof harness of reconstruction's reference store (ksc_rx_recon_ref) cut
-// free from the rest of reconstruction. The store's inputs are free under the
-// rules that the front end, the decoder and the PAIR engine keep. We follow
-// one tracked row (slot and patch) and one tracked word of it, chosen in the
-// first cycle, with a model of the captures in flight and of the latest write
-// to the row, and check lookups and reads of that row against it.
+// Proof harness of the reference store, cut free under reconstruction's input rules
 `include "ksc_assert.svh"
 
 module ksc_formal_ref

@@ -1,5 +1,4 @@
-// Random captures, strobes, counter writes, lookups and reads through the
-// reference store harness
+// Random traffic through the reference store harness
 `timescale 1ns / 1ps
 
 module tb_formal_ref;
