@@ -119,7 +119,7 @@ Every test or check named here still runs where its target runs and is reported 
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
 | pair coding: reconstruction pace and cost | Reconstruction takes a PAIR segment at about one cycle per merged word plus one, so a burst of 16 PAIR segments at d = 25 on record ports takes 131, 230 and 240 cycles where the architecture's pace gives 106, 205 and 238, and `recon_ref_pace` allows 20 cycles of pipeline fill and 1.5 cycles per segment above the rule. A word that holds only new events is not a mask word but still costs the decoder a cycle; closing that gap would take a second 640-bit new-event bitmap per link. Every top-level pair test and the latency run with pair mode AUTO pass at this pace. The rebuild added about 385 registers per link (area below) and the receive build's worst ideal-clock path (timing margin below). |
 | pair coding: use case 1 and the full-width runs not measured | `make accept PAIR=auto` ran use case 4 at 1% and 4% on commit b66ce1e (measured results). Use case 1 at 20,000 rounds was stopped after 3,573 rounds, because on the shared machine it would have needed some six hours, and the full-width and link-error runs of the acceptance list were not started, so use case 1 has no figure with pair coding at its acceptance length (its 300-round version `top_pair_uc1` passes, `make pair-full`). The model check now runs in time linear in the rounds (476 s of processor time for use case 4 at 10,000 rounds, against more than 62 minutes before), so use case 1 should take about 3.5 hours on a quiet machine. `make pairstats` ran its payload points at 1,000 rounds before the rebuild and did not search the highest density under half the events from measurement errors. |
-| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, and the reference store none, so both rest on the unit and top-level tests. The PAIR engine's harness was changed for the registered read address after its checks ran, and only its simulation runs were run since. |
+| pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, so it rests on the unit and top-level tests. The reference store is proved unbounded (`ref.store`, in `make formal`) against a model of the latest write to each slot and patch, under input rules of the rest of reconstruction that the check assumes and that no proof covers (`dv/formal/README.rst`, *The reference store*). The PAIR engine's harness was changed for the registered read address after its checks ran, and only its simulation runs were run since. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). The PAIR engine extends the inner stream with padding up to its byte count and decodes into it, so a payload that no transmitter sends parts from the specification's decoder: with D(r - 1) = {0, 2, 3, 7} at d = 3, the one-byte payload 11 (inner SPARSE, one inner bit left) merges {0, 2} where the specification's SPARSE rule gives {2}, and the one-byte payload 3B over {0, 2, 4, 6} (inner RICE3 cut inside its low bits, where the specification is silent) merges {0, 2, 4, 7} (`formal_pair_d3`, `formal_pair_d5` and the check `pair.d3`, listed in `dv/known_issues.txt`). A segment with a good CRC-32 from the transmitter never holds such a payload. `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
 | file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (606) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
