@@ -550,6 +550,45 @@ module ksc_formal_front
   assert property (@(posedge clk_i) !rst_ni || seen_fits);
 `else
   `KSC_ASSUME(HeaderLegal, seg_valid_i |-> header_legal)
+
+  // Round rules of the timebase, which the reference store's TagAge needs.
+  // The number steps by one in the strobe's own cycle (any value with a
+  // counter write) and strobes are at least the shortest round period apart,
+  // so a segment taken inside the round window has its slot written before
+  // the strobe that clears it. The proof leaves round and strobe free,
+  // because it cuts the reference store free.
+  logic [KSC_ROUND_W-1:0] previous_round_q;
+  logic round_seen_q;
+  logic strobe_seen_q;
+  int unsigned since_strobe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_round_q <= '0;
+      round_seen_q <= 1'b0;
+      strobe_seen_q <= 1'b0;
+      since_strobe_q <= 0;
+    end else begin
+      previous_round_q <= round_i;
+      round_seen_q <= 1'b1;
+      if (strobe_i) begin
+        strobe_seen_q  <= 1'b1;
+        since_strobe_q <= 1;
+      end else if (since_strobe_q < KSC_PERIOD_MIN) begin
+        since_strobe_q <= since_strobe_q + 1;
+      end
+    end
+  end
+
+  `KSC_ASSUME(
+      RoundSteps,
+      (round_seen_q && !reference_clear_i) |-> (round_i == previous_round_q + KSC_ROUND_W'(strobe_i)))
+  `KSC_ASSUME(ClearWithStrobe, reference_clear_i |-> strobe_i)
+  `KSC_ASSUME(StrobesApart, (strobe_i && strobe_seen_q) |-> (since_strobe_q >= KSC_PERIOD_MIN))
+
+  // A later round is a numbering error, which the segment checker discards
+  `KSC_ASSUME(SegmentNotAhead, seg_valid_i |-> ksc_round_at_or_after(round_i, seg_i.desc.round))
+
   `KSC_ASSERT(PushTaken, push_taken)
   `KSC_ASSERT(ValidIsPrefix, valid_is_prefix)
   `KSC_ASSERT(RecordsHaveContext, records_have_context)

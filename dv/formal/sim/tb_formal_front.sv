@@ -9,6 +9,7 @@ module tb_formal_front;
 
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter int unsigned CYCLES = 40000;
+  parameter int unsigned PERIOD = KSC_PERIOD_MIN;
 
   localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
   localparam int unsigned Stabilizers = Distance * Distance - 1;
@@ -53,6 +54,7 @@ module tb_formal_front;
   int unsigned segments;
   int unsigned records;
   int unsigned contexts;
+  int unsigned until_strobe;
 
   always @(posedge clk) begin
     if (rst_n && seg_valid && u_harness.seg_ready && seg.last) begin
@@ -74,7 +76,8 @@ module tb_formal_front;
     word.last = 1'b1;
     word.desc.distance = DIST_CODE;
     word.desc.patch = KSC_PATCH_W'($urandom_range(15));
-    word.desc.round = now - KSC_ROUND_W'($urandom_range(2));
+    // The segment checker passes the current round and the three before
+    word.desc.round = now - KSC_ROUND_W'($urandom_range(3));
     word.desc.seq = KSC_SEQ_W'($urandom);
     word.desc.status = ($urandom_range(5) == 0) ? ksc_release_rec_e'($urandom_range(3, 10)) :
         (($urandom_range(7) == 0) ? REC_DATA_RESET : REC_DATA);
@@ -108,6 +111,7 @@ module tb_formal_front;
     version.old_valid = 1'b1;
     round = 16'd100;
     strobe = 1'b0;
+    until_strobe = $urandom_range(PERIOD - 1);
     reserve_ok = 1'b0;
     for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
       map_old[p].enable = ($urandom_range(7) != 0);
@@ -128,10 +132,20 @@ module tb_formal_front;
           seg_valid <= 1'b0;
         end
       end
-      strobe <= ($urandom_range(40) == 0);
-      if (strobe) begin
+
+      // The reference store drops a slot by the round number in the strobe's
+      // cycle, so the number steps with the strobe as the timebase gives it.
+      // Strobes closer than the shortest round period would let a segment of
+      // round r write its slot after round r + 4 began, which no legal system
+      // can do.
+      strobe <= (until_strobe == 0);
+      if (until_strobe == 0) begin
         round <= round + 1'b1;
+        until_strobe = PERIOD - 1;
+      end else begin
+        until_strobe--;
       end
+
       @(negedge clk);
       reserve_ok = u_harness.u_recon.reserve_valid_o && ($urandom_range(7) != 0);
       @(posedge clk);
