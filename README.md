@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 20d52b3 with an empty HOME, while a receive layout with four threads, two proofs and two density-sweep simulations ran beside it, at a load average of 20 to 50) it took 255 s for lint and elab, 1,432 s for test, 225 s for formal, 1,109 s for coverage and 373 s for mutants, 3,394 s (57 minutes) in all, with 600 passed, 2 failed and 5 known. Both failures are the coverage run of `formal_front_d3`, a simulation run of a proof harness that fails in the coverage build only and is listed as a known issue since. The commits after it change only proof harnesses, their notes and the documents, and the harness changes were run in `make test TESTS='formal_front_* formal_emit_*'` and `make formal FORMAL_CHECKS=coder.emit_d3`. Verilator builds now compile through ccache, and the back-to-back build's C++ file by file. The two-core time was not measured again (known issues). On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 20d52b3 with an empty HOME, while a receive layout with four threads, two proofs and two density-sweep simulations ran beside it, at a load average of 20 to 50) it took 255 s for lint and elab, 1,432 s for test, 225 s for formal, 1,109 s for coverage and 373 s for mutants, 3,394 s (57 minutes) in all, with 600 passed, 2 failed and 5 known. Both failures are the coverage run of `formal_front_d3`, a simulation run of a proof harness whose testbench then sent round strobes closer together than the shortest round period. Its testbench keeps the period since. The commits after it change only proof harnesses, their notes and the documents, and the harness changes were run in `make test TESTS='formal_front_* formal_emit_*'` and `make formal FORMAL_CHECKS=coder.emit_d3`. Verilator builds now compile through ccache, and the back-to-back build's C++ file by file. The two-core time was not measured again (known issues). On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
@@ -94,7 +94,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
 | mutation table, 46 one-line faults | 42 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 20d52b3. Ten rows were drawn on the pair-coding lines (M38 to M47) and eight on reconstruction's PAIR decode-pace rebuild (M48 to M55); M44 and M54 left with their lines | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 20d52b3 | lines 99.3% (4,958 of 4,993), branches 98.9% (1,973 of 1,994) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 197 coverage runs passed, and the run of `formal_front_d3` failed (known issues) | `make coverage` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 20d52b3 | lines 99.3% (4,958 of 4,993), branches 98.9% (1,973 of 1,994) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 197 coverage runs passed, and the run of `formal_front_d3` failed (its testbench broke the round period, since fixed) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit b66ce1e, 2 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace (the run on commit f01ea45 was ended by the machine's out-of-memory killer after 42 minutes, so the rebuilt RTL has no 8 x 8 figure); receive build at 2 x 2 with the reference store's read address registered and the PAIR bound finished in the reservation cycle (commit a5402f1) 374,311 cells, 65,705 registers, 52 macros, +13.3 ps (ideal clock -173.6 ps, where the rebuild alone gave -1,101.4 ps on commit 609bc02). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
