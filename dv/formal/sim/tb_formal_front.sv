@@ -10,6 +10,8 @@ module tb_formal_front;
   parameter logic [KSC_DIST_W-1:0] DIST_CODE = 4'd1;
   parameter int unsigned CYCLES = 40000;
   parameter int unsigned PERIOD = KSC_PERIOD_MIN;
+  // One strobe in four lands a round counter write that moves the number on
+  parameter bit ROUND_WRITES = 1'b0;
 
   localparam int unsigned Distance = 2 * int'(DIST_CODE) + 1;
   localparam int unsigned Stabilizers = Distance * Distance - 1;
@@ -25,6 +27,7 @@ module tb_formal_front;
   ksc_rx_version_t version;
   logic [KSC_ROUND_W-1:0] round;
   logic strobe;
+  logic clear;
   logic reserve_ok;
 
   ksc_formal_front #(
@@ -42,7 +45,7 @@ module tb_formal_front;
       .version_i        (version),
       .round_i          (round),
       .strobe_i         (strobe),
-      .reference_clear_i(1'b0),
+      .reference_clear_i(clear),
       .reserve_ok_i     (reserve_ok)
   );
 
@@ -111,6 +114,7 @@ module tb_formal_front;
     version.old_valid = 1'b1;
     round = 16'd100;
     strobe = 1'b0;
+    clear = 1'b0;
     until_strobe = $urandom_range(PERIOD - 1);
     reserve_ok = 1'b0;
     for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
@@ -139,8 +143,14 @@ module tb_formal_front;
       // round r write its slot after round r + 4 began, which no legal system
       // can do.
       strobe <= (until_strobe == 0);
+      clear  <= 1'b0;
       if (until_strobe == 0) begin
-        round <= round + 1'b1;
+        if (ROUND_WRITES && ($urandom_range(3) == 0)) begin
+          clear <= 1'b1;
+          round <= round + KSC_ROUND_W'($urandom_range(5, 1000));
+        end else begin
+          round <= round + 1'b1;
+        end
         until_strobe = PERIOD - 1;
       end else begin
         until_strobe--;
