@@ -198,6 +198,13 @@ module ksc_rx_recon_ref
   );
 
   assign capture_ready_o = (state_q[next_q] == BUFFER_IDLE) || (drain_done && (drain_q == next_q));
+
+  // A capture older than the slots on its first cycle is dropped. A counter
+  // write can land between a segment's head and the start of its capture, and
+  // its strobe has then already cleared the slot that the capture would fill.
+  logic capture_stale;
+
+  assign capture_stale = (round_i - capture_round_i) >= KSC_ROUND_W'(Slots);
   assign settled_o = (state_q[0] == BUFFER_IDLE) && (state_q[1] == BUFFER_IDLE);
 
   // Nothing on its way into the store for the patch looked up
@@ -255,7 +262,7 @@ module ksc_rx_recon_ref
           patch_q[b] <= capture_patch_i;
           round_q[b] <= capture_round_i;
           distance_q[b] <= capture_distance_i;
-          cancel_q[b] <= clear_i;
+          cancel_q[b] <= clear_i || capture_stale;
           word_q[b] <= '0;
           written_q[b] <= '0;
           bits_q[b] <= '0;
