@@ -267,7 +267,7 @@ The architecture's section on pair coding was reviewed the same way before any d
      - The reference tags are cleared only by reset. After a ROUND write that moves the counter back by 16, or a patch disabled at the receiver for 65,536 rounds, a PAIR round finds a slot whose tag names its previous round but holds events of another, and is delivered wrong.
      - high
      - Slot q mod 4 of every patch is invalidated at the strobe of round q, and every slot at the strobe that takes a ROUND write's number, so no slot outlives four rounds.
-     - ``recon_ref_mixed`` (strobe and counter-write cases, tag-age assertion in every run), ``top_pair_round_write``, ``top_pair_rx_disable``
+     - ``recon_ref_mixed`` (strobe and counter-write cases, tag-age assertion in every run), ``top_pair_round_write``, ``top_pair_rx_disable``, ``formal_front_d3_round_write`` (a counter write between a segment's head and the start of its capture, which left a slot of the old numbering valid until the store dropped captures more than three rounds old at their start, commit 0d21bda)
    * - P3
      - D = 200, P = 360, L = RTT + 384: round r − 1 is hit and NAKed, round r is pair-coded before the NAK arrives and reaches reconstruction before the retransmission of r − 1, so it is erased although its reference arrives in time. Every recovered round would cost the next one.
      - high
