@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 20d52b3 with an empty HOME, while a receive layout with four threads, two proofs and two density-sweep simulations ran beside it, at a load average of 20 to 50) it took 255 s for lint and elab, 1,432 s for test, 225 s for formal, 1,109 s for coverage and 373 s for mutants, 3,394 s (57 minutes) in all, with 600 passed, 2 failed and 5 known. Both failures are the coverage run of `formal_front_d3`, a simulation run of a proof harness whose testbench then sent round strobes closer together than the shortest round period. Its testbench keeps the period since. The commits after it change only proof harnesses, their notes and the documents, and the harness changes were run in `make test TESTS='formal_front_* formal_emit_*'` and `make formal FORMAL_CHECKS=coder.emit_d3`. Verilator builds now compile through ccache, and the back-to-back build's C++ file by file. The two-core time was not measured again (known issues). On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 20d52b3 with an empty HOME, while a receive layout with four threads, two proofs and two density-sweep simulations ran beside it, at a load average of 20 to 50) it took 255 s for lint and elab, 1,432 s for test, 225 s for formal, 1,109 s for coverage and 373 s for mutants, 3,394 s (57 minutes) in all, with 600 passed, 2 failed and 5 known. Both failures are the coverage run of `formal_front_d3`, a simulation run of a proof harness whose testbench then sent round strobes closer together than the shortest round period. Its testbench keeps the period since. The commits after it change only proof harnesses, their notes and the documents, and the harness changes were run in `make test TESTS='formal_front_* formal_emit_*'` and `make formal FORMAL_CHECKS=coder.emit_d3`. Verilator builds now compile through ccache, and the back-to-back build's C++ file by file. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
@@ -96,10 +96,10 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | mutation table, 51 one-line faults | 42 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 20d52b3, when the table held 46 rows. Ten rows were drawn on the pair-coding lines (M38 to M47) and eight on reconstruction's PAIR decode-pace rebuild (M48 to M55); M44 and M54 left with their lines, and M49 (killed in that run) left later with its line. Six rows drawn later on the reference store and the scheduler's hold (M56 to M61) are all killed in `make mutants MUTANTS='M5[6-9] M6[01]'` on commit adc7a89 | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 20d52b3 | lines 99.3% (4,958 of 4,993), branches 98.9% (1,973 of 1,994) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 197 coverage runs passed, and the run of `formal_front_d3` failed (its testbench broke the round period, since fixed) | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding: transmit build 91,029 cells, 19,299 registers, 12 macros, +61.4 ps (ideal clock +188.9 ps) on commit b66ce1e, 2 minutes; receive build at 8 x 8 1,466,178 cells, 253,641 registers, 211 macros, area 259,684.1 um2, +9.5 ps (ideal clock -430.8 ps) on commit 2e1d87d, 66 minutes on a loaded machine, before reconstruction was rebuilt for the PAIR decode pace (the run on commit f01ea45 was ended by the machine's out-of-memory killer after 42 minutes, so the rebuilt RTL has no 8 x 8 figure); receive build at 2 x 2 with the reference store's read address registered and the PAIR bound finished in the reservation cycle (commit a5402f1) 374,311 cells, 65,705 registers, 52 macros, +13.3 ps (ideal clock -173.6 ps, where the rebuild alone gave -1,101.4 ps on commit 609bc02). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Area by unit is in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
+| synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding, on the current RTL (commit 0d21bda): receive build at 8 x 8 1,487,159 cells, 258,135 registers, 211 macros, area 263,619.1 um2, +3.9 ps (ideal clock -461.2 ps), 16 minutes; transmit build 91,029 cells, 19,299 registers, 12 macros, 15,952.3 um2, +61.4 ps (ideal clock +188.9 ps) on commit 4d9ab20, whose transmit RTL is the current one, 37 s. Before the PAIR engine's inner stream got its exact end (commit 4d9ab20) the receive build at 8 x 8 gave +10.6 ps and -308.0 ps ideal; at 2 x 2 the current engine gives +4.5 ps and -286.1 ps ideal (commit 5a2b382). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
 | pair coding, receive side, commit 609bc02 | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (131, 230 and 240 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and 1.5 cycles per segment more; over 20 further seeds the 1% burst had 7 to 23 cycles to spare); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
-| pair coding, both builds back to back against the model, commit 609bc02 | 16 tests in the test command (17 with `top_pair_uc4_1pct`, above) and 9 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered) | `make test TESTS='top_pair_*'`, `make pair-full` |
+| pair coding, both builds back to back against the model, commits 609bc02 and 0d21bda | 17 tests in the test command (18 with `top_pair_uc4_1pct`, above) and 13 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), the same with KEY_INTERVAL 2 so that the KEY_INTERVAL key round ends the REFERENCE erasures, a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered). On commit 0d21bda the 18 `top_pair_*` tests of the test command pass with the reconstruction unit tests and the stage checks' simulation runs (49 of 49, `make test TESTS='formal_front_* formal_ref* recon_* top_pair_*'`), and the 13 of `make pair-full` pass on commit 259ee58, whose RTL differs only by the reference store's stale-capture drop; four of them are AUTO versions of the older-slot, late-NAK, lost-NAK and lost-NAK_REPORT cases, which ran under ALWAYS before, and `top_pair_config_change` now fails on any LATE, DROPPED or OVERFLOW record | `make test TESTS='top_pair_*'`, `make pair-full` |
 | pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02, and the same three figures on commit 930b3af with the reference store's registered read address. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes and 6.0% fails (an OVERFLOW record at port 0 in round 50, as with pair coding off), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes and 2.5% fails (4,807 patch rounds DROPPED, because the lane is full), so 2.0% is the highest (target 2%); the RICE2 pace point passes. Commit b66ce1e. The first runs of 5.5% and 6.0% lost their dumps to a full disk and were run again on their own; 6.5% was not run again | `make sweep PAIR=auto PAIR_SHARE=0`, then `SWEEP_ARGS="--no-pace --points 2:5.5,2:6.0"` |
 | pair coding, mean payload bytes per patch round on two lanes, half the events from measurement errors, 1,000 rounds per point | pair coding off and AUTO: 6.47 and 6.02 at 1% (33.7% of the originals PAIR), 11.17 and 10.48 at 2% (44.6%), 18.85 and 18.06 at 4% (47.6%), every patch round delivered. Highest density under that noise not searched: two lanes 4.5% passes with pair coding off and AUTO, one lane 2.0% passes with both and 2.5% fails with both (lane full). Commit 757f5ff, before reconstruction was rebuilt for pace. There is no target for the gain | `make pairstats` |
@@ -122,11 +122,11 @@ Every test or check named here still runs where its target runs and is reported 
 | pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, so it rests on the unit and top-level tests. The reference store is proved unbounded (`ref.store`, in `make formal`) against a model of the latest write to each slot and patch, under input rules of the rest of reconstruction that the check assumes and that no proof covers (`dv/formal/README.rst`, *The reference store*). The PAIR engine's harness was changed for the registered read address after its checks ran. Since then only its simulation runs and `pair.d3` (free payloads, bounded, no counterexample to depth 8 on commit 693a9b8) have been run. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
-| file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (606) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
-| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit b66ce1e, receive at 2 x 2 +13.3 ps on commit a5402f1, receive at 8 x 8 +9.5 ps on commit 2e1d87d; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. At 2 x 2 the PAIR decode-pace rebuild had made it -1,101.4 ps (commit 609bc02), on a 37-level path from the PAIR engine's beat count to the reference store's read address. That address now comes from a register that the engine loads a cycle ahead, and the reference count is added to the PAIR bound in the reservation cycle, so the worst ideal-clock path at 2 x 2 is -173.6 ps (commit a5402f1): the link decoder's RAW bit count into the reference store's count, followed by the PAIR inner decoder's bit buffer (-155.1 ps), whose loop it shares with the link decoder, the bitmap assembly (-61.1 ps) and the release scheduler (-54.4 ps). The 8 x 8 synthesis of the rebuilt RTL ran out of memory on the shared machine (commit f01ea45), so the full-size figure is still that of commit 2e1d87d (-430.8 ps ideal). The smallest margins in the layouts are the hold at BC of the receive build (+17.7 ps on commit 7f9c1f0) and of the transmit build (+20.4 ps on commit b66ce1e), the latter, into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
-| area | The receive build at 8 x 8 has 1,466,178 cells and 253,641 registers with pair coding (1,062,607 and 202,265 in release 1.0), most of the growth in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and merge registers and 64 reference tags in flops beside the reference store's macros. The transmit build grows from 56,756 to 90,861 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The four-code decoder has 73% more cells than the two-code one (11,336 against 6,565 per link, release 1.0). The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. The reconstruction packer's cell queue is now one register: the packer has 426 and 427 registers per link in the layout's synthesis at 2 x 2 (commit db77090) against 681 in release 1.0, about 254 fewer per link, whose source changed only by the queue. Scaled to 8 links that is about 2,040, not measured at 8 x 8 (`syn/README.rst`). Reconstruction was rebuilt after that synthesis to decode PAIR at the architecture's pace, and has not been synthesized since. By count it keeps the 640-bit payload register, the two 640-bit reference bitmaps and the 64 tags, turns the 640-bit merge register into a 640-bit bitmap of the new events alone, and narrows the walk's rank register from 448 to 384 bits, but adds registers for the pace and for the three worst paths: the inner decoder's word register (69 bits), a second and a third merged-word entry in front of the decoder (138), the reference store's write register (75), its word flags and row addresses (40), the decoder stage's PAIR context (56) and the walk's and merge's new state (about 70). That is about 385 registers more per link, 3,080 at 8 x 8. Registering the reference store's read address and finishing the PAIR bound in the reservation cycle added 55 registers at 2 x 2 (65,705 against 65,650, commits a5402f1 and 609bc02). |
+| file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (605) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit 4d9ab20, receive at 8 x 8 +3.9 ps on commit 0d21bda, at 2 x 2 +4.5 ps on commit 5a2b382; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. Its worst path at 8 x 8 is the PAIR inner decoder's loop from its bit count through the buffer's shift (-461.2 ps on commit 0d21bda, -472.9 ps on 259ee58). That loop got worse when the engine began to hand the decoder the exact bit count of each word, so that the inner stream ends where the payload's bits end (-267.7 ps on commit 4d9ab20 before it): the count is no longer a multiple of eight when a word is loaded. The loop was not cut. Next are the link decoder (-260.2 ps), the release scheduler's free pick (-211.5 ps) and the bitmap assembly (-197.6 ps). Two runs differ by up to about 250 ps on units whose RTL did not change, so only the inner decoder's change, seen in both runs after it, is taken as real. The smallest margins in the layouts are the hold at BC of the receive build and of the transmit build (+20.4 ps on commit b66ce1e), the latter into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
+| area | The receive build at 8 x 8 has 1,487,159 cells, 258,135 registers and 263,619.1 um2 with pair coding on commit 0d21bda (1,062,607 cells, 202,265 registers and 185,363.5 um2 in release 1.0). Most of the growth is in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and bitmap registers and 64 reference tags in flops beside the reference store's macros: the link decoder with the store and the PAIR engine hold 86,448.1 um2. The transmit build grows from 56,756 to 91,029 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. Every unit's cells, registers, macros and area are in `syn/README.rst` (`make synth`, `syn/unit_cells.py`). |
 | coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 5,512 s, 92 minutes, on commit db77090 (clean clone, `taskset -c 0,1`, empty HOME, other jobs loading the other six cores), over the 90-minute target. It has not been measured on two cores since. From the processor time of that run, compiling the Verilator builds through ccache should save about 260 s of it, and the checks added since (four proofs in `make formal`, eight mutant rows, two top-level tests and the stage checks' simulation runs) add some 300 to 400 s of processor time, so the two-core time is expected to stay near 90 minutes, inside CI's 120-minute limit but not clearly under the target. On eight cores it took 2,145 s on commit 609bc02 on a quiet machine and 3,394 s on commit 20d52b3 on a loaded one, against about 30 minutes. |
+| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. On eight cores it took 2,145 s on commit 609bc02 on a quiet machine and 3,394 s on commit 20d52b3 on a loaded one, against about 30 minutes. |
