@@ -102,9 +102,9 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | pair coding, both builds back to back against the model, commits 609bc02 and 0d21bda | 17 tests in the test command (18 with `top_pair_uc4_1pct`, above) and 13 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), the same with KEY_INTERVAL 2 so that the KEY_INTERVAL key round ends the REFERENCE erasures, a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered). On commit 0d21bda the 18 `top_pair_*` tests of the test command pass with the reconstruction unit tests and the stage checks' simulation runs (49 of 49, `make test TESTS='formal_front_* formal_ref* recon_* top_pair_*'`), and the 13 of `make pair-full` pass on commit 259ee58, whose RTL differs only by the reference store's stale-capture drop; four of them are AUTO versions of the older-slot, late-NAK, lost-NAK and lost-NAK_REPORT cases, which ran under ALWAYS before, and `top_pair_config_change` now fails on any LATE, DROPPED or OVERFLOW record | `make test TESTS='top_pair_*'`, `make pair-full` |
 | pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02, and the same three figures on commit 930b3af with the reference store's registered read address. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes and 6.0% fails (an OVERFLOW record at port 0 in round 50, as with pair coding off), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes and 2.5% fails (4,807 patch rounds DROPPED, because the lane is full), so 2.0% is the highest (target 2%); the RICE2 pace point passes. Commit b66ce1e. The first runs of 5.5% and 6.0% lost their dumps to a full disk and were run again on their own; 6.5% was not run again | `make sweep PAIR=auto PAIR_SHARE=0`, then `SWEEP_ARGS="--no-pace --points 2:5.5,2:6.0"` |
-| pair coding, mean payload bytes per patch round on two lanes, half the events from measurement errors, 1,000 rounds per point | pair coding off and AUTO: 6.47 and 6.02 at 1% (33.7% of the originals PAIR), 11.17 and 10.48 at 2% (44.6%), 18.85 and 18.06 at 4% (47.6%), every patch round delivered. Highest density under that noise not searched: two lanes 4.5% passes with pair coding off and AUTO, one lane 2.0% passes with both and 2.5% fails with both (lane full). Commit 757f5ff, before reconstruction was rebuilt for pace. There is no target for the gain | `make pairstats` |
+| pair coding, mean payload bytes per patch round, 8 links of 16 patches at d = 25, half the events from measurement errors, 2,000 rounds per point | two lanes, pair coding off and AUTO: 6.48 and 6.03 at 1% (33.9% of the originals PAIR), 11.17 and 10.48 at 2% (44.7%), 18.85 and 18.05 at 4% (47.7%), every patch round delivered; both simulators give the same figures at 4%. Highest density under that noise: one lane, every point from 0.5% to 2.0% passes and 2.5% fails with pair coding off and AUTO (patch rounds DROPPED, the lane full), so 2.0% for both; two lanes, 1%, 2%, 4%, 4.5% and 5.0% pass with both (TWO_LANE_RESULT). Commit 4d9ab20, whose pair-coding RTL differs from the current one only for payloads no transmitter sends and for the reference store's stale-capture drop. There is no target for the gain | `make pairstats` (`SWEEP_ARGS='--points ...'` for the two-lane points, `SWEEP_ARGS='--lanes 1'` for the one-lane search) |
 | layout, transmit build whole, with pair coding and the scheduler's hold | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +593.6 / +1,609.9 ps and hold +63.5 / +20.4 ps at WC / BC on extracted parasitics, GDS merged in 32 seconds, routed netlist proved equivalent to the RTL (12 minutes), synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 98,636 cells and macros, 46.9% utilization. Commit b66ce1e, three flow threads, 32 minutes on a loaded machine (commit db77090 before the hold: setup +525.3 / +1,546.1 ps, hold +60.6 / +14.7 ps) | `make pnr LAYOUT_BUILDS=tx`, `make pnr-gate LAYOUT_BUILDS=tx` |
-| layout, receive build at 2 x 2, with pair coding | every net routed, no DRC violation, 315 of 315 ports with a minimum and a maximum delay, setup +439.1 / +1,277.4 ps and hold +52.2 / +17.7 ps at WC / BC on extracted parasitics, GDS merged in 2 minutes 23 seconds, routed netlist proved equivalent to the RTL, both netlist cases (RAW and pair mode AUTO) and the reset check pass; 407,084 cells and macros, 41.8% utilization. Commit 7f9c1f0, whose RTL is the current one (reference store with the registered read address), four flow threads, 62 minutes on a loaded machine. Before the PAIR decode-pace rebuild (commit db77090): setup +312.4 / +1,255.8 ps, hold +53.5 / +19.6 ps | `make pnr LAYOUT_BUILDS=rx` |
+| layout, receive build at 2 x 2, with pair coding | every net routed, no DRC violation, 315 of 315 ports with a minimum and a maximum delay, setup +264.6 / +1,292.0 ps and hold +55.3 / +18.0 ps at WC / BC on extracted parasitics, GDS merged in 43 seconds, routed netlist proved equivalent to the RTL, both netlist cases (RAW and pair mode AUTO) and the reset check pass; 407,497 cells and macros, 41.7% utilization. Commit 0d21bda, the current RTL, four flow threads, the flow 12 minutes on a lightly loaded machine. On commit 7f9c1f0, before the inner stream's exact end and the stale-capture drop: setup +439.1 / +1,277.4 ps, hold +52.2 / +17.7 ps | `make pnr LAYOUT_BUILDS=rx` |
 
 ## Known issues
 
@@ -120,10 +120,10 @@ Every test or check named here still runs where its target runs and is reported 
 | pair coding: reconstruction pace and cost | Reconstruction takes a PAIR segment at about one cycle per merged word plus one, so a burst of 16 PAIR segments at d = 25 on record ports takes 131, 230 and 240 cycles where the architecture's pace gives 106, 205 and 238, and `recon_ref_pace` allows 20 cycles of pipeline fill and 1.5 cycles per segment above the rule. A word that holds only new events is not a mask word but still costs the decoder a cycle; closing that gap would take a second 640-bit new-event bitmap per link. Every top-level pair test and the latency run with pair mode AUTO pass at this pace. The rebuild added about 385 registers per link (area below) and the receive build's worst ideal-clock path (timing margin below). |
 | pair coding: use case 1 and the full-width runs not measured | `make accept PAIR=auto` ran use case 4 at 1% and 4% on commit b66ce1e (measured results). Use case 1 at 20,000 rounds was stopped after 3,573 rounds, because on the shared machine it would have needed some six hours, and the full-width and link-error runs of the acceptance list were not started, so use case 1 has no figure with pair coding at its acceptance length (its 300-round version `top_pair_uc1` passes, `make pair-full`). The model check now runs in time linear in the rounds (476 s of processor time for use case 4 at 10,000 rounds, against more than 62 minutes before), so use case 1 should take about 3.5 hours on a quiet machine. `make pairstats` ran its payload points at 1,000 rounds before the rebuild and did not search the highest density under half the events from measurement errors. |
 | pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, so it rests on the unit and top-level tests. The reference store is proved unbounded (`ref.store`, in `make formal`) against a model of the latest write to each slot and patch, under input rules of the rest of reconstruction that the check assumes and that no proof covers (`dv/formal/README.rst`, *The reference store*). The PAIR engine's harness was changed for the registered read address after its checks ran. Since then only its simulation runs and `pair.d3` (free payloads, bounded, no counterexample to depth 8 on commit 693a9b8) have been run. |
-| pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. |
+| pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. The model's summary counts each DATA original by its independent coding in its lines of segments by coding, also when it went out as PAIR, so those lines are the same with pair coding off and AUTO (the PAIR share is given on a line of its own). |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
 | file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (605) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
-| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit 4d9ab20, receive at 8 x 8 +3.9 ps on commit 0d21bda, at 2 x 2 +4.5 ps on commit 5a2b382; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. Its worst path at 8 x 8 is the PAIR inner decoder's loop from its bit count through the buffer's shift (-461.2 ps on commit 0d21bda, -472.9 ps on 259ee58). That loop got worse when the engine began to hand the decoder the exact bit count of each word, so that the inner stream ends where the payload's bits end (-267.7 ps on commit 4d9ab20 before it): the count is no longer a multiple of eight when a word is loaded. The loop was not cut. Next are the link decoder (-260.2 ps), the release scheduler's free pick (-211.5 ps) and the bitmap assembly (-197.6 ps). Two runs differ by up to about 250 ps on units whose RTL did not change, so only the inner decoder's change, seen in both runs after it, is taken as real. The smallest margins in the layouts are the hold at BC of the receive build and of the transmit build (+20.4 ps on commit b66ce1e), the latter into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate with pair coding (transmit +61.4 ps on commit 4d9ab20, receive at 8 x 8 +3.9 ps on commit 0d21bda, at 2 x 2 +4.5 ps on commit 5a2b382; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. With an ideal clock and fan-out wires the receive build is negative. Its worst path at 8 x 8 is the PAIR inner decoder's loop from its bit count through the buffer's shift (-461.2 ps on commit 0d21bda, -472.9 ps on 259ee58). That loop got worse when the engine began to hand the decoder the exact bit count of each word, so that the inner stream ends where the payload's bits end (-267.7 ps on commit 4d9ab20 before it): the count is no longer a multiple of eight when a word is loaded. The loop was not cut. Next are the link decoder (-260.2 ps), the release scheduler's free pick (-211.5 ps) and the bitmap assembly (-197.6 ps). Two runs differ by up to about 250 ps on units whose RTL did not change, so only the inner decoder's change, seen in both runs after it, is taken as real. The smallest margins in the layouts are the hold at BC of the receive build (+18.0 ps on commit 0d21bda) and of the transmit build (+20.4 ps on commit b66ce1e), the latter into the write enable, address and data of the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins. |
 | area | The receive build at 8 x 8 has 1,487,159 cells, 258,135 registers and 263,619.1 um2 with pair coding on commit 0d21bda (1,062,607 cells, 202,265 registers and 185,363.5 um2 in release 1.0). Most of the growth is in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and bitmap registers and 64 reference tags in flops beside the reference store's macros: the link decoder with the store and the PAIR engine hold 86,448.1 um2. The transmit build grows from 56,756 to 91,029 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. Every unit's cells, registers, macros and area are in `syn/README.rst` (`make synth`, `syn/unit_cells.py`). |
 | coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
