@@ -102,7 +102,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | pair coding, both builds back to back against the model, commits 609bc02 and 0d21bda | 17 tests in the test command (18 with `top_pair_uc4_1pct`, above) and 13 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), the same with KEY_INTERVAL 2 so that the KEY_INTERVAL key round ends the REFERENCE erasures, a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered). On commit 0d21bda the 18 `top_pair_*` tests of the test command pass with the reconstruction unit tests and the stage checks' simulation runs (49 of 49, `make test TESTS='formal_front_* formal_ref* recon_* top_pair_*'`), and the 13 of `make pair-full` pass on commit 259ee58, whose RTL differs only by the reference store's stale-capture drop; four of them are AUTO versions of the older-slot, late-NAK, lost-NAK and lost-NAK_REPORT cases, which ran under ALWAYS before, and `top_pair_config_change` now fails on any LATE, DROPPED or OVERFLOW record | `make test TESTS='top_pair_*'`, `make pair-full` |
 | pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02, and the same three figures on commit 930b3af with the reference store's registered read address. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes and 6.0% fails (an OVERFLOW record at port 0 in round 50, as with pair coding off), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes and 2.5% fails (4,807 patch rounds DROPPED, because the lane is full), so 2.0% is the highest (target 2%); the RICE2 pace point passes. Commit b66ce1e. The first runs of 5.5% and 6.0% lost their dumps to a full disk and were run again on their own; 6.5% was not run again | `make sweep PAIR=auto PAIR_SHARE=0`, then `SWEEP_ARGS="--no-pace --points 2:5.5,2:6.0"` |
-| pair coding, mean payload bytes per patch round, 8 links of 16 patches at d = 25, half the events from measurement errors, 2,000 rounds per point | two lanes, pair coding off and AUTO: 6.48 and 6.03 at 1% (33.9% of the originals PAIR), 11.17 and 10.48 at 2% (44.7%), 18.85 and 18.05 at 4% (47.7%), every patch round delivered; both simulators give the same figures at 4%. Highest density under that noise: one lane, every point from 0.5% to 2.0% passes and 2.5% fails with pair coding off and AUTO (patch rounds DROPPED, the lane full), so 2.0% for both; two lanes, 1%, 2%, 4%, 4.5% and 5.0% pass with both (TWO_LANE_RESULT). Commit 4d9ab20, whose pair-coding RTL differs from the current one only for payloads no transmitter sends and for the reference store's stale-capture drop. There is no target for the gain | `make pairstats` (`SWEEP_ARGS='--points ...'` for the two-lane points, `SWEEP_ARGS='--lanes 1'` for the one-lane search) |
+| pair coding, mean payload bytes per patch round, 8 links of 16 patches at d = 25, half the events from measurement errors, 2,000 rounds per point | two lanes, pair coding off and AUTO: 6.48 and 6.03 at 1% (33.9% of the originals PAIR), 11.17 and 10.48 at 2% (44.7%), 18.85 and 18.05 at 4% (47.7%), every patch round delivered; both simulators give the same figures at 4%. Highest density under that noise: one lane, every point from 0.5% to 2.0% passes and 2.5% fails with pair coding off and AUTO (patch rounds DROPPED, the lane full), so 2.0% for both; two lanes, 1%, 2%, 4%, 4.5%, 5.0%, 5.5% and 6.0% pass and 6.5% fails with pair coding off and AUTO (an OVERFLOW record), so 6.0% is the highest of the points run for both, where 0.5%, 1.5%, 2.5%, 3.0% and 3.5% were not run (`dv/README.rst` has the runs). Commit 4d9ab20, whose pair-coding RTL differs from the current one only for payloads no transmitter sends and for the reference store's stale-capture drop. There is no target for the gain | `make pairstats` (`SWEEP_ARGS='--points ...'` for the two-lane points, `SWEEP_ARGS='--lanes 1'` for the one-lane search) |
 | layout, transmit build whole, with pair coding and the scheduler's hold | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +593.6 / +1,609.9 ps and hold +63.5 / +20.4 ps at WC / BC on extracted parasitics, GDS merged in 32 seconds, routed netlist proved equivalent to the RTL (12 minutes), synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO (26 PAIR originals in 30 rounds) and leaves reset from X with every control output known; 98,636 cells and macros, 46.9% utilization. Commit b66ce1e, three flow threads, 32 minutes on a loaded machine (commit db77090 before the hold: setup +525.3 / +1,546.1 ps, hold +60.6 / +14.7 ps) | `make pnr LAYOUT_BUILDS=tx`, `make pnr-gate LAYOUT_BUILDS=tx` |
 | layout, receive build at 2 x 2, with pair coding | every net routed, no DRC violation, 315 of 315 ports with a minimum and a maximum delay, setup +264.6 / +1,292.0 ps and hold +55.3 / +18.0 ps at WC / BC on extracted parasitics, GDS merged in 43 seconds, routed netlist proved equivalent to the RTL, both netlist cases (RAW and pair mode AUTO) and the reset check pass; 407,497 cells and macros, 41.7% utilization. Commit 0d21bda, the current RTL, four flow threads, the flow 12 minutes on a lightly loaded machine. On commit 7f9c1f0, before the inner stream's exact end and the stale-capture drop: setup +439.1 / +1,277.4 ps, hold +52.2 / +17.7 ps | `make pnr LAYOUT_BUILDS=rx` |
 
