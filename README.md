@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 20d52b3 with an empty HOME, while a receive layout with four threads, two proofs and two density-sweep simulations ran beside it, at a load average of 20 to 50) it took 255 s for lint and elab, 1,432 s for test, 225 s for formal, 1,109 s for coverage and 373 s for mutants, 3,394 s (57 minutes) in all, with 600 passed, 2 failed and 5 known. Both failures are the coverage run of `formal_front_d3`, a simulation run of a proof harness whose testbench then sent round strobes closer together than the shortest round period. Its testbench keeps the period since. The commits after it change only proof harnesses, their notes and the documents, and the harness changes were run in `make test TESTS='formal_front_* formal_emit_*'` and `make formal FORMAL_CHECKS=coder.emit_d3`. Verilator builds now compile through ccache, and the back-to-back build's C++ file by file. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit d37c46f with an empty HOME, while a use case 1 acceptance run and three density-sweep simulations ran beside it) it took 141 s for lint and elab, 841 s for test, 165 s for formal, 523 s for coverage and 216 s for mutants, 1,886 s (31 minutes) in all, with 621 passed, 0 failed and 1 known (`top_uc4_short_4pct`). The commits after it change only documents. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
@@ -90,11 +90,11 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
 | relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
 | segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 35 checks of `make formal` pass in the test command's run on commit 20d52b3, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 36 checks of `make formal` pass in the test command's run on commit d37c46f, the reference store's `ref.store` (68 s) among them, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 51 one-line faults | 42 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), in the eight-core run of the test command on commit 20d52b3, when the table held 46 rows. Ten rows were drawn on the pair-coding lines (M38 to M47) and eight on reconstruction's PAIR decode-pace rebuild (M48 to M55); M44 and M54 left with their lines, and M49 (killed in that run) left later with its line. Six rows drawn later on the reference store and the scheduler's hold (M56 to M61) are all killed in `make mutants MUTANTS='M5[6-9] M6[01]'` on commit adc7a89 | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 20d52b3 | lines 99.3% (4,958 of 4,993), branches 98.9% (1,973 of 1,994) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 197 coverage runs passed, and the run of `formal_front_d3` failed (its testbench broke the round period, since fixed) | `make coverage` |
+| mutation table, 51 one-line faults | 47 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 51 run in the eight-core run of the test command on commit d37c46f. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit d37c46f | lines 99.3% (4,943 of 4,978), branches 98.9% (1,965 of 1,986) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 113 of 113 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 205 of 205 coverage runs read | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | with pair coding, on the current RTL (commit 0d21bda): receive build at 8 x 8 1,487,159 cells, 258,135 registers, 211 macros, area 263,619.1 um2, +3.9 ps (ideal clock -461.2 ps), 16 minutes; transmit build 91,029 cells, 19,299 registers, 12 macros, 15,952.3 um2, +61.4 ps (ideal clock +188.9 ps) on commit 4d9ab20, whose transmit RTL is the current one, 37 s. Before the PAIR engine's inner stream got its exact end (commit 4d9ab20) the receive build at 8 x 8 gave +10.6 ps and -308.0 ps ideal; at 2 x 2 the current engine gives +4.5 ps and -286.1 ps ideal (commit 5a2b382). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
@@ -129,4 +129,4 @@ Every test or check named here still runs where its target runs and is reported 
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. On eight cores it took 2,145 s on commit 609bc02 on a quiet machine and 3,394 s on commit 20d52b3 on a loaded one, against about 30 minutes. |
+| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. On eight cores it took 1,886 s on commit d37c46f, which holds those checks, against about 30 minutes. |
