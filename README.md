@@ -75,6 +75,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | word errors at one in 10,000 on both lanes and on lane 0 of 8 links, and on the return lanes (lost NAK, WRITE and LANE messages, forwarded writes retried) | exact at the CI lengths (300, 300 and 400 rounds) and at full length (600 rounds each) | `make test TESTS='top_link_errors_*'`, `make accept` (`accept_link_errors_*`) |
 | use case 1 at full width, 300 rounds of mixed traffic with bursts and word errors at one in 10,000 on both lanes (CI length) | zero release deviation, every delivered defect set equal to the model, every hit segment recovered (48 of 48) | `make test TESTS=top_uc1_short` |
 | use case 1 at full width, 20,000 rounds, same traffic | 160,000 of 160,000 release words at their exact cycle, every delivered defect set equal to the model, no late beat; 2,981 of 2,988 hit segments recovered (99.77%), none delivered as data. Run on commit 9445fa4, whose RTL is the release RTL; the simulator started the simulation anew once, which rewrites every dump | `make accept` |
+| use case 1 at full width, 20,000 rounds, same traffic, pair mode AUTO with half the events from measurement errors | 160,000 of 160,000 release words at their exact cycle, 2,544,703 of 2,544,703 delivered defect sets equal to the model, 2,946 of 2,947 hit segments recovered (99.97%), none delivered as data, no REFERENCE erasure, 13.6% of the originals PAIR. Commit 4d9ab20 in Verilator (simulation 6,730 s on one core, model check about 13 minutes). The commits after it change the receive RTL only for PAIR payloads no transmitter sends and for captures outside the round window. The three full-width runs (1,000, 400 and 400 rounds) and the three link-error runs (600 rounds each) of the acceptance list also pass with pair mode AUTO, exact, on the same commit (`dv/README.rst`) | `make accept SIM=verilator PAIR=auto` |
 | distance change, history reset and remap at a round boundary | no other patch misses a round or gets one late | `make test TESTS=top_config_change` |
 | highest density without a late, dropped or missing round, 8 links of 16 patches at d = 25, P = 360, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes, 6.0% fails (an OVERFLOW record at port 0 in round 50), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes, 2.5% fails (a DROPPED round at port 0), so 2.0% is the highest (target 2%). Commit a918853. The 200-round CI versions of the two target points pass as well | `make sweep`, `make test TESTS='top_density_8l_*'` |
 | latency from the last measurement beat into the encoder to the last cell out of the crossbar, 1%, two lanes, 8 links, patches spread evenly over 8 ports, channel delay excluded | worst 68, mean 51.2 cycles per patch round over 2,000 rounds, 99.9th percentile 62 (target 96), commit a918853; worst 66, mean 51.2 over the 300 rounds of the CI version | `make latency`, `make test TESTS=top_latency_8l_2l_010` |
@@ -118,7 +119,7 @@ Every test or check named here still runs where its target runs and is reported 
 | release unit under long stalls | Any stall cycle in round r's window drops what is left of round r 40 cycles before T(r + 1), or one cycle after the first stall cycle if the stall starts later, even data that could still go out. That the dropped lists are all free before the slot reopens is argued from the pipeline and checked by an assertion in every run, not proved. A port with 16 bitmap patches at d = 25 behind a stall fills its release store, so VOQ admission fails with OVERFLOW records. |
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
 | pair coding: reconstruction pace and cost | Reconstruction takes a PAIR segment at about one cycle per merged word plus one, so a burst of 16 PAIR segments at d = 25 on record ports takes 131, 230 and 240 cycles where the architecture's pace gives 106, 205 and 238, and `recon_ref_pace` allows 20 cycles of pipeline fill and 1.5 cycles per segment above the rule. A word that holds only new events is not a mask word but still costs the decoder a cycle; closing that gap would take a second 640-bit new-event bitmap per link. Every top-level pair test and the latency run with pair mode AUTO pass at this pace. The rebuild added about 385 registers per link (area below) and the receive build's worst ideal-clock path (timing margin below). |
-| pair coding: use case 1 and the full-width runs not measured | `make accept PAIR=auto` ran use case 4 at 1% and 4% on commit b66ce1e (measured results). Use case 1 at 20,000 rounds was stopped after 3,573 rounds, because on the shared machine it would have needed some six hours, and the full-width and link-error runs of the acceptance list were not started, so use case 1 has no figure with pair coding at its acceptance length (its 300-round version `top_pair_uc1` passes, `make pair-full`). The model check now runs in time linear in the rounds (476 s of processor time for use case 4 at 10,000 rounds, against more than 62 minutes before), so use case 1 should take about 3.5 hours on a quiet machine. `make pairstats` ran its payload points at 1,000 rounds before the rebuild and did not search the highest density under half the events from measurement errors. |
+| pair coding: acceptance and statistics runs | The acceptance runs with pair coding (use case 1 at 20,000 rounds, the full-width and link-error runs) ran on commit 4d9ab20 in Verilator, before the PAIR engine's exact stream end and the reference store's stale-capture drop, and were not run again on the current RTL. The highest density under half the events from measurement errors was searched in full on one lane only; on two lanes the points 1%, 2% and 4% to 6.5% were run and 0.5%, 1.5%, 2.5%, 3.0% and 3.5% were not (`make pairstats`, measured results). |
 | pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, so it rests on the unit and top-level tests. The reference store is proved unbounded (`ref.store`, in `make formal`) against a model of the latest write to each slot and patch, under input rules of the rest of reconstruction that the check assumes and that no proof covers (`dv/formal/README.rst`, *The reference store*). The PAIR engine's harness was changed for the registered read address after its checks ran. Since then only its simulation runs and `pair.d3` (free payloads, bounded, no counterexample to depth 8 on commit 693a9b8) have been run. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. The model's summary counts each DATA original by its independent coding in its lines of segments by coding, also when it went out as PAIR, so those lines are the same with pair coding off and AUTO (the PAIR share is given on a line of its own). |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
