@@ -687,6 +687,8 @@ module ksc_formal_emit
   logic pair_structure_ok;
   logic pending_shape_ok;
   logic offer_shape_ok;
+  logic tracked_segment_ok;
+  logic offer_matches_track;
   logic pair_tracked_ok;
 
   function automatic logic [Items-1:0] items_of(input ksc_coder_round_t round);
@@ -798,16 +800,7 @@ module ksc_formal_emit
           (u_coder.u_emit.u_extract.rank_events_q & ~EventMask) == '0)) &&
         (!u_coder.u_emit.u_extract.pick_valid_q || u_coder.u_emit.u_extract.pick_restart_q);
 
-    pair_tracked_ok = !tracking_q || ((ahead_q < in_flight_q) &&
-        ((track_events_q & ~EventMask) == '0) && ((track_prev_q & ~EventMask) == '0) &&
-        (track_desc_q.distance == DIST_CODE) &&
-        (t_data ? ((p_pair ? (track_stream_bits <= BitsW'(RawBits) &&
-                              ((p_new == '0) == (track_inner_q == 3'(INNER_NONE))) &&
-                              track_inner_q <= 3'(INNER_RICE6) && !track_desc_q.reset) :
-                             (track_desc_q.coding < 3'(KSC_NUM_CODINGS) &&
-                              (t_raw || track_stream_bits <= BitsW'(RawBits))))) :
-                  (track_desc_q.kind == SEG_ERASURE && track_desc_q.coding < 3'd3 &&
-                   track_events_q == '0)) &&
+    pair_tracked_ok = !tracking_q || (tracked_segment_ok &&
         (track_popped_q + tracked_seen <= p_items) &&
         (track_sent_q == ((track_popped_q == '0) ? '0 : item_offset(p_kind[track_popped_q]))) &&
         (track_popped_q < p_items) &&
@@ -815,16 +808,30 @@ module ksc_formal_emit
         // Items not yet in the pipeline are still to issue from the offer
         ((track_popped_q + tracked_seen == p_items) ?
          (finals > ahead_q) :
-         (finals == ahead_q && offer_valid_q && (offer_q.desc == track_desc_q) &&
-          (offer_q.pair == p_pair) &&
-          (!p_pair || (3'(offer_q.inner) == track_inner_q &&
-                       offer_q.mask_bits == KSC_MASK_LEN_W'(p_m) && offer_prev_q == track_prev_q &&
-                       offer_mask_q == p_mask)) &&
-          (offer_q.read_mask == KSC_MAX_BEATS'(p_has_events)) &&
-          (!p_has_events || offer_word_q == {KSC_POP_W'($countones(track_events_q)), track_events_q}) &&
+         (finals == ahead_q && offer_matches_track &&
           (u_coder.u_emit.loaded_q ? (u_coder.u_emit.pending_q == expected_pending) :
                                      (track_popped_q + tracked_seen == '0)))));
   end
+
+  // The tracked segment's own fields and the offer that holds it, as both
+  // checks read them
+  assign tracked_segment_ok = (ahead_q < in_flight_q) &&
+      ((track_events_q & ~EventMask) == '0) && ((track_prev_q & ~EventMask) == '0) &&
+      (track_desc_q.distance == DIST_CODE) &&
+      (t_data ? ((p_pair ? (track_stream_bits <= BitsW'(RawBits) &&
+                            ((p_new == '0) == (track_inner_q == 3'(INNER_NONE))) &&
+                            track_inner_q <= 3'(INNER_RICE6) && !track_desc_q.reset) :
+                           (track_desc_q.coding < 3'(KSC_NUM_CODINGS) &&
+                            (t_raw || track_stream_bits <= BitsW'(RawBits))))) :
+                (track_desc_q.kind == SEG_ERASURE && track_desc_q.coding < 3'd3 &&
+                 track_events_q == '0));
+  assign offer_matches_track = offer_valid_q && (offer_q.desc == track_desc_q) &&
+      (offer_q.pair == p_pair) &&
+      (!p_pair || (3'(offer_q.inner) == track_inner_q &&
+                   offer_q.mask_bits == KSC_MASK_LEN_W'(p_m) && offer_prev_q == track_prev_q &&
+                   offer_mask_q == p_mask)) &&
+      (offer_q.read_mask == KSC_MAX_BEATS'(p_has_events)) &&
+      (!p_has_events || offer_word_q == {KSC_POP_W'($countones(track_events_q)), track_events_q});
 
   // Loaded slices and the offered round, as both checks read them
   assign pending_shape_ok = !u_coder.u_emit.loaded_q || (u_coder.u_emit.pending_q != '0 &&
@@ -1143,16 +1150,7 @@ module ksc_formal_emit
           u_coder.u_emit.u_extract.rank_restart_q == (u_coder.u_emit.u_extract.rank_slice_q == '0) &&
           (u_coder.u_emit.u_extract.rank_events_q & ~EventMask) == '0));
 
-    wide_tracked_ok = !tracking_q || ((ahead_q < in_flight_q) &&
-        ((track_events_q & ~EventMask) == '0) && ((track_prev_q & ~EventMask) == '0) &&
-        (track_desc_q.distance == DIST_CODE) &&
-        (t_data ? ((p_pair ? (track_stream_bits <= BitsW'(RawBits) &&
-                              ((p_new == '0) == (track_inner_q == 3'(INNER_NONE))) &&
-                              track_inner_q <= 3'(INNER_RICE6) && !track_desc_q.reset) :
-                             (track_desc_q.coding < 3'(KSC_NUM_CODINGS) &&
-                              (t_raw || track_stream_bits <= BitsW'(RawBits))))) :
-                  (track_desc_q.kind == SEG_ERASURE && track_desc_q.coding < 3'd3 &&
-                   track_events_q == '0)) &&
+    wide_tracked_ok = !tracking_q || (tracked_segment_ok &&
         (part_issued <= w_total) &&
         (SliceNumberW'(track_popped_q) < w_total) &&
         (track_sent_q == slice_offset(SliceNumberW'(track_popped_q))) &&
@@ -1161,13 +1159,7 @@ module ksc_formal_emit
         ((part_issued == w_total) ? (part_finals > ahead_q) :
          (w_read_final ? (part_finals == ahead_q && w_read_open) :
           (part_finals + CountW'(w_read_open) == ahead_q &&
-           (offer_valid_q && (offer_q.desc == track_desc_q) && (offer_q.pair == p_pair) &&
-            (!p_pair || (3'(offer_q.inner) == track_inner_q &&
-                         offer_q.mask_bits == KSC_MASK_LEN_W'(p_m) && offer_prev_q == track_prev_q &&
-                         offer_mask_q == p_mask)) &&
-            (offer_q.read_mask == KSC_MAX_BEATS'(p_has_events)) &&
-            (!p_has_events ||
-             offer_word_q == {KSC_POP_W'($countones(track_events_q)), track_events_q}) &&
+           (offer_matches_track &&
             (u_coder.u_emit.loaded_q ? (u_coder.u_emit.pending_q == part_pending) :
                                        (part_issued == '0)))))));
   end
