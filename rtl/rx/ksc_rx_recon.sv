@@ -720,7 +720,6 @@ module ksc_rx_recon
   `KSC_ASSERT(PairMatchesTag, pair_start |-> pair_match)
   `KSC_ASSERT(PairReadsSettled, (pair_read && pair_start) |-> patch_settled)
   `KSC_ASSERT(PairReady, pair_start |-> pair_ready)
-  `KSC_ASSERT(PairTakesEveryWord, (state_q == RECON_PAIR_IN) |-> pair_word_ready)
   `KSC_ASSERT(OneDecoderStart, !(fe_decode_start && pair_decode_start))
   `KSC_COVER(PairDecoded, pair_start)
   `KSC_COVER(PairSilent, pair_start && !enabled_q)
@@ -730,6 +729,35 @@ module ksc_rx_recon
                               !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
   `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
   `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
+
+`ifndef SYNTHESIS
+  // The PAIR engine takes every payload word that holds bits of its stream.
+  // With an inner code the stream runs to the end of the payload. With NONE
+  // (inner code 0 or 7) it ends after the mask, so the engine may finish
+  // while the front end still passes the zero padding.
+  logic [KSC_BEAT_W:0] pair_word_number_q;
+  logic pair_inner_none;
+  int unsigned pair_stream_bits;
+  logic pair_word_in_stream;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_word_number_q <= '0;
+    end else if (pair_start) begin
+      pair_word_number_q <= (KSC_BEAT_W + 1)'(1);
+    end else if ((state_q == RECON_PAIR_IN) && take_word) begin
+      pair_word_number_q <= pair_word_number_q + 1'b1;
+    end
+  end
+
+  assign pair_inner_none = (inner_q == 3'(INNER_NONE)) || (inner_q == 3'd7);
+  assign pair_stream_bits = pair_inner_none ? 32'd3 + 32'(tag_q.count) : 32'(desc_q.length) * 8;
+  assign pair_word_in_stream = 32'(pair_word_number_q) * KSC_WORD_W < pair_stream_bits;
+
+  `KSC_ASSERT(PairTakesEveryWord,
+              ((state_q == RECON_PAIR_IN) && pair_word_in_stream) |-> pair_word_ready)
+  `KSC_COVER(PairPaddingPassed, (state_q == RECON_PAIR_IN) && seg_valid_i && !pair_word_ready)
+`endif
 
 
 endmodule

@@ -1091,6 +1091,83 @@ module tb_ksc_rx_recon_ref;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PAIR payloads padded to the RAW bytes
+  // ---------------------------------------------------------------------------
+
+  // Round r + 1 coded as PAIR against round r, its payload padded to the RAW
+  // bytes of the distance: zeros after NONE (inner code 0 or 7) and SPARSE,
+  // ones after RICE. The events are those of the round as the rules read the
+  // payload, so the padding adds none.
+  task automatic send_padded(int patch, int round_number, int code, index_list_t previous,
+                             index_list_t events, int inner);
+    byte unsigned bytes[$];
+    int coded;
+    coded = encode_pair(code, previous, events, inner, bytes);
+    tb_check(coded == inner || (coded == 0 && inner == 7), $sformatf(
+             "padded case: inner coding %0d, expected %0d", coded, inner));
+    if (inner == 7) bytes[0] = bytes[0] | 8'h07;
+    tb_check(bytes.size() <= raw_bytes(code), $sformatf(
+             "padded case: %0d payload bytes before padding, RAW holds %0d", bytes.size(),
+             raw_bytes(code)));
+    while (bytes.size() < raw_bytes(code)) begin
+      bytes.push_back((inner >= 2 && inner <= 6) ? 8'hFF : 8'h00);
+    end
+    send_data(patch, round_number, code, events, int'(CODING_PAIR), bytes, previous, seq_next, 0);
+    seq_next = (seq_next + 1) % 128;
+  endtask
+
+  // One case on a record port (patch 0) and on a bitmap port (patch 1): round
+  // r of the patch and of patch 4, then in round r + 1 the padded segment and
+  // right behind it a short PAIR segment of patch 4
+  task automatic padded_case(int code, index_list_t previous, index_list_t events, int inner);
+    index_list_t follow_first;
+    index_list_t follow_second;
+    int round_number;
+    follow_first  = list_of('{3, 6});
+    follow_second = list_of('{6, 7});
+    for (int patch = 0; patch < 2; patch++) begin
+      set_round(int'(current_round) + 100);
+      round_number = int'(current_round);
+      send_plain(patch, round_number, code, previous, int'(CODING_SPARSE), 0);
+      send_plain(4, round_number, code, follow_first, int'(CODING_SPARSE), 0);
+      next_round();
+      send_padded(patch, round_number + 1, code, previous, events, inner);
+      send_pair(4, round_number + 1, code, follow_first, follow_second, -1, 0);
+    end
+  endtask
+
+  task automatic padded_cases();
+    index_list_t many;
+    index_list_t some;
+    byte unsigned bytes[$];
+
+    // d = 23 (66 RAW bytes): SPARSE {264, 280}, then PAIR NONE with mask 11,
+    // the payload 18 and 65 zero bytes
+    void'(encode_pair(11, list_of('{264, 280}), list_of('{264, 280}), 0, bytes));
+    check_bytes("NONE at d = 23", bytes, '{8'h18});
+    tb_check(raw_bytes(11) == 66, "RAW bytes at d = 23");
+    padded_case(11, list_of('{264, 280}), list_of('{264, 280}), 0);
+
+    // d = 3, where the one RAW byte leaves no word of padding, d = 9, and
+    // inner code 7, which reads as NONE
+    padded_case(1, list_of('{2, 5}), list_of('{5}), 0);
+    padded_case(4, list_of('{2, 5}), list_of('{5}), 0);
+    padded_case(4, list_of('{2, 5}), list_of('{2}), 7);
+
+    // d = 25 with 100 reference events: the mask ends in the second payload
+    // word, which must still be taken, and eight words of padding follow
+    for (int i = 0; i < 100; i++) many.push_back(6 * i + 1);
+    for (int i = 0; i < 100; i += 3) some.push_back(6 * i + 1);
+    padded_case(12, many, some, 0);
+
+    // Inner SPARSE and RICE2 at d = 23: the zero fields stop SPARSE, and
+    // RICE ends in the run of ones
+    padded_case(11, list_of('{264, 280}), list_of('{264, 300, 301}), 1);
+    padded_case(11, list_of('{264, 280}), list_of('{264, 300, 301}), 2);
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random rounds
   // ---------------------------------------------------------------------------
 
@@ -1182,6 +1259,8 @@ module tb_ksc_rx_recon_ref;
       early_bitmap();
     end else if ($test$plusargs("bypass")) begin
       bypass_cases();
+    end else if ($test$plusargs("padded")) begin
+      padded_cases();
     end else begin
       directed();
     end
@@ -1210,7 +1289,8 @@ module tb_ksc_rx_recon_ref;
              "%0d aged pulses, expected %0d", aged_seen, expect_aged));
     tb_check(overflow_seen == expect_overflow, $sformatf(
              "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
-    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap") && !$test$plusargs("bypass")) begin
+    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap") && !$test$plusargs("bypass") &&
+        !$test$plusargs("padded")) begin
       tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
     end
 
