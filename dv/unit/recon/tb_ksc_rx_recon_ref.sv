@@ -1090,6 +1090,42 @@ module tb_ksc_rx_recon_ref;
              "no PAIR lookup met its reference tag being set while the other bitmap held another patch");
   endtask
 
+  // A PAIR NONE segment padded with zeros to the RAW bytes of its distance.
+  // The transmitter never pads one, but the field rules take any length up to
+  // RAW and the decoder must ignore the padding after the mask. At d = 23
+  // (n = 528, W = 12) events 264 and 280 are Z stabilizers at (x, y) = (0, 0)
+  // and (4, 1), on a record port (patch 0) and a bitmap port (patch 1).
+  task automatic padded_none();
+    index_list_t previous;
+    index_list_t later;
+    byte unsigned bytes[$];
+    ksc_cell_record_t record;
+    int round_number;
+
+    record = index_record(11, 264);
+    tb_check(raw_bytes(11) == 66 && record.stype == 1'b1 && record.x == 0 && record.y == 0,
+             "testbench: layout of index 264 at d = 23");
+    record = index_record(11, 280);
+    tb_check(record.stype == 1'b1 && record.x == 4 && record.y == 1,
+             "testbench: layout of index 280 at d = 23");
+
+    previous = list_of('{264, 280});
+    later = list_of('{264, 300});
+    bytes = '{8'h18};
+    repeat (65) bytes.push_back(8'h00);
+
+    for (int patch = 0; patch < 2; patch++) begin
+      set_round(int'(current_round) + 100);
+      round_number = int'(current_round);
+      send_plain(patch, round_number, 11, previous, int'(CODING_SPARSE), 0);
+      next_round();
+      send_data(patch, round_number + 1, 11, previous, int'(CODING_PAIR), bytes, previous, seq_next, 0);
+      seq_next = (seq_next + 1) % 128;
+      next_round();
+      send_pair(patch, round_number + 2, 11, previous, later, -1, 0);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random rounds
   // ---------------------------------------------------------------------------
@@ -1182,6 +1218,8 @@ module tb_ksc_rx_recon_ref;
       early_bitmap();
     end else if ($test$plusargs("bypass")) begin
       bypass_cases();
+    end else if ($test$plusargs("padded_none")) begin
+      padded_none();
     end else begin
       directed();
     end
@@ -1210,7 +1248,8 @@ module tb_ksc_rx_recon_ref;
              "%0d aged pulses, expected %0d", aged_seen, expect_aged));
     tb_check(overflow_seen == expect_overflow, $sformatf(
              "%0d overflow pulses, expected %0d", overflow_seen, expect_overflow));
-    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap") && !$test$plusargs("bypass")) begin
+    if (!$test$plusargs("rule_pace") && !$test$plusargs("early_bitmap") && !$test$plusargs("bypass") &&
+        !$test$plusargs("padded_none")) begin
       tb_check(older_slot_decodes > 0, "no PAIR segment decoded from the older slot");
     end
 
