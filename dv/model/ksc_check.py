@@ -578,8 +578,7 @@ class Checker:
                 if state["commit"] is not None:
                     apply_commit()
                 r = state["cur"]
-                self.round_tags.append((self.sc["first_round"] + strobe_index[cycle]) & 0xFFFF
-                                       if self.shifted else r)
+                self.round_tags.append(ks.tag_of(self.sc, strobe_index[cycle]) if self.shifted else r)
                 version = None
                 if state["new"] is not None and kf.round_after(r, state["switch"]):
                     version = state["new"]

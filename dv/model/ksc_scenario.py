@@ -46,7 +46,7 @@ TOP_DEFAULTS = {
     "lane_cfg": None, "send_deadline": None, "retry_horizon": 65535, "density": 0.01,
     "bursts": None, "missing": 0.0, "incomplete": 0.0, "readout": 0.0, "patches": None,
     "channel": None, "channels": None, "events": None, "random_init": 0, "checks": None,
-    "initial_results": "zero", "layout": None, "aim": None,
+    "initial_results": "zero", "layout": None, "aim": None, "commit_round": None,
 }
 PATCH_DEFAULTS = {"link": None, "patch": None, "distance": None, "mode": "auto", "density": None,
                   "port": 0, "slot": None, "bitmap": False, "enable": True, "rx_enable": None}
@@ -81,7 +81,7 @@ EVENT_KEYS = {
     "readout": {"link", "patch"},
     "incomplete": {"link", "patch", "shape"},
     "config": {"switch_after", "patches", "period", "latency"},
-    "round_write": {"shift"},
+    "round_write": {"shift", "readout"},
     "message_flip": {"link", "patch", "message", "byte", "after"},
 }
 CONFIG_PATCH_KEYS = {"link", "patch", "distance", "mode", "port", "slot", "bitmap", "enable",
@@ -244,8 +244,8 @@ def normalize(raw):
     if sc["key_interval"] is not None and not 1 <= sc["key_interval"] <= 15:
         raise ScenarioError("key_interval must be 1 to 15")
     for event in events:
-        if event["type"] == "round_write" and event.get("shift", 16) % 16:
-            raise ScenarioError("round_write: the shift must be a multiple of 16")
+        if event["type"] == "round_write" and event.get("shift", 16) % 16 and not event.get("readout"):
+            raise ScenarioError("round_write: the shift must be a multiple of 16 unless the readout follows")
     return sc
 
 
@@ -258,11 +258,16 @@ def uses_pair(sc):
 
 
 def tag_of(sc, k):
-    return (sc["first_round"] + k) & 0xFFFF
+    # A ROUND write that the readout follows moves the tags of every later round with the counter
+    tag = sc["first_round"] + k
+    for event in sc["events"]:
+        if event["type"] == "round_write" and event.get("readout") and event["round"] < k:
+            tag += event.get("shift", 16)
+    return tag & 0xFFFF
 
 
 def tag_of_round(checker, k):
-    return (checker.sc["first_round"] + k) & 0xFFFF
+    return tag_of(checker.sc, k)
 
 
 def strobe_cycle(sc, k):
@@ -487,14 +492,16 @@ def generate(sc, outdir):
 
     apb = ApbList()
     rx_commit_at, rx_commit_round = 0, tag_of(sc, 0)
-    if rx_commit_round >= 0x7FFF:
+    if sc["commit_round"] is not None:
+        rx_commit_round = sc["commit_round"] & 0xFFFF
+    elif rx_commit_round >= 0x7FFF:
         rx_commit_at, rx_commit_round = 1, tag_of(sc, 2)
     for link in range(links):
         apb.add(0, "P", REG_LANE_STATUS, 1 << (2 * link), 1 << (2 * link))
     rx_setup(sc, apb, 0, table0, steps[0][2], steps[0][3], rx_commit_at, rx_commit_round, tag_of(sc, 0))
     for link in range(links):
         apb.add(0, "P", reg_fwd(link, 0xC), 0x2, 0x2)
-        tx_setup(sc, apb, 0, link, table0, tag_of(sc, 0))
+        tx_setup(sc, apb, 0, link, table0, tag_of(sc, 0) if sc["commit_round"] is None else rx_commit_round)
     apb.add(0, "W", REG_IRQ_STATUS, 0x7F)
 
     channel_events = []
@@ -545,7 +552,7 @@ def generate(sc, outdir):
             rx_setup(sc, apb, at + 1, table, period, latency, at + 1, tag_of(sc, at + 4), None)
         elif kind == "round_write":
             # Written after strobe k, so strobe k + 1 takes the shifted number of its own round
-            apb.add(k + 1, "W", REG_ROUND, (tag_of(sc, k + 1) + event.get("shift", 16)) & 0xFFFF)
+            apb.add(k + 1, "W", REG_ROUND, (tag_of(sc, k) + 1 + event.get("shift", 16)) & 0xFFFF)
         elif kind == "stall":
             start = base + event.get("offset", 0)
             channel_events.append((start, 7, event["port"], 0, 0, 0))
