@@ -35,6 +35,7 @@ module ksc_tx_framer
     output logic            [KSC_NUM_LANES-1:0][7:0] byte_o,
     input  logic            [KSC_NUM_LANES-1:0]      byte_ready_i,
     output logic            [KSC_POINTER_W-1:0]      pointer_o,
+    input  logic            [  KSC_BLOCK_W-1:0]      block_word_i,
     // Events for the pair state
     output logic                                     nak_known_o,
     output logic            [  KSC_PATCH_W-1:0]      nak_patch_o,
@@ -274,6 +275,7 @@ module ksc_tx_framer
       .enable_i        (cfg_i.enable),
       .ret_locked_i    (ret_locked_i),
       .lane_mask_i     (lane_mask_i),
+      .block_word_i    (block_word_i),
       .restart_i       (restart_i),
       .nak_valid_i     (nak_valid_i),
       .nak_seq_i       (nak_seq_i),

@@ -19,6 +19,7 @@ module ksc_tx_lane
     input  logic           [KSC_POINTER_W-1:0]      pointer_i,
     output ksc_lane_mask_t                          mask_o,
     output logic                                    restart_o,
+    output logic           [  KSC_BLOCK_W-1:0]      block_word_o,
     output logic           [KSC_NUM_LANES-1:0][7:0] phy_tx_data_o
 );
 
@@ -146,6 +147,7 @@ module ksc_tx_lane
   assign phy_tx_data_o = phy_q;
   assign mask_o = block_mask_q;
   assign restart_o = block_restart_q;
+  assign block_word_o = word_q;
 
   // Assertions
   `KSC_ASSERT_KNOWN(LaneMessageKnown, lane_valid_i)

@@ -27,6 +27,7 @@ module ksc_tx_sched
     input  logic                                enable_i,
     input  logic                                ret_locked_i,
     input  ksc_lane_mask_t                      lane_mask_i,
+    input  logic            [  KSC_BLOCK_W-1:0] block_word_i,
     input  logic                                restart_i,
     // NAKs from the return lane
     input  logic                                nak_valid_i,
@@ -74,18 +75,14 @@ module ksc_tx_sched
   localparam int unsigned IntactMargin = KSC_MAX_PAYLOAD + 5 * KSC_BYTES_PER_WORD;
   localparam logic [PTR_W-1:0] IntactLimit = PTR_W'(StoreBytes - IntactMargin);
   localparam logic [KSC_SEQ_W-1:0] SeqWindow = KSC_SEQ_W'(KSC_SEQ_WINDOW);
-  // Cycles from a decision to its first byte on the lane, and one marker
-  localparam int unsigned PipeCycles = 4;
-  localparam int unsigned MarkerCycles = KSC_MARKER_BYTES;
   localparam int unsigned SegmentOverhead = KSC_HEADER_BYTES + KSC_CRC_BYTES;
   // Status is made due this long before the interval ends, so that it still
   // leaves inside the interval behind two long segments on one lane.
   localparam int unsigned StatusMargin = 256;
   // Bytes left queued for the lanes before anything but a NAK replay is
-  // decided: twice the decision-to-lane delay in lane cycles, which keeps
-  // segments back to back
-  localparam logic [AheadW-1:0] OneLaneAheadBytes = AheadW'(2 * PipeCycles);
-  localparam logic [AheadW-1:0] TwoLaneAheadBytes = AheadW'(4 * PipeCycles);
+  // decided, which keeps segments back to back
+  localparam logic [AheadW-1:0] OneLaneAheadBytes = AheadW'(8);
+  localparam logic [AheadW-1:0] TwoLaneAheadBytes = AheadW'(16);
   localparam int unsigned StatusTimerW = $clog2(KSC_STATUS_INTERVAL);
   localparam logic [StatusTimerW-1:0] StatusDueCount = StatusTimerW'(KSC_STATUS_INTERVAL - StatusMargin);
   localparam int unsigned IdleW = $clog2(KSC_STATUS_IDLE_CYCLES);
@@ -160,11 +157,36 @@ module ksc_tx_sched
       .copy_entry_booked_o(copy_entry_booked)
   );
 
+  // Lane time counts the lane's blocks and block words, so a block starts
+  // where its low byte is 0. Its offset from the time base is constant.
+  localparam int unsigned MarkerWords = KSC_MARKER_BYTES;
+  localparam int unsigned FreeWords = KSC_BLOCK_WORDS - MarkerWords;
+  localparam int unsigned BlockCountW = KSC_TX_TIME_W - KSC_BLOCK_W;
+  localparam int unsigned SlotW = 13;
+
+  logic [BlockCountW-1:0] block_q;
+  logic [KSC_TX_TIME_W-1:0] limit_offset_q;
+
+  // Pop cycles must come before the deadline reference plus SEND_DEADLINE - 1,
+  // since a byte taken in cycle c leaves in c + 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+      limit_offset_q <= '0;
+    end else begin
+      if (block_word_i == '1) begin
+        block_q <= block_q + 1'b1;
+      end
+      limit_offset_q <= send_deadline_i - 1'b1 + {block_q, block_word_i} - time_i;
+    end
+  end
+
   // Index prefetch
   logic [KSC_TX_SOURCES-1:0] consume;
   logic [KSC_TX_SOURCES-1:0] entry_valid;
   logic [KSC_TX_SOURCES-1:0][PTR_W-1:0] entry_start;
   ksc_tx_seg_desc_t [KSC_TX_SOURCES-1:0] entry_desc;
+  logic [KSC_TX_SOURCES-1:0][KSC_TX_TIME_W-1:0] entry_limit;
   logic [KSC_SEQ_W-1:0] nak_entry_seq;
   logic sweep_expired;
   logic [KSC_SEQ_W-1:0] sweep_seq;
@@ -176,6 +198,7 @@ module ksc_tx_sched
       .rst_ni          (rst_ni),
       .time_i          (time_i),
       .send_deadline_i (send_deadline_i),
+      .limit_offset_i  (limit_offset_q),
       .nak_pending_i   (nak_pending),
       .nak_head_i      (nak_head),
       .new_pending_i   (new_pending),
@@ -189,24 +212,32 @@ module ksc_tx_sched
       .entry_valid_o   (entry_valid),
       .entry_start_o   (entry_start),
       .entry_desc_o    (entry_desc),
+      .entry_limit_o   (entry_limit),
       .nak_entry_seq_o (nak_entry_seq),
       .copy_entry_seq_o(copy_entry_seq),
       .sweep_expired_o (sweep_expired),
       .sweep_seq_o     (sweep_seq)
   );
 
-  // Lane time of a segment behind the queued bytes
+  // Lane cycles ahead of a decision. A job decided now can be taken by the
+  // lanes two cycles later at the earliest, so its first slot is the number
+  // of slots in this cycle and the next. A held job taken from an idle
+  // emitter can be taken one cycle later, which leaves this cycle's slot
+  // empty when the lanes hold less than a slot's bytes.
   logic job_valid_q;
   logic [AheadW-1:0] job_bytes_q;
   logic two_lane;
   logic [AheadW-1:0] queued;
-  logic [KSC_TX_SOURCES-1:0][KSC_TX_TIME_W-1:0] elapsed;
-  logic [KSC_TX_SOURCES-1:0] deadline_ok;
-  logic [KSC_TX_TIME_W-1:0] start_elapsed;
-  logic [AheadW-1:0] queued_cycles;
+  logic lane_room;
+  logic word_free;
+  logic next_word_free;
+  logic [1:0] first_slot;
+  logic [AheadW-1:0] lane_width;
+  logic [AheadW:0] ahead_slots;
+  logic [KSC_BLOCK_W-1:0] word_free_before;
+  logic [KSC_TX_SOURCES-1:0] end_ok;
   logic [KSC_TX_SOURCES-1:0] start_ok;
   logic [KSC_TX_SOURCES-1:0] intact;
-  logic lane_room;
 
   // A held job is taken in every cycle that decides, so its bytes count
   // without the emitter's ready, which keeps that ready off the deadline path
@@ -214,28 +245,52 @@ module ksc_tx_sched
   assign queued = ahead_i + (job_valid_q ? job_bytes_q : '0);
   assign lane_room = queued <= (two_lane ? TwoLaneAheadBytes : OneLaneAheadBytes);
 
+  assign word_free = block_word_i >= KSC_BLOCK_W'(MarkerWords);
+  assign next_word_free = block_word_i >= KSC_BLOCK_W'(MarkerWords - 1) && block_word_i != '1;
+  assign first_slot = 2'(word_free) + 2'(next_word_free);
+  assign lane_width = two_lane ? AheadW'(2) : AheadW'(1);
+  assign ahead_slots = (AheadW + 1)'(job_valid_q && word_free && ahead_i < lane_width ?
+      lane_width : ahead_i) + (AheadW + 1)'(job_valid_q ? job_bytes_q : '0);
+  assign word_free_before = word_free ? block_word_i - KSC_BLOCK_W'(MarkerWords) : '0;
+
+  // Slots are the lane cycles without a marker from now until the entry's
+  // limit. The limit's block count less ours is taken up to 3, which is more
+  // than any segment behind the queue needs.
   for (genvar s = 0; s < KSC_TX_SOURCES; s++) begin : gen_checks
-    logic [ AheadW:0] bytes;
-    logic [ AheadW:0] cycles;
+    logic [BlockCountW-1:0] blocks_left;
+    logic [KSC_BLOCK_W-1:0] limit_word;
+    logic [KSC_BLOCK_W-1:0] limit_free_before;
+    logic [SlotW-1:0] block_slots;
+    logic signed [SlotW-1:0] slots;
+    logic signed [SlotW-1:0] slot_bytes;
+    logic [SlotW-1:0] length_last;
+    logic [SlotW-1:0] length_slots;
+    logic [SlotW-1:0] end_bytes;
     logic [PTR_W-1:0] age;
 
-    assign bytes = {1'b0, queued} + (AheadW + 1)'(entry_desc[s].length) +
-        (AheadW + 1)'(SegmentOverhead);
-    assign cycles = two_lane ? ((bytes + 1'b1) >> 1) : bytes;
-    assign elapsed[s] = time_i + KSC_TX_TIME_W'(cycles) + KSC_TX_TIME_W'(PipeCycles + MarkerCycles) -
-        entry_desc[s].strobe_time;
-    assign deadline_ok[s] = elapsed[s] < send_deadline_i;
+    assign blocks_left = entry_limit[s][KSC_TX_TIME_W-1:KSC_BLOCK_W] - block_q;
+    assign limit_word = entry_limit[s][KSC_BLOCK_W-1:0];
+    assign limit_free_before = (limit_word >= KSC_BLOCK_W'(MarkerWords)) ?
+        limit_word - KSC_BLOCK_W'(MarkerWords) : '0;
+    assign block_slots = (blocks_left >= BlockCountW'(3)) ? SlotW'(3 * FreeWords) :
+        SlotW'(blocks_left[1:0]) * SlotW'(FreeWords);
+    assign slots = blocks_left[BlockCountW-1] ? '0 :
+        $signed(block_slots + SlotW'(limit_free_before) - SlotW'(word_free_before));
+    assign slot_bytes = two_lane ? slots <<< 1 : slots;
+    assign length_last = SlotW'(entry_desc[s].length) + SlotW'(SegmentOverhead - 1);
+    assign length_slots = two_lane ? length_last >> 1 : length_last;
+    assign end_bytes = SlotW'(ahead_slots) + length_last;
+
+    // The last byte is taken behind the queue, or from the first slot the
+    // job can reach
+    assign end_ok[s] = $signed(end_bytes) < slot_bytes &&
+        $signed(SlotW'(first_slot) + length_slots) < slots;
+    assign start_ok[s] = $signed(SlotW'(ahead_slots)) < slot_bytes &&
+        $signed(SlotW'(first_slot)) < slots;
+
     assign age = write_ptr_i - entry_start[s];
     assign intact[s] = entry_desc[s].length == '0 || age <= IntactLimit;
-    assign start_ok[s] = start_elapsed - entry_desc[s].strobe_time < send_deadline_i;
   end
-
-  // A replay only has to start before its entry stops being live, which is
-  // when the deadline reference plus SEND_DEADLINE has passed. Its arrival
-  // after the cut-off costs lane time in a gap and never wrong data.
-  assign queued_cycles = two_lane ? AheadW'(({1'b0, queued} + 1'b1) >> 1) : queued;
-  assign start_elapsed = time_i + KSC_TX_TIME_W'(queued_cycles) +
-      KSC_TX_TIME_W'(PipeCycles + MarkerCycles);
 
   // Decision
   logic [KSC_SEQ_W-1:0] nak_since;
@@ -319,7 +374,7 @@ module ksc_tx_sched
           header.distance = entry_desc[SOURCE_NEW].distance;
           header.round = entry_desc[SOURCE_NEW].round[KSC_ROUND_TAG_W-1:0];
           header.seq = decided_seq_q;
-          if (deadline_ok[SOURCE_NEW]) begin
+          if (end_ok[SOURCE_NEW]) begin
             from_ram = entry_desc[SOURCE_NEW].length != '0;
             start = entry_start[SOURCE_NEW];
             header.kind = entry_desc[SOURCE_NEW].kind;
@@ -618,8 +673,8 @@ module ksc_tx_sched
     intact[SOURCE_NEW],
     start_count,
     sending_entry_q.start,
-    deadline_ok[SOURCE_NAK],
-    deadline_ok[SOURCE_COPY],
+    end_ok[SOURCE_NAK],
+    end_ok[SOURCE_COPY],
     start_ok[SOURCE_NEW]
   };
 

@@ -18,6 +18,8 @@ module ksc_tx_sched_prefetch
     input  logic                                             rst_ni,
     input  logic             [ KSC_TX_TIME_W-1:0]            time_i,
     input  logic             [ KSC_TX_TIME_W-1:0]            send_deadline_i,
+    // Deadline less the time base, in lane time
+    input  logic             [ KSC_TX_TIME_W-1:0]            limit_offset_i,
     // Queue heads and the next new number
     input  logic                                             nak_pending_i,
     input  logic             [     KSC_SEQ_W-1:0]            nak_head_i,
@@ -34,6 +36,7 @@ module ksc_tx_sched_prefetch
     output logic             [KSC_TX_SOURCES-1:0]            entry_valid_o,
     output logic             [KSC_TX_SOURCES-1:0][PTR_W-1:0] entry_start_o,
     output ksc_tx_seg_desc_t [KSC_TX_SOURCES-1:0]            entry_desc_o,
+    output logic             [KSC_TX_SOURCES-1:0][KSC_TX_TIME_W-1:0] entry_limit_o,
     output logic             [     KSC_SEQ_W-1:0]            nak_entry_seq_o,
     output logic             [     KSC_SEQ_W-1:0]            copy_entry_seq_o,
     // Deadline sweep
@@ -168,6 +171,26 @@ module ksc_tx_sched_prefetch
     assign entry_desc_o[s]  = entry_q[s].desc;
   end
 
+  // Lane time before which each entry's bytes must have been taken by the
+  // lanes, kept beside the entry so that the decision reads it from a flop.
+  // It is worked out again in every cycle to follow SEND_DEADLINE.
+  logic [KSC_TX_SOURCES-1:0][KSC_TX_TIME_W-1:0] entry_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_limit_q <= '0;
+    end else begin
+      for (int s = 0; s < KSC_TX_SOURCES; s++) begin
+        if (read_busy_q && read_source_q == ksc_tx_source_e'(s)) begin
+          entry_limit_q[s] <= unpack_entry(index_rdata_i).desc.strobe_time + limit_offset_i;
+        end else begin
+          entry_limit_q[s] <= entry_q[s].desc.strobe_time + limit_offset_i;
+        end
+      end
+    end
+  end
+
+  assign entry_limit_o = entry_limit_q;
   assign entry_valid_o = entry_valid_q;
   assign nak_entry_seq_o = nak_entry_seq_q;
   assign copy_entry_seq_o = copy_entry_seq_q;

@@ -137,6 +137,7 @@ module ksc_tx_top
   logic [KSC_NUM_LANES-1:0][7:0] byte_data;
   logic [KSC_NUM_LANES-1:0] byte_ready;
   logic [KSC_POINTER_W-1:0] pointer;
+  logic [KSC_BLOCK_W-1:0] block_word;
   logic nak_known;
   logic [KSC_PATCH_W-1:0] nak_patch;
   logic nak_full;
@@ -167,6 +168,7 @@ module ksc_tx_top
       .byte_o          (byte_data),
       .byte_ready_i    (byte_ready),
       .pointer_o       (pointer),
+      .block_word_i    (block_word),
       .nak_known_o     (nak_known),
       .nak_patch_o     (nak_patch),
       .nak_full_o      (nak_full),
@@ -229,6 +231,7 @@ module ksc_tx_top
       .pointer_i    (pointer),
       .mask_o       (active_mask),
       .restart_o    (restart),
+      .block_word_o (block_word),
       .phy_tx_data_o(phy_tx_data_o)
   );
 

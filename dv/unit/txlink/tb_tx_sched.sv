@@ -44,6 +44,7 @@ module tb_tx_sched;
   logic [PtrW-1:0] job_start;
   logic [KSC_WORD_W-1:0] job_control;
   logic ack_ready;
+  logic [KSC_BLOCK_W-1:0] block_word;
 
   ksc_tx_sched #(
       .PTR_W(PtrW)
@@ -56,6 +57,7 @@ module tb_tx_sched;
       .enable_i       (1'b1),
       .ret_locked_i   (1'b1),
       .lane_mask_i    (2'b11),
+      .block_word_i   (block_word),
       .restart_i      (1'b0),
       .nak_valid_i    (nak_valid),
       .nak_seq_i      (nak_seq),
@@ -84,6 +86,12 @@ module tb_tx_sched;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) now <= '0;
     else now <= now + 1'b1;
+  end
+
+  // Block word of the lanes, which run on without markers in this testbench
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_word <= '0;
+    else block_word <= block_word + 1'b1;
   end
 
   // ---------------------------------------------------------------------------

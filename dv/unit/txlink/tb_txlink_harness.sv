@@ -55,6 +55,7 @@ module tb_txlink_harness
   logic [1:0][7:0] byte_data;
   logic [1:0] byte_ready;
   logic [KSC_POINTER_W-1:0] pointer;
+  logic [KSC_BLOCK_W-1:0] block_word;
 
   tb_ksc_clock u_clock (
       .clk_o (clk_o),
@@ -130,7 +131,8 @@ module tb_txlink_harness
       .byte_valid_o(byte_valid),
       .byte_o      (byte_data),
       .byte_ready_i(byte_ready),
-      .pointer_o   (pointer)
+      .pointer_o   (pointer),
+      .block_word_i(block_word)
   );
 
   ksc_tx_lane u_lane (
@@ -144,6 +146,7 @@ module tb_txlink_harness
       .pointer_i    (pointer),
       .mask_o       (active_mask_o),
       .restart_o    (restart),
+      .block_word_o (block_word),
       .phy_tx_data_o(phy_o)
   );
 
