@@ -204,6 +204,7 @@ module tb_txlink_deadline;
   task automatic send_segment(input int unsigned payload, input int reference);
     ksc_tx_seg_desc_t desc;
     int unsigned words;
+    int unsigned this_send;
     bit ready_seen;
     desc = '0;
     desc.kind = SEG_DATA;
@@ -217,10 +218,12 @@ module tb_txlink_deadline;
     built_reference[built_count] = reference;
     built_count++;
     words = (payload + 7) / 8;
+    if (words == 0) words = 1;
     for (int unsigned w = 0; w < words; w++) begin
       int unsigned count;
       logic [63:0] data;
       count = (payload > 8 * (w + 1)) ? 8 : payload - 8 * w;
+      if (payload == 0) count = 0;
       data  = {$urandom(), $urandom()};
       seg_valid <= 1'b1;
       seg.desc  <= desc;
@@ -234,7 +237,14 @@ module tb_txlink_deadline;
         @(posedge clk);
       end while (!ready_seen);
     end
-    seg_valid <= 1'b0;
+    // Valid drops at the falling edge unless the next segment has begun
+    this_send = built_count;
+    fork
+      begin
+        @(negedge clk);
+        if (built_count == this_send) seg_valid <= 1'b0;
+      end
+    join_none
   endtask
 
   task automatic write_register(input logic [7:0] address, input logic [31:0] data);
@@ -372,6 +382,65 @@ module tb_txlink_deadline;
     tb_check(result.seen || kind != KIND_NEW, $sformatf("segment %0d never went out", target));
   endtask
 
+  // Random traffic with references near the deadline: segments of any length
+  // at random gaps, NAKs of earlier numbers and copies, each trial on one or
+  // two lanes. Slots that come within two cycles of the edge are counted.
+  int near_edge;
+
+  task automatic random_trial(input bit two_lane, input int unsigned segments);
+    int unsigned horizon;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_monitor();
+    built_total.delete();
+    built_reference.delete();
+    built_count = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    horizon = $urandom_range(0, 3) == 0 ? 32'hFFFF : $urandom_range(0, 250);
+    write_register(KSC_TX_REG_SEND_DEADLINE, Deadline);
+    write_register(KSC_TX_REG_RETRY_HORIZON, horizon);
+    if (!two_lane) begin
+      lane_valid <= 1'b1;
+      lane_mask  <= 2'b01;
+      @(posedge clk);
+      lane_valid <= 1'b0;
+    end
+    wait_until(FirstStart - 300);
+
+    // NAKs of the last few numbers at random cycles, beside the segments
+    fork
+      begin
+        tb_seed_process(2 + built_count);
+        while (built_count < segments) begin
+          repeat ($urandom_range(1, 40)) @(posedge clk);
+          if (built_count > 2) inject_nak($urandom_range(built_count - 3, built_count - 1));
+        end
+      end
+    join_none
+
+    for (int unsigned i = 0; i < segments; i++) begin
+      int unsigned payload;
+      int slack;
+      payload = $urandom_range(0, 3) == 0 ? $urandom_range(0, 8) : $urandom_range(0, FillerBytes);
+      // Time left from the build to the deadline, so that the end lands on
+      // either side of it
+      slack = $urandom_range(8, two_lane ? 110 : 200);
+      send_segment(payload, int'(now) + slack - int'(Deadline));
+      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(0, 60) : 0) @(posedge clk);
+    end
+    repeat (800) @(posedge clk);
+
+    check_rule(two_lane);
+    foreach (originals[seq]) begin
+      int distance;
+      distance = lane_end(originals[seq].start, originals[seq].start_lane, built_total[seq],
+                          two_lane) - built_reference[seq] - int'(Deadline);
+      if (distance >= -3 && distance <= 1) near_edge++;
+    end
+  endtask
+
   function automatic string describe(input kind_e kind, input bit two_lane, input bit behind,
                                      input bit marker);
     string name;
@@ -469,6 +538,7 @@ module tb_txlink_deadline;
 
   initial begin
     int clear_delay;
+    int unsigned trials;
     rst_n = 1'b0;
     seg_valid = 1'b0;
     seg = '0;
@@ -483,6 +553,15 @@ module tb_txlink_deadline;
     built_count = 0;
     clear_monitor();
     repeat (5) @(posedge clk);
+
+    if ($value$plusargs("random=%d", trials)) begin
+      tb_seed_process(1);
+      near_edge = 0;
+      for (int unsigned t = 0; t < trials; t++) random_trial($urandom_range(0, 1), 60);
+      $display("random: %0d trials, %0d new segments within 3 cycles before or 1 after the edge",
+               trials, near_edge);
+      tb_finish();
+    end
 
     for (int kind = KIND_NEW; kind <= KIND_COPY; kind++) begin
       for (int lanes = 1; lanes <= 2; lanes++) begin
