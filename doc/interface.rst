@@ -221,7 +221,7 @@ The round tags number the rounds. The deadline reference of a patch round is the
 Each patch keeps a history state: *reset* (the next round is XORed against zero), *valid* or *invalid*. Every patch is in *reset* after a transmit reset. The outcome of a patch round is decided in this order:
 
 1. A beat for a patch that is disabled in the configuration version of its round tag is discarded. Nothing is sent, and the beat does not end another patch's open round. The transmitter keeps no count of discarded beats.
-2. The round is *incomplete* if ``TLAST`` comes before beat ceil(n/64) − 1, if the expected last beat comes without ``TLAST``, if a beat of another patch or another round tag arrives before the round ends, or if ``round_strobe_i`` pulses while the round is open. An incomplete round is sent as an ERASURE segment with cause INCOMPLETE and leaves the history *invalid*. After a missing ``TLAST``, further beats of the same patch and tag up to and including ``TLAST`` are discarded.
+2. The round is *incomplete* if ``TLAST`` comes before beat ceil(n/64) − 1, if the expected last beat comes without ``TLAST``, if a beat of another patch or another round tag arrives before the round ends, or if ``round_strobe_i`` pulses while the round is open. An incomplete round is sent as an ERASURE segment with cause INCOMPLETE and leaves the history *invalid*. After a missing ``TLAST``, further beats of the same patch and tag up to and including ``TLAST`` are discarded. Further beats of a round cut by a strobe are taken as a new round of the same patch and tag, which ends INCOMPLETE too.
 3. If the history was *invalid*, or the round tag is not the previous tag of the patch plus one (modulo 2^16) while the history is *valid*, the round is sent as an ERASURE with cause HISTORY. Its results are written to the history, which becomes *valid*, unless a beat of the round carried the readout erasure flag, in which case the history stays *invalid*.
 4. If any beat carried the readout erasure flag, the round is sent as an ERASURE with cause READOUT. Its results are written to the history, which becomes *invalid*, so the next round of the patch is an ERASURE with cause HISTORY. The results of a flagged round can't be trusted, and without this rule the next round would be delivered as data computed from them.
 5. Otherwise the round is sent as DATA. If the history was *reset* the segment carries the reset flag. The results are written and the history becomes *valid*.
@@ -448,12 +448,12 @@ DATA carries a patch round. ERASURE reports a round that can't be trusted, with 
      - content
    * - STATUS
      - 8
-     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored, counting also each booked retransmission that was dropped before it started. Bytes 6 and 7: replays sent, NAK retransmissions and proactive copies together. Counters are 16 bits and wrap.
+     - byte 0: restart [0] (the transmitter is in its first 8 blocks after reset), return lane locked [1], active-lane mask [3:2], enabled [4]. Byte 1: 0. Bytes 2 and 3: DROP notices sent. Bytes 4 and 5: NAKs ignored, counting also each booked retransmission that was dropped before it started. Bytes 6 and 7: replays sent, NAK retransmissions and proactive copies together. Counters are 16 bits and wrap. The counts and flags are those held in the cycle in which the STATUS segment is taken for the lanes.
    * - WRITE_ACK
      - 4
      - byte 0: tag, byte 1: transmit register address, byte 2: status (0 done, 1 unknown address, 2 commit refused, 3 value refused), byte 3: 0
 
-The transmitter sends a STATUS segment once its queue of new segments has stayed empty for 16 cycles after a new segment was sent, and at least once every 4,096 cycles. The wait keeps STATUS segments out of the gaps between the segments of one round, where they would delay the next segment. Its sequence field lets the receiver notice a lost last segment of a round within the round, in time for a retry.
+The transmitter makes a STATUS segment due once its queue of new segments has stayed empty for 16 cycles after a new segment was taken for the lanes. A STATUS segment is also due 3,842 cycles after the previous one was taken for the lanes. It then waits for its priority, so it comes within 4,096 cycles of the previous one only while higher priorities leave the lanes free. The wait keeps STATUS segments out of the gaps between the segments of one round, where they would delay the next segment. Its sequence field lets the receiver notice a lost last segment of a round within the round, in time for a retry.
 
 Transmitter order and deadlines
 -------------------------------
@@ -663,7 +663,7 @@ A defect beat holds two 32-bit records, the first in bits [31:0]. A record is va
 
 A port can send at most P − 1 beats between two release words. At the cut-off, the release unit adds up the beats of the DATA slots in slot order. A slot whose beats would not end before the next release word is announced as OVERFLOW, and its data is freed and counted (``PCNT_BUDGET``). An OVERFLOW slot uses no beats, so a smaller slot after it can still be sent. At the 4% design point a round needs about 225 beats, so this happens only in bursts.
 
-Data that reaches the release store after its cut-off is freed, and a late beat (``ksc_late_beat_t``: link [63:61], patch [60:57], round [56:41], slot [40:37], status [36:33]) is sent in the next cycle that carries no release word and no data beat.
+Data that reaches the release store after its cut-off is freed, and a late beat (``ksc_late_beat_t``: link [63:61], patch [60:57], round [56:41], slot [40:37], status [36:33]) is sent in the next cycle that carries no release word and no data beat. A patch round gets at most one late beat, for its first final cell after the cut-off, and its status is the release record that cell carries (DATA, DATA_RESET or the erasure cause).
 
 Decoder stalls
 ~~~~~~~~~~~~~~
@@ -696,7 +696,7 @@ Status that reaches the release store for one patch round is combined: DATA or D
 Receive registers
 -----------------
 
-The APB4 completer decodes a transfer in its setup phase and answers in the access phase with no wait state. The one exception is a transfer whose setup phase falls while the receive build is still in reset: its access phase gets one wait state, because the setup was not seen. A transfer whose setup phase comes in the first cycle after the synchronized release completes in the next cycle. Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
+The APB4 completer decodes a transfer in its setup phase and answers in the access phase with no wait state. The one exception is a transfer whose setup phase was not seen because it fell in reset or in the two synchronizer cycles. Such a transfer completes in the second cycle after the synchronized release. A transfer whose setup phase comes in the first cycle after the synchronized release completes in the next cycle. Every register is 32 bits wide and must be written with ``pstrb_i`` all ones. A write with other strobes, to an unmapped or read-only address, to a busy forwarding queue or to ``COMMIT`` while a commit is pending is ignored and answered with ``pslverr_o``. A read of an unmapped address returns 0 with ``pslverr_o``. ``pprot_i`` is ignored.
 
 Software takes the addresses, fields and reset values below, and those of the transmit registers, from the C header ``sw/include/ksc_regs.h``. The tests ``regs_header_*`` compare that header with the RTL's packages and read the reset values back over APB.
 
@@ -803,7 +803,7 @@ A read returns the staged value. Every entry is 0 after reset.
 Commits
 ~~~~~~~
 
-A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
+A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. The check reads one map entry a cycle, so it is decided 16 x ``NUM_LINKS`` + 1 cycles after the cycle in which the write completes at the earliest (33 cycles at two links). It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A ``COMMIT`` for the next round must therefore complete at least 16 x ``NUM_LINKS`` + 1 cycles before that round's strobe. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
 
 Forwarding to the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -854,7 +854,7 @@ Counters are 32 bits, start at 0 after reset and saturate. A write of any value 
      - segments that passed both checks
    * - 1
      - HEADER_BAD
-     - header-check failures (each search restart)
+     - headers that fail the header check (CRC-7 or field rules) where a header is expected, from the first byte that is not idle after a segment or after a marker pointer that ends a search. Candidates tried during a search are not counted.
    * - 2
      - CRC_BAD
      - CRC-32 failures after a good header
