@@ -147,7 +147,7 @@ The transmitter keeps two bits of state per patch. The *key-needed* flag makes t
 - the return lane is not locked (every patch, for as long as it lasts);
 - a LANE message, or a NAK that arrives while the NAK queue is full, whether or not it would have been queued (every patch, because the transmitter can no longer tell which rounds the receiver holds).
 
-It is cleared when a key round of the patch is coded. The first three causes belong to the round being coded, so they make that round itself a key round, and its next round may pair again. An ERASURE has no coding decision, so the flag it sets waits for the next DATA round. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. When several DATA segments of the patch are built before the first has ended, it waits for the last of them, and a DROP notice sent in place of an original counts as that original's end. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. A flag set after that decision acts on round r + 1, and so does a cause that falls in the cycle of the decision. A retransmission or a proactive copy changes neither bit.
+It is cleared when a key round of the patch is coded. The first three causes belong to the round being coded, so they make that round itself a key round, and its next round may pair again. An ERASURE has no coding decision, so the flag it sets waits for the next DATA round. The *pair-ready* state is cleared when the patch's DATA segment is built, and set again NAK_WAIT cycles after that segment's original has ended on the lanes. When several DATA segments of the patch are built before the first has ended, it waits for the last of them, and a DROP notice sent in place of an original counts as that original's end. Round r may pair only if, at its coding decision, the flag is clear and the patch is pair-ready. The coding decision falls 9 cycles after the round's last beat is accepted when the coder is free and that beat's event word holds at most eight events. The coder takes one slice of up to eight events a cycle, so every further slice of that word or of a word still waiting ahead of it adds a cycle, and the coder stops while the framer takes no payload. The decision therefore has no fixed upper bound, but it always comes before the round's segment is built. A flag set after that decision acts on round r + 1, and so does a cause that falls in the cycle of the decision. A retransmission or a proactive copy changes neither bit.
 
 NAK_WAIT must cover a NAK's trip: the receiver's decision on a segment, a loss that shows only at the next header or STATUS segment, the NAK's wait on the return lane, and the channel delay D each way. We set NAK_WAIT = 2D + 128. When the round trip is longer than the spacing of a patch's rounds, pairing simply stops, which is the price of a bounded loss.
 
