@@ -33,6 +33,8 @@ The RAM wrapper ``ksc_ram_1r1w`` has one write and one registered read port. Up 
 
 ``ksc_lane_align`` finds the marker at any of the 8 bit offsets, locks after M good markers and drops after K bad ones or a long PHY-invalid stretch. It serves every receive lane and the transmitter's return lane.
 
+``ksc_crc32`` is in the shared file list, but only testbenches use it. It runs a CRC-32 over up to ``BYTES`` bytes a cycle: ``start_i`` restarts the CRC with that cycle's bytes, ``valid_i[b]`` marks byte b of ``data_i`` as taken (in ascending order), crc_o is the finished CRC-32 of the bytes so far one cycle after them, and ``state_o`` is the register.
+
 Transmit build
 --------------
 
