@@ -803,7 +803,7 @@ A read returns the staged value. Every entry is 0 after reset.
 Commits
 ~~~~~~~
 
-A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. The check reads one map entry a cycle, so it is decided 16 x ``NUM_LINKS`` + 1 cycles after the cycle in which the write completes at the earliest (33 cycles at two links). It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A ``COMMIT`` for the next round must therefore complete at least 16 x ``NUM_LINKS`` + 1 cycles before that round's strobe. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
+A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. The check reads one map entry a cycle, so it is decided at the earliest 16 x ``NUM_LINKS`` + 1 cycles after the access phase of the write, the cycle in which ``pready_o`` completes it (16 x ``NUM_LINKS`` + 2 cycles after its setup phase). It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A ``COMMIT`` for the next round is therefore applied only if the strobe of that round comes at least 16 x ``NUM_LINKS`` + 1 cycles after the access phase of the write. At two links, a strobe 33 cycles after the access phase (34 after the setup phase) is accepted, and one 32 cycles after it is refused. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
 
 Forwarding to the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -854,7 +854,7 @@ Counters are 32 bits, start at 0 after reset and saturate. A write of any value 
      - segments that passed both checks
    * - 1
      - HEADER_BAD
-     - headers that fail the header check (CRC-7 or field rules) where a header is expected, from the first byte that is not idle after a segment or after a marker pointer that ends a search. Candidates tried during a search are not counted.
+     - headers that fail the header check (CRC-7 or field rules) where a header is expected, at the first byte that is not idle after a segment or after a marker pointer that ends a search. Candidates tried during the search that follows are not counted, so a failed header followed by idle bytes and a good segment counts once.
    * - 2
      - CRC_BAD
      - CRC-32 failures after a good header
