@@ -261,6 +261,10 @@ module ksc_tx_ingest
   logic            [  HistAddrWidth-1:0]                  hist_addr;
 
   // Working values
+  logic                                                   beat_taken;
+  logic                                                   skip_match;
+  logic                                                   same_round;
+  logic                                                   last_in_open;
   logic                                                   still_open;
   logic                                                   continues;
   logic            [     KSC_BEAT_W-1:0]                  beat_index;
@@ -278,6 +282,13 @@ module ksc_tx_ingest
 
   assign commit_change = (cfg_i.switch_valid != commit_valid_q) ||
                          (cfg_i.switch_round != commit_round_q);
+
+  // Beat that the decision takes, and whether it ends the open round with TLAST
+  assign beat_taken = dec_beat_q && dec_ctrl_enable_q && dec_patch_enable_q;
+  assign skip_match = skip_q && (dec_user_q.patch == skip_patch_q) &&
+      (dec_user_q.round == skip_tag_q);
+  assign same_round = (dec_user_q.patch == open_patch_q) && (dec_user_q.round == open_tag_q);
+  assign last_in_open = beat_taken && !skip_match && open_q && same_round && dec_last_q;
 
   always_comb begin
     open_d                 = open_q;
@@ -336,11 +347,11 @@ module ksc_tx_ingest
     close_word.strobe_time = open_time_q;
     close_word.pair_mode   = open_pair_mode_q;
 
-    // Strobe while a round is open
+    // Strobe while a round is open, unless this cycle's beat ends it with TLAST
     still_open             = open_q;
     if (dec_strobe_q) begin
       strobe_time_d = dec_time_q;
-      if (open_q) begin
+      if (open_q && !last_in_open) begin
         close_valid                = 1'b1;
         hist_state_d[open_patch_q] = HIST_INVALID;
         data_held_d[open_patch_q]  = 1'b0;
@@ -352,8 +363,7 @@ module ksc_tx_ingest
     if (dec_beat_q) begin
       if (!dec_ctrl_enable_q || !dec_patch_enable_q) begin
         discard = 1'b1;
-      end else if (skip_q && (dec_user_q.patch == skip_patch_q) &&
-                   (dec_user_q.round == skip_tag_q)) begin
+      end else if (skip_match) begin
         // Rest of a round that lost its TLAST, up to the TLAST
         discard = 1'b1;
         if (dec_last_q) begin
@@ -361,8 +371,7 @@ module ksc_tx_ingest
         end
       end else begin
         skip_d = 1'b0;
-        continues = still_open && (dec_user_q.patch == open_patch_q) &&
-                      (dec_user_q.round == open_tag_q);
+        continues = still_open && same_round;
 
         // Interleaved patch or tag
         if (still_open && !continues) begin
@@ -634,6 +643,7 @@ module ksc_tx_ingest
   `KSC_ASSERT(PrevDataNeedsHistory, word_valid && word_meta.prev_data |-> !word_zero)
   `KSC_ASSERT(PrevDataWholeRound,
               word_valid && !word_meta.first |-> word_meta.prev_data == open_prev_data_q)
+  `KSC_COVER(StrobeOnLastBeat, dec_strobe_q && last_in_open)
   `KSC_COVER(PrevDataRound, word_valid && word_meta.first && word_meta.prev_data)
   `KSC_COVER(PrevDataEnableCleared, word_valid && enable_pending && data_held_q[dec_user_q.patch])
 

@@ -1,0 +1,406 @@
+// Transmit registers and ingest, with the round outcomes the tests expect by
+// the measurement stream's rules. +strobe_last puts strobes on TLAST beats,
+// +reset_carry commits again before a history reset or distance change was
+// used, and +commit_repeat applies one COMMIT twice before its switch round.
+`timescale 1ns / 1ps
+
+module tb_tx_ingest;
+  import ksc_pkg::*;
+  import tb_ksc_common_pkg::*;
+
+  localparam int unsigned Patches = KSC_MAX_PATCHES;
+  localparam int unsigned MaxBits = KSC_MAX_BEATS * KSC_WORD_W;
+
+  logic clk;
+  logic rst_n;
+  logic [KSC_TX_TIME_W-1:0] time_count;
+
+  tb_ksc_clock u_clock (
+      .clk_o (clk),
+      .rst_no(rst_n)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_count <= '0;
+    else time_count <= time_count + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  logic wr_valid;
+  logic [KSC_TAG_W-1:0] wr_tag;
+  logic [KSC_TX_ADDR_W-1:0] wr_addr;
+  logic [31:0] wr_data;
+  ksc_tx_cfg_t cfg;
+  logic ack_valid;
+  logic [KSC_TAG_W-1:0] ack_tag;
+  logic [KSC_TX_ADDR_W-1:0] ack_addr;
+  logic [7:0] ack_status;
+
+  logic round_strobe;
+  logic s_valid;
+  logic s_ready;
+  logic [KSC_WORD_W-1:0] s_data;
+  logic s_last;
+  ksc_ingest_user_t s_user;
+  logic evt_valid;
+  ksc_event_beat_t evt;
+  logic discard;
+
+  ksc_tx_regs u_regs (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .wr_valid_i  (wr_valid),
+      .wr_tag_i    (wr_tag),
+      .wr_addr_i   (wr_addr),
+      .wr_data_i   (wr_data),
+      .cfg_o       (cfg),
+      .ack_valid_o (ack_valid),
+      .ack_ready_i (1'b1),
+      .ack_tag_o   (ack_tag),
+      .ack_addr_o  (ack_addr),
+      .ack_status_o(ack_status)
+  );
+
+  ksc_tx_ingest u_ingest (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .round_strobe_i (round_strobe),
+      .s_axis_tvalid_i(s_valid),
+      .s_axis_tready_o(s_ready),
+      .s_axis_tdata_i (s_data),
+      .s_axis_tlast_i (s_last),
+      .s_axis_tuser_i (s_user),
+      .cfg_i          (cfg),
+      .time_i         (time_count),
+      .evt_valid_o    (evt_valid),
+      .evt_ready_i    (1'b1),
+      .evt_o          (evt),
+      .discard_o      (discard)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expected rounds
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [KSC_PATCH_W-1:0] patch;
+    logic [KSC_ROUND_W-1:0] round;
+    logic [KSC_DIST_W-1:0]  code;
+    ksc_round_status_e      status;
+    logic                   reset;
+    logic [MaxBits-1:0]     events;
+  } round_t;
+
+  round_t expected[$];
+  int unsigned rounds_checked;
+  int unsigned acks;
+
+  // Results of each patch's last round, and the code it was sent at
+  logic [Patches-1:0][MaxBits-1:0] results;
+  logic [Patches-1:0][MaxBits-1:0] previous;
+
+  function automatic logic [MaxBits-1:0] stabilizer_mask(input logic [KSC_DIST_W-1:0] code);
+    logic [MaxBits-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(ksc_stabilizers(code)); i++) mask[i] = 1'b1;
+    return mask;
+  endfunction
+
+  // Round records as they reach the coder
+  round_t current;
+  bit in_round;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && evt_valid) begin
+      if (evt.first) begin
+        if (in_round) tb_error($sformatf("patch %0d round %0d opened inside patch %0d round %0d",
+                                         evt.patch, evt.round, current.patch, current.round));
+        current = '0;
+        current.patch = evt.patch;
+        current.round = evt.round;
+        current.code = evt.distance;
+        in_round = 1'b1;
+      end else if (!in_round) begin
+        tb_error($sformatf("word of patch %0d round %0d outside a round", evt.patch, evt.round));
+      end
+      if (evt.has_events) current.events[KSC_WORD_W*evt.beat+:KSC_WORD_W] = evt.events;
+      if (evt.last) begin
+        current.status = evt.status;
+        current.reset = evt.reset;
+        in_round = 1'b0;
+        check_round(current);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && ack_valid) begin
+      tb_check(ack_status == KSC_WRITE_DONE, $sformatf(
+               "WRITE_ACK tag %h address %h status %0d", ack_tag, ack_addr, ack_status));
+      acks++;
+    end
+  end
+
+  function automatic void check_round(input round_t seen);
+    round_t want;
+    rounds_checked++;
+    if (expected.size() == 0) begin
+      tb_error($sformatf("patch %0d round %0d status %0d reached the coder, none expected",
+                         seen.patch, seen.round, seen.status));
+      return;
+    end
+    want = expected.pop_front();
+    tb_check(seen.patch == want.patch && seen.round == want.round && seen.status == want.status,
+             $sformatf("patch %0d round %0d status %0d, expected patch %0d round %0d status %0d",
+                       seen.patch, seen.round, seen.status, want.patch, want.round, want.status));
+    if (want.status == ROUND_OK) begin
+      tb_check(seen.code == want.code && seen.reset == want.reset, $sformatf(
+               "patch %0d round %0d: distance code %0d reset %0d, expected %0d and %0d",
+               seen.patch, seen.round, seen.code, seen.reset, want.code, want.reset));
+      tb_check((seen.events & stabilizer_mask(seen.code)) == want.events, $sformatf(
+               "patch %0d round %0d: events %h, expected %h", seen.patch, seen.round,
+               seen.events & stabilizer_mask(seen.code), want.events));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  task automatic write(input logic [KSC_TAG_W-1:0] tag, input logic [KSC_TX_ADDR_W-1:0] address,
+                       input logic [31:0] data);
+    @(negedge clk);
+    wr_valid = 1'b1;
+    wr_tag   = tag;
+    wr_addr  = address;
+    wr_data  = data;
+    @(negedge clk);
+    wr_valid = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  function automatic logic [31:0] patch_cfg(input int unsigned code, input bit history_reset);
+    return 32'(1 | (code << 1) | (32'(history_reset) << 7));
+  endfunction
+
+  // One cycle of the stream: a beat waits for TREADY, and the strobe goes with it
+  task automatic drive(input bit valid, input logic [KSC_WORD_W-1:0] data, input bit last,
+                       input ksc_ingest_user_t user, input bit strobe);
+    @(negedge clk);
+    s_valid = 1'b0;
+    round_strobe = 1'b0;
+    if (valid) while (!s_ready) @(negedge clk);
+    s_valid = valid;
+    s_data = data;
+    s_last = last;
+    s_user = user;
+    round_strobe = strobe;
+    @(posedge clk);
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) drive(1'b0, '0, 1'b0, '0, 1'b0);
+  endtask
+
+  task automatic strobe();
+    drive(1'b0, '0, 1'b0, '0, 1'b1);
+  endtask
+
+  // A patch round of new results at distance code `code`. The strobe goes
+  // with the beat `strobe_beat` when it is below the round's beats, and
+  // `last_beat` puts TLAST early. The expected outcome is queued first.
+  task automatic send_patch(input int unsigned patch, input int unsigned round,
+                            input int unsigned code, input ksc_round_status_e status,
+                            input bit reset, input int unsigned strobe_beat = 99,
+                            input int unsigned last_beat = 99);
+    round_t want;
+    int unsigned beats;
+    beats = ksc_beats(4'(code));
+    if (last_beat < beats) beats = last_beat + 1;
+    for (int w = 0; w < KSC_MAX_BEATS; w++) begin
+      results[patch][KSC_WORD_W*w+:KSC_WORD_W] = {$urandom(), $urandom()};
+    end
+    want = '0;
+    want.patch = 4'(patch);
+    want.round = 16'(round);
+    want.code = 4'(code);
+    want.status = status;
+    want.reset = reset;
+    want.events = (reset ? results[patch] : results[patch] ^ previous[patch]) &
+        stabilizer_mask(4'(code));
+    expected.push_back(want);
+    for (int b = 0; b < beats; b++) begin
+      drive(1'b1, results[patch][KSC_WORD_W*b+:KSC_WORD_W], b == beats - 1,
+            '{erasure: 1'b0, patch: 4'(patch), round: 16'(round)}, b == strobe_beat);
+    end
+    idle(1);
+    previous[patch] = results[patch];
+  endtask
+
+  task automatic drain();
+    idle(40);
+    tb_check(expected.size() == 0, $sformatf("%0d expected rounds never reached the coder",
+                                             expected.size()));
+    tb_check(!in_round, "a round is still open at the coder");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Patch 0 at d = 25 (10 beats) and patch 1 at d = 9 (2 beats). A strobe on
+  // the TLAST beat of a whole round leaves it whole, and on an early TLAST
+  // the round is one INCOMPLETE round.
+  task automatic strobe_last();
+    write(8'h10, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(12, 1'b0));
+    write(8'h11, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(4, 1'b0));
+    write(8'h12, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h13, KSC_TX_REG_CTRL, 32'd1);
+
+    strobe();
+    send_patch(0, 0, 12, ROUND_OK, 1'b1);
+    send_patch(1, 0, 4, ROUND_OK, 1'b1);
+    strobe();
+    send_patch(0, 1, 12, ROUND_OK, 1'b0);
+    send_patch(1, 1, 4, ROUND_OK, 1'b0);
+
+    // Round 3's strobe on patch 0's beat 9, then on patch 1's beat 1
+    strobe();
+    send_patch(1, 2, 4, ROUND_OK, 1'b0);
+    send_patch(0, 2, 12, ROUND_OK, 1'b0, 9);
+    send_patch(0, 3, 12, ROUND_OK, 1'b0);
+    send_patch(1, 3, 4, ROUND_OK, 1'b0, 1);
+    send_patch(0, 4, 12, ROUND_OK, 1'b0);
+    send_patch(1, 4, 4, ROUND_OK, 1'b0);
+
+    // TLAST on beat 4 of patch 0 with the strobe: one INCOMPLETE round, and
+    // the invalid history makes the next a HISTORY erasure
+    strobe();
+    send_patch(0, 5, 12, ROUND_INCOMPLETE, 1'b0, 4, 4);
+    send_patch(0, 6, 12, ROUND_HISTORY, 1'b0);
+    send_patch(1, 6, 4, ROUND_HISTORY, 1'b0);
+    strobe();
+    send_patch(0, 7, 12, ROUND_OK, 1'b0);
+    send_patch(1, 7, 4, ROUND_OK, 1'b0);
+    drain();
+  endtask
+
+  // Patches 0 and 1 at d = 5, 2 at d = 9 and 3 at d = 5. COMMIT 5 changes
+  // patch 1's distance and resets patches 2 and 3. Only patch 0 sends rounds
+  // 4 to 9, and COMMIT 10 comes before the others use their resets. Patch 3's
+  // late round 9 is the first at or after round 5, and round 10 is the first
+  // of patches 1 and 2.
+  task automatic reset_carry();
+    write(8'h20, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(2, 1'b0));
+    write(8'h21, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(2, 1'b0));
+    write(8'h22, KSC_TX_REG_PATCH_BASE + 8'd2, patch_cfg(4, 1'b0));
+    write(8'h23, KSC_TX_REG_PATCH_BASE + 8'd3, patch_cfg(2, 1'b0));
+    write(8'h24, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h25, KSC_TX_REG_CTRL, 32'd1);
+
+    for (int r = 0; r < 4; r++) begin
+      strobe();
+      send_patch(0, r, 2, ROUND_OK, r == 0);
+      send_patch(1, r, 2, ROUND_OK, r == 0);
+      send_patch(2, r, 4, ROUND_OK, r == 0);
+      send_patch(3, r, 2, ROUND_OK, r == 0);
+    end
+
+    write(8'h26, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(3, 1'b0));
+    write(8'h27, KSC_TX_REG_PATCH_BASE + 8'd2, patch_cfg(4, 1'b1));
+    write(8'h28, KSC_TX_REG_PATCH_BASE + 8'd3, patch_cfg(2, 1'b1));
+    write(8'h29, KSC_TX_REG_COMMIT, 32'd5);
+    for (int r = 4; r < 10; r++) begin
+      strobe();
+      send_patch(0, r, 2, ROUND_OK, 1'b0);
+    end
+
+    write(8'h2A, KSC_TX_REG_PATCH_BASE + 8'd2, patch_cfg(4, 1'b0));
+    write(8'h2B, KSC_TX_REG_PATCH_BASE + 8'd3, patch_cfg(2, 1'b0));
+    write(8'h2C, KSC_TX_REG_COMMIT, 32'd10);
+    send_patch(3, 9, 2, ROUND_OK, 1'b1);
+    strobe();
+    send_patch(0, 10, 2, ROUND_OK, 1'b0);
+    send_patch(1, 10, 3, ROUND_OK, 1'b1);
+    send_patch(2, 10, 4, ROUND_OK, 1'b1);
+    send_patch(3, 10, 2, ROUND_OK, 1'b0);
+    strobe();
+    send_patch(0, 11, 2, ROUND_OK, 1'b0);
+    send_patch(1, 11, 3, ROUND_OK, 1'b0);
+    send_patch(2, 11, 4, ROUND_OK, 1'b0);
+    send_patch(3, 11, 2, ROUND_OK, 1'b0);
+    drain();
+  endtask
+
+  // Patch 0 at d = 5 and patch 1 at d = 9. COMMIT 11 (d = 7 for patch 0, a
+  // history reset of patch 1) arrives twice with the same tag, as the
+  // receiver's forwarding sends it again when its WRITE_ACK is lost.
+  task automatic commit_repeat();
+    write(8'h30, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(2, 1'b0));
+    write(8'h31, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(4, 1'b0));
+    write(8'h32, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h33, KSC_TX_REG_CTRL, 32'd1);
+    for (int r = 0; r < 3; r++) begin
+      strobe();
+      send_patch(0, r, 2, ROUND_OK, r == 0);
+      send_patch(1, r, 4, ROUND_OK, r == 0);
+    end
+
+    write(8'h34, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(3, 1'b0));
+    write(8'h35, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(4, 1'b1));
+    write(8'h36, KSC_TX_REG_COMMIT, 32'd11);
+    strobe();
+    send_patch(0, 3, 2, ROUND_OK, 1'b0);
+    send_patch(1, 3, 4, ROUND_OK, 1'b0);
+    write(8'h36, KSC_TX_REG_COMMIT, 32'd11);
+    for (int r = 4; r < 11; r++) begin
+      strobe();
+      send_patch(0, r, 2, ROUND_OK, 1'b0);
+      send_patch(1, r, 4, ROUND_OK, 1'b0);
+    end
+    for (int r = 11; r < 13; r++) begin
+      strobe();
+      send_patch(0, r, 3, ROUND_OK, r == 11);
+      send_patch(1, r, 4, ROUND_OK, r == 11);
+    end
+    drain();
+    tb_check(acks == 8, $sformatf("%0d WRITE_ACKs for 8 writes", acks));
+  endtask
+
+  initial begin
+    wr_valid = 1'b0;
+    wr_tag = '0;
+    wr_addr = '0;
+    wr_data = '0;
+    round_strobe = 1'b0;
+    s_valid = 1'b0;
+    s_data = '0;
+    s_last = 1'b0;
+    s_user = '0;
+    results = '0;
+    previous = '0;
+    in_round = 1'b0;
+    rounds_checked = 0;
+    acks = 0;
+    tb_seed_process(1);
+    u_clock.release_reset(5);
+    repeat (2) @(posedge clk);
+
+    if ($test$plusargs("strobe_last")) strobe_last();
+    else if ($test$plusargs("reset_carry")) reset_carry();
+    else if ($test$plusargs("commit_repeat")) commit_repeat();
+    else tb_error("no test named");
+    $display("%0d rounds checked", rounds_checked);
+    tb_finish();
+  end
+
+  initial begin
+    #1ms;
+    tb_error("time-out");
+    tb_finish();
+  end
+
+endmodule
