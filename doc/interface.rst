@@ -531,7 +531,7 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS, 3 read as OFF). Staged.
      - 0
 
-Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
+Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
 
 Timebase and release
 --------------------

@@ -4,7 +4,8 @@
 // old one and the staged patch configuration to the new one, with its switch
 // round. When the acknowledgement queue is full the write is dropped without
 // an acknowledgement, which the receiver's forwarding retry covers because
-// writes are idempotent.
+// writes are idempotent. A COMMIT that repeats the write just applied, with
+// its tag and switch round, is acknowledged again and leaves the versions.
 `include "ksc_assert.svh"
 
 module ksc_tx_regs
@@ -49,6 +50,8 @@ module ksc_tx_regs
   ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] patch_new_q;
   logic [KSC_ROUND_W-1:0] switch_round_q;
   logic switch_valid_q;
+  logic last_commit_q;
+  logic [KSC_TAG_W-1:0] last_commit_tag_q;
 
   logic ack_push_ready;
   logic apply;
@@ -56,6 +59,7 @@ module ksc_tx_regs
   logic [KSC_PATCH_W-1:0] patch_index;
   logic staged_bad;
   logic send_deadline_bad;
+  logic commit_repeat;
   logic [7:0] status;
 
   // Address decode
@@ -72,6 +76,12 @@ module ksc_tx_regs
   end
 
   assign send_deadline_bad = wr_data_i[KSC_TX_TIME_W-1:0] > SendDeadlineMax;
+
+  // The forwarding sends a write again only while it is the last one, so a
+  // COMMIT right behind an applied COMMIT with the same tag and round is the
+  // same write
+  assign commit_repeat = last_commit_q && (wr_tag_i == last_commit_tag_q) &&
+      (wr_data_i[KSC_ROUND_W-1:0] == switch_round_q);
 
   always_comb begin
     status = StatusDone;
@@ -116,14 +126,27 @@ module ksc_tx_regs
           KSC_TX_REG_KEY_INTERVAL: key_interval_q <= wr_data_i[KSC_KEY_INTERVAL_W-1:0];
           KSC_TX_REG_NAK_WAIT: nak_wait_q <= wr_data_i[KSC_TX_TIME_W-1:0];
           KSC_TX_REG_COMMIT: begin
-            patch_old_q <= patch_new_q;
-            patch_new_q <= staged_q;
-            switch_round_q <= wr_data_i[KSC_ROUND_W-1:0];
-            switch_valid_q <= 1'b1;
+            if (!commit_repeat) begin
+              patch_old_q <= patch_new_q;
+              patch_new_q <= staged_q;
+              switch_round_q <= wr_data_i[KSC_ROUND_W-1:0];
+              switch_valid_q <= 1'b1;
+            end
           end
           default: ;
         endcase
       end
+    end
+  end
+
+  // Last applied write, when it was a COMMIT that took effect
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_commit_q <= 1'b0;
+      last_commit_tag_q <= '0;
+    end else if (apply) begin
+      last_commit_q <= (wr_addr_i == KSC_TX_REG_COMMIT) && (status == StatusDone);
+      last_commit_tag_q <= wr_tag_i;
     end
   end
 
@@ -177,6 +200,8 @@ module ksc_tx_regs
   end
   `KSC_ASSERT(SendDeadlineCapped, send_deadline_q <= SendDeadlineMax)
   `KSC_COVER(CommitRefused, apply && wr_addr_i == KSC_TX_REG_COMMIT && status == StatusRefused)
+  `KSC_COVER(CommitRepeated, apply && wr_addr_i == KSC_TX_REG_COMMIT && status == StatusDone &&
+                             commit_repeat)
   `KSC_COVER(KeyIntervalRefused,
              apply && wr_addr_i == KSC_TX_REG_KEY_INTERVAL && status == KSC_WRITE_VALUE_REFUSED)
   `KSC_COVER(SendDeadlineRefused,

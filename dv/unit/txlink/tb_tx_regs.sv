@@ -1,6 +1,7 @@
 // Transmit registers alone: writes that find the acknowledgement queue full
 // get no WRITE_ACK, and the same write sent again once the queue has room is
-// applied and acknowledged. With +pair, the pair-coding registers instead.
+// applied and acknowledged. With +pair, the pair-coding registers instead,
+// and with +commit_repeat a COMMIT that arrives twice.
 `timescale 1ns / 1ps
 
 module tb_tx_regs;
@@ -136,6 +137,48 @@ module tb_tx_regs;
     tb_check(acks.size() == 0, "WRITE_ACKs left over");
   endtask
 
+  // A COMMIT sent again with its tag leaves both versions and the switch
+  // round as one application does, and a later COMMIT moves them on
+  task automatic commit_repeat();
+    ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] first_new;
+    ack_ready = 1'b1;
+    write(8'h60, KSC_TX_REG_PATCH_BASE + 8'd0, 32'h0000_0005);
+    write(8'h61, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h62, KSC_TX_REG_PATCH_BASE + 8'd0, 32'h0000_0007);
+    write(8'h63, KSC_TX_REG_PATCH_BASE + 8'd1, 32'h0000_0089);
+    write(8'h64, KSC_TX_REG_COMMIT, 32'd11);
+    repeat (3) @(posedge clk);
+    first_new = cfg.patch_new;
+    tb_check(8'(cfg.patch_old[0]) == 8'h05 && 8'(cfg.patch_new[0]) == 8'h07 &&
+             8'(cfg.patch_new[1]) == 8'h89 && cfg.switch_round == 16'd11, $sformatf(
+             "after COMMIT 11: old %h new %h %h, switch round %0d", cfg.patch_old[0],
+             cfg.patch_new[0], cfg.patch_new[1], cfg.switch_round));
+
+    write(8'h64, KSC_TX_REG_COMMIT, 32'd11);
+    repeat (3) @(posedge clk);
+    tb_check(8'(cfg.patch_old[0]) == 8'h05 && 8'(cfg.patch_old[1]) == 8'h00 &&
+             cfg.patch_new == first_new && cfg.switch_round == 16'd11 && cfg.switch_valid,
+             $sformatf("after COMMIT 11 again: old %h %h new %h %h, switch round %0d",
+                       cfg.patch_old[0], cfg.patch_old[1], cfg.patch_new[0], cfg.patch_new[1],
+                       cfg.switch_round));
+
+    write(8'h65, KSC_TX_REG_COMMIT, 32'd20);
+    repeat (3) @(posedge clk);
+    tb_check(8'(cfg.patch_old[0]) == 8'h07 && 8'(cfg.patch_old[1]) == 8'h89 &&
+             cfg.patch_new == first_new && cfg.switch_round == 16'd20, $sformatf(
+             "after COMMIT 20: old %h %h, switch round %0d", cfg.patch_old[0], cfg.patch_old[1],
+             cfg.switch_round));
+
+    expect_ack(8'h60, KSC_TX_REG_PATCH_BASE + 8'd0, 8'd0);
+    expect_ack(8'h61, KSC_TX_REG_COMMIT, 8'd0);
+    expect_ack(8'h62, KSC_TX_REG_PATCH_BASE + 8'd0, 8'd0);
+    expect_ack(8'h63, KSC_TX_REG_PATCH_BASE + 8'd1, 8'd0);
+    expect_ack(8'h64, KSC_TX_REG_COMMIT, 8'd0);
+    expect_ack(8'h64, KSC_TX_REG_COMMIT, 8'd0);
+    expect_ack(8'h65, KSC_TX_REG_COMMIT, 8'd0);
+    tb_check(acks.size() == 0, "WRITE_ACKs left over");
+  endtask
+
   initial begin
     wr_valid = 1'b0;
     wr_tag = '0;
@@ -147,6 +190,10 @@ module tb_tx_regs;
 
     if ($test$plusargs("pair")) begin
       pair_registers();
+      tb_finish();
+    end
+    if ($test$plusargs("commit_repeat")) begin
+      commit_repeat();
       tb_finish();
     end
 
