@@ -240,6 +240,8 @@ package ksc_pkg;
     ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] patch_new;
     logic [KSC_ROUND_W-1:0]                  switch_round;
     logic                                    switch_valid;
+    // The versions changed at the last edge
+    logic                                    commit;
   } ksc_tx_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -376,6 +376,7 @@ module ksc_tx_framer
     cfg_i.patch_new,
     cfg_i.switch_round,
     cfg_i.switch_valid,
+    cfg_i.commit,
     cfg_i.key_interval,
     cfg_i.nak_wait
   };

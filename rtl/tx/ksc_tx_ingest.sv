@@ -101,20 +101,12 @@ module ksc_tx_ingest
   ksc_tx_patch_cfg_t cfg_old;
   ksc_tx_patch_cfg_t cfg_new;
   ksc_tx_patch_cfg_t cfg_round;
-  logic              cfg_reset;
-  logic              cfg_enabled;
-  logic              old_enabled;
-  logic              new_enabled;
   ksc_pair_mode_e    cfg_pair_mode;
 
   assign use_new = cfg_i.switch_valid && ksc_round_at_or_after(in_user_q.round, cfg_i.switch_round);
   assign cfg_old = cfg_i.patch_old[in_user_q.patch];
   assign cfg_new = cfg_i.patch_new[in_user_q.patch];
   assign cfg_round = use_new ? cfg_new : cfg_old;
-  assign cfg_reset = use_new && (cfg_new.history_reset || (cfg_new.distance != cfg_old.distance));
-  assign cfg_enabled = use_new && new_enabled && !old_enabled;
-  assign old_enabled = cfg_old.enable && ksc_distance_valid(cfg_old.distance);
-  assign new_enabled = cfg_new.enable && ksc_distance_valid(cfg_new.distance);
 
   // The unused pair mode value reads as OFF
   always_comb begin
@@ -151,8 +143,6 @@ module ksc_tx_ingest
   logic             [   KSC_DIST_W-1:0] dec_distance_q;
   ksc_comp_mode_e                       dec_comp_mode_q;
   logic                                 dec_use_new_q;
-  logic                                 dec_cfg_reset_q;
-  logic                                 dec_cfg_enabled_q;
   ksc_pair_mode_e                       dec_pair_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,8 +158,6 @@ module ksc_tx_ingest
       dec_distance_q     <= '0;
       dec_comp_mode_q    <= COMP_AUTO;
       dec_use_new_q      <= 1'b0;
-      dec_cfg_reset_q    <= 1'b0;
-      dec_cfg_enabled_q  <= 1'b0;
       dec_pair_mode_q    <= PAIR_OFF;
     end else begin
       dec_beat_q   <= in_beat_q;
@@ -184,8 +172,6 @@ module ksc_tx_ingest
         dec_distance_q     <= cfg_round.distance;
         dec_comp_mode_q    <= cfg_round.comp_mode;
         dec_use_new_q      <= use_new;
-        dec_cfg_reset_q    <= cfg_reset;
-        dec_cfg_enabled_q  <= cfg_enabled;
         dec_pair_mode_q    <= cfg_pair_mode;
       end
     end
@@ -240,14 +226,21 @@ module ksc_tx_ingest
   hist_state_e     [KSC_MAX_PATCHES-1:0]                  hist_state_d;
   logic            [KSC_MAX_PATCHES-1:0][KSC_ROUND_W-1:0] next_tag_q;
   logic            [KSC_MAX_PATCHES-1:0][KSC_ROUND_W-1:0] next_tag_d;
-  logic            [KSC_MAX_PATCHES-1:0]                  applied_q;
-  logic            [KSC_MAX_PATCHES-1:0]                  applied_d;
+  // History reset and first round after an enable that no round has used
+  // yet, for rounds of the old version and for those of the new one
+  logic            [KSC_MAX_PATCHES-1:0]                  reset_old_q;
+  logic            [KSC_MAX_PATCHES-1:0]                  reset_old_d;
+  logic            [KSC_MAX_PATCHES-1:0]                  reset_new_q;
+  logic            [KSC_MAX_PATCHES-1:0]                  reset_new_d;
+  logic            [KSC_MAX_PATCHES-1:0]                  enable_old_q;
+  logic            [KSC_MAX_PATCHES-1:0]                  enable_old_d;
+  logic            [KSC_MAX_PATCHES-1:0]                  enable_new_q;
+  logic            [KSC_MAX_PATCHES-1:0]                  enable_new_d;
+  logic            [KSC_MAX_PATCHES-1:0]                  commit_reset;
+  logic            [KSC_MAX_PATCHES-1:0]                  commit_enable;
   // The event history holds the patch's last round as a DATA round
   logic            [KSC_MAX_PATCHES-1:0]                  data_held_q;
   logic            [KSC_MAX_PATCHES-1:0]                  data_held_d;
-  logic                                                   commit_valid_q;
-  logic            [    KSC_ROUND_W-1:0]                  commit_round_q;
-  logic                                                   commit_change;
 
   // Per-beat results of the decision
   logic                                                   close_valid;
@@ -280,8 +273,16 @@ module ksc_tx_ingest
   logic                                                   reset_pending;
   logic                                                   enable_pending;
 
-  assign commit_change = (cfg_i.switch_valid != commit_valid_q) ||
-                         (cfg_i.switch_round != commit_round_q);
+  // What a commit asks of each patch, read from the versions it leaves
+  always_comb begin
+    for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
+      commit_reset[p] = cfg_i.patch_new[p].history_reset ||
+          (cfg_i.patch_new[p].distance != cfg_i.patch_old[p].distance);
+      commit_enable[p] = cfg_i.patch_new[p].enable &&
+          ksc_distance_valid(cfg_i.patch_new[p].distance) &&
+          !(cfg_i.patch_old[p].enable && ksc_distance_valid(cfg_i.patch_old[p].distance));
+    end
+  end
 
   // Beat that the decision takes, and whether it ends the open round with TLAST
   assign beat_taken = dec_beat_q && dec_ctrl_enable_q && dec_patch_enable_q;
@@ -309,7 +310,10 @@ module ksc_tx_ingest
     strobe_time_d          = strobe_time_q;
     hist_state_d           = hist_state_q;
     next_tag_d             = next_tag_q;
-    applied_d              = applied_q;
+    reset_old_d            = reset_old_q;
+    reset_new_d            = reset_new_q;
+    enable_old_d           = enable_old_q;
+    enable_new_d           = enable_new_q;
     data_held_d            = data_held_q;
 
     close_valid            = 1'b0;
@@ -395,10 +399,15 @@ module ksc_tx_ingest
           if (close_valid && (open_patch_q == dec_user_q.patch)) begin
             patch_state = HIST_INVALID;
           end
-          reset_pending  = dec_use_new_q && dec_cfg_reset_q && !applied_q[dec_user_q.patch];
-          enable_pending = dec_use_new_q && dec_cfg_enabled_q && !applied_q[dec_user_q.patch];
+          reset_pending = reset_old_q[dec_user_q.patch] ||
+              (dec_use_new_q && reset_new_q[dec_user_q.patch]);
+          enable_pending = enable_old_q[dec_user_q.patch] ||
+              (dec_use_new_q && enable_new_q[dec_user_q.patch]);
+          reset_old_d[dec_user_q.patch]  = 1'b0;
+          enable_old_d[dec_user_q.patch] = 1'b0;
           if (dec_use_new_q) begin
-            applied_d[dec_user_q.patch] = 1'b1;
+            reset_new_d[dec_user_q.patch]  = 1'b0;
+            enable_new_d[dec_user_q.patch] = 1'b0;
           end
           beat_index = '0;
           round_distance = dec_distance_q;
@@ -478,8 +487,16 @@ module ksc_tx_ingest
       end
     end
 
-    if (commit_change) begin
-      applied_d = '0;
+    // A commit hands what the retired new version still owes to the old
+    // one, because it stays due for the patch's first round from that
+    // version's switch round on, whichever version that round picks. The
+    // beat decided in the same cycle picked its version before the commit,
+    // so its use is taken out first.
+    if (cfg_i.commit) begin
+      reset_old_d  = reset_old_d | reset_new_d;
+      reset_new_d  = commit_reset;
+      enable_old_d = enable_old_d | enable_new_d;
+      enable_new_d = commit_enable;
     end
   end
 
@@ -503,10 +520,11 @@ module ksc_tx_ingest
       strobe_time_q    <= '0;
       hist_state_q     <= {KSC_MAX_PATCHES{HIST_RESET}};
       next_tag_q       <= '0;
-      applied_q        <= '0;
+      reset_old_q      <= '0;
+      reset_new_q      <= '0;
+      enable_old_q     <= '0;
+      enable_new_q     <= '0;
       data_held_q      <= '0;
-      commit_valid_q   <= 1'b0;
-      commit_round_q   <= '0;
     end else begin
       open_q           <= open_d;
       open_patch_q     <= open_patch_d;
@@ -526,10 +544,11 @@ module ksc_tx_ingest
       strobe_time_q    <= strobe_time_d;
       hist_state_q     <= hist_state_d;
       next_tag_q       <= next_tag_d;
-      applied_q        <= applied_d;
+      reset_old_q      <= reset_old_d;
+      reset_new_q      <= reset_new_d;
+      enable_old_q     <= enable_old_d;
+      enable_new_q     <= enable_new_d;
       data_held_q      <= data_held_d;
-      commit_valid_q   <= cfg_i.switch_valid;
-      commit_round_q   <= cfg_i.switch_round;
     end
   end
 
@@ -646,6 +665,7 @@ module ksc_tx_ingest
   `KSC_COVER(StrobeOnLastBeat, dec_strobe_q && last_in_open)
   `KSC_COVER(PrevDataRound, word_valid && word_meta.first && word_meta.prev_data)
   `KSC_COVER(PrevDataEnableCleared, word_valid && enable_pending && data_held_q[dec_user_q.patch])
+  `KSC_COVER(ResetCarried, word_valid && word_meta.first && reset_old_q[dec_user_q.patch])
 
 `ifndef SYNTHESIS
   // Output words form whole rounds: first opens, last closes, nothing between rounds

@@ -52,6 +52,7 @@ module ksc_tx_regs
   logic switch_valid_q;
   logic last_commit_q;
   logic [KSC_TAG_W-1:0] last_commit_tag_q;
+  logic commit_q;
 
   logic ack_push_ready;
   logic apply;
@@ -139,14 +140,20 @@ module ksc_tx_regs
     end
   end
 
-  // Last applied write, when it was a COMMIT that took effect
+  // Last applied write, when it was a COMMIT that took effect, and the cycle
+  // after the versions changed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_commit_q <= 1'b0;
       last_commit_tag_q <= '0;
-    end else if (apply) begin
-      last_commit_q <= (wr_addr_i == KSC_TX_REG_COMMIT) && (status == StatusDone);
-      last_commit_tag_q <= wr_tag_i;
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= apply && (wr_addr_i == KSC_TX_REG_COMMIT) && (status == StatusDone) &&
+          !commit_repeat;
+      if (apply) begin
+        last_commit_q <= (wr_addr_i == KSC_TX_REG_COMMIT) && (status == StatusDone);
+        last_commit_tag_q <= wr_tag_i;
+      end
     end
   end
 
@@ -162,6 +169,7 @@ module ksc_tx_regs
     cfg_o.patch_new = patch_new_q;
     cfg_o.switch_round = switch_round_q;
     cfg_o.switch_valid = switch_valid_q;
+    cfg_o.commit = commit_q;
   end
 
   // Acknowledgement queue
