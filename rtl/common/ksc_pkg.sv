@@ -479,6 +479,7 @@ package ksc_pkg;
     logic [KSC_PATCH_W-1:0] patch;
     logic [KSC_DIST_W-1:0]  distance;
     logic [KSC_ROUND_W-1:0] round;
+    logic [KSC_ROUND_W-1:0] round_index;
     logic [KSC_LEN_W-1:0]   length;
     logic [KSC_COUNT_W-1:0] raw_count;
     ksc_release_rec_e       status;

@@ -23,6 +23,7 @@ module ksc_rx_recon
     input  ksc_link_map_t                     map_new_i,
     input  ksc_rx_version_t                   version_i,
     input  logic            [KSC_ROUND_W-1:0] round_i,
+    input  logic            [KSC_ROUND_W-1:0] round_index_i,
     input  logic                              strobe_i,
     input  logic                              reference_clear_i,
     output logic                              reserve_valid_o,
@@ -60,6 +61,7 @@ module ksc_rx_recon
   logic [KSC_COUNT_W-1:0] head_defects;
   logic [KSC_ROUND_W-1:0] head_age;
   logic head_aged;
+  logic head_number_aged;
   logic head_pair;
 
   assign head = seg_i.desc;
@@ -73,9 +75,15 @@ module ksc_rx_recon
 
   // A segment 3 rounds old is past its cut-off, and a cell of it could land in
   // round r + 4 after the 2-bit round slot is reused, so it is dropped here
-  // like a disabled one.
-  assign head_age = round_i - head.round;
+  // like a disabled one. Age and slot come from the round index, because a
+  // ROUND write makes the numbers jump.
+  assign head_age = round_index_i - head.round_index;
   assign head_aged = head_age >= KSC_ROUND_W'(AgeLimit);
+
+  // The reference store is keyed by number and takes only the current number
+  // and the three before it. After a ROUND write a young round can carry a
+  // number outside that range, and its events are then not kept.
+  assign head_number_aged = (round_i - head.round) >= KSC_ROUND_W'(AgeLimit);
 
   assign head_defects = (head.coding == CODING_RAW) ? head.raw_count :
       ksc_recon_code_bound(head.coding, head.distance, {head.length, 3'b000});
@@ -105,6 +113,7 @@ module ksc_rx_recon
   ksc_map_entry_t entry_q;
   logic enabled_q;
   logic aged_q;
+  logic number_aged_q;
   logic data_q;
   logic bitmap_q;
   logic raw_q;
@@ -192,7 +201,7 @@ module ksc_rx_recon
   assign source_last = from_pair_q ? pair_out_last : seg_i.last;
 
   // A DATA segment inside the round window writes its events as the reference
-  assign capture = data_q && !aged_q;
+  assign capture = data_q && !aged_q && !number_aged_q;
 
   // A PAIR segment's bound is the reference's count plus what its inner code
   // can hold, capped at the stabilizer count. The sum and the cap are left to
@@ -312,7 +321,7 @@ module ksc_rx_recon
     segment.status = pair_fail_q ? REC_REFERENCE : desc_q.status;
     segment.distance = desc_q.distance;
     segment.patch = desc_q.patch;
-    segment.round_slot = desc_q.round[KSC_ROUND_SLOT_W-1:0];
+    segment.round_slot = desc_q.round_index[KSC_ROUND_SLOT_W-1:0];
     segment.slot = entry_q.slot;
     segment.port = entry_q.port;
     segment.cells = CellsW'(1);
@@ -545,6 +554,7 @@ module ksc_rx_recon
       entry_q <= '0;
       enabled_q <= 1'b0;
       aged_q <= 1'b0;
+      number_aged_q <= 1'b0;
       data_q <= 1'b0;
       bitmap_q <= 1'b0;
       raw_q <= 1'b0;
@@ -676,6 +686,7 @@ module ksc_rx_recon
         entry_q <= head_entry;
         enabled_q <= head_enabled && !head_aged;
         aged_q <= head_aged;
+        number_aged_q <= head_number_aged;
         data_q <= head_data;
         bitmap_q <= head_data && head_entry.bitmap;
         raw_q <= head.coding == CODING_RAW;
@@ -702,7 +713,7 @@ module ksc_rx_recon
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})
-  `KSC_ASSERT(HeadRoundKnown, head_take |-> !$isunknown(round_i))
+  `KSC_ASSERT(HeadRoundKnown, head_take |-> !$isunknown({round_i, round_index_i}))
   `KSC_ASSERT(HeldWhileWaiting, (seg_valid_i && !seg_ready_o) |=> seg_valid_i)
   `KSC_ASSERT(HeadFirst, head_take |-> seg_i.first)
   `KSC_ASSERT(NoWordAtHead, (state_q == RECON_HEAD) |-> !seg_ready_o)
@@ -729,7 +740,8 @@ module ksc_rx_recon
   `KSC_COVER(ReferenceBypass, (state_q inside {RECON_HEAD, RECON_PAIR_WAIT}) && lookup_bypass &&
                               !patch_settled && (state_q == RECON_PAIR_WAIT || head_take))
   `KSC_COVER(PairOverlap, (state_q == RECON_PAIR_WAIT) && lookup_settled && !reference_settled)
-  `KSC_COVER(OlderSlot, pair_start && ((round_i - desc_q.round) >= KSC_ROUND_W'(2)))
+  `KSC_COVER(OlderSlot, pair_start && ((round_index_i - desc_q.round_index) >= KSC_ROUND_W'(2)))
+  `KSC_COVER(NumberAgedCapture, data_q && !aged_q && number_aged_q)
 
 
 endmodule

@@ -71,7 +71,7 @@ module ksc_rx_recon_bitmap
     cell_o.tag.link = KSC_LINK_W'(LINK);
     cell_o.tag.patch = desc_i.patch;
     cell_o.tag.slot = slot_i;
-    cell_o.tag.round_slot = desc_i.round[KSC_ROUND_SLOT_W-1:0];
+    cell_o.tag.round_slot = desc_i.round_index[KSC_ROUND_SLOT_W-1:0];
     cell_o.tag.kind = CELL_BITMAP;
     if (collect_i) begin
       enq_o = raw_i && word_valid_i;

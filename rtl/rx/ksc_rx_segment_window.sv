@@ -25,7 +25,10 @@ module ksc_rx_segment_window
     input  logic             [       KSC_WORD_W-1:0]                  end_payload_i,
     // Timebase
     input  logic             [      KSC_ROUND_W-1:0]                  round_i,
+    input  logic             [      KSC_ROUND_W-1:0]                  round_index_i,
     input  logic                                                      round_valid_i,
+    input  logic             [  KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_round_i,
+    input  logic             [  KSC_OPEN_ROUNDS-1:0]                  slot_filled_i,
     input  logic             [  KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
     input  logic             [  KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
     input  logic             [      KSC_CYCLE_W-1:0]                  cycle_i,
@@ -56,6 +59,8 @@ module ksc_rx_segment_window
 
   localparam int unsigned Window = KSC_SEQ_WINDOW;
   localparam int unsigned SlotW = $clog2(Window);
+  localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
+  localparam int unsigned RsW = KSC_ROUND_SLOT_W;
   localparam logic [KSC_CYCLE_W-1:0] Cutoff = KSC_CYCLE_W'(KSC_CUTOFF_CYCLES);
 
   typedef enum logic [1:0] {
@@ -105,24 +110,51 @@ module ksc_rx_segment_window
   assign gap_mask = !ahead ? '0 :
       gap_wraps ? (from_expected | below_seq) : (from_expected & below_seq);
 
-  // Round extension
-  logic [KSC_ROUND_TAG_W-1:0] round_age;
+  // Round extension. The header's 4 bits are matched against the numbers of
+  // the open rounds, youngest first, so after a ROUND write that repeats a
+  // number the older round gets no further segments. The order by age only
+  // needs the low bits of the current index, which are a register.
+  logic [Rounds-1:0] round_match;
+  logic [RsW-1:0] match_back;
+  logic [RsW-1:0] match_slot;
+  logic [KSC_ROUND_TAG_W-1:0] round_ahead;
   logic [KSC_ROUND_W-1:0] full_round;
+  logic [KSC_ROUND_W-1:0] full_index;
   logic round_ok;
   logic round_numbering;
 
-  assign round_age = round_i[KSC_ROUND_TAG_W-1:0] - header.round;
-  assign full_round = round_i - KSC_ROUND_W'(round_age);
-  assign round_ok = round_valid_i && (round_age <= 4'd3);
-  assign round_numbering = !round_valid_i || (round_age >= 4'd13);
+  for (genvar back = 0; back < Rounds; back++) begin : gen_round_match
+    logic [RsW-1:0] match_at;
+
+    assign match_at = round_index_i[RsW-1:0] - RsW'(back);
+    assign round_match[back] = slot_filled_i[match_at] &&
+        (slot_round_i[match_at][KSC_ROUND_TAG_W-1:0] == header.round);
+  end
+
+  always_comb begin
+    match_back = '0;
+    for (int back = Rounds - 1; back >= 0; back--) begin
+      if (round_match[back]) begin
+        match_back = RsW'(back);
+      end
+    end
+  end
+
+  assign match_slot = round_index_i[RsW-1:0] - match_back;
+  assign full_round = slot_round_i[match_slot];
+  assign full_index = round_index_i - KSC_ROUND_W'(match_back);
+  assign round_ahead = header.round - round_i[KSC_ROUND_TAG_W-1:0];
+  assign round_ok = round_valid_i && (round_match != '0);
+  assign round_numbering = !round_valid_i ||
+      ((round_ahead >= 4'd1) && (round_ahead <= 4'd3));
 
   // Hint of the last CRC-32 failure ahead of E
   logic hint_valid_q;
   logic hint_valid_d;
   logic [KSC_SEQ_W-1:0] hint_seq_q;
   logic [KSC_SEQ_W-1:0] hint_seq_d;
-  logic [KSC_ROUND_W-1:0] hint_round_q;
-  logic [KSC_ROUND_W-1:0] hint_round_d;
+  logic [KSC_ROUND_W-1:0] hint_index_q;
+  logic [KSC_ROUND_W-1:0] hint_index_d;
   logic hint_timed_q;
   logic hint_timed_d;
   logic [KSC_SEQ_W-1:0] hint_offset;
@@ -136,8 +168,8 @@ module ksc_rx_segment_window
   assign hint_live = hint_valid_q && !hint_offset[KSC_SEQ_W-1];
 
   // The retry must fit: now + RETRY_BUDGET <= T(r) - C, with r still open
-  assign hint_age = round_i - hint_round_q;
-  assign hint_slot = hint_round_q[KSC_ROUND_SLOT_W-1:0];
+  assign hint_age = round_index_i - hint_index_q;
+  assign hint_slot = hint_index_q[KSC_ROUND_SLOT_W-1:0];
   assign hint_slack = due_i[hint_slot] - Cutoff - cycle_i - KSC_CYCLE_W'(retry_budget_i);
   assign hint_budget_ok = hint_timed_q && round_valid_i && (hint_age <= KSC_ROUND_W'(3)) &&
       slot_valid_i[hint_slot] && !hint_slack[KSC_CYCLE_W-1];
@@ -279,7 +311,7 @@ module ksc_rx_segment_window
   always_comb begin
     hint_valid_d = hint_live;
     hint_seq_d   = hint_seq_q;
-    hint_round_d = hint_round_q;
+    hint_index_d = hint_index_q;
     hint_timed_d = hint_timed_q;
     if (move_expected && (clear_window || (hint_offset < moved))) begin
       hint_valid_d = 1'b0;
@@ -287,7 +319,7 @@ module ksc_rx_segment_window
     if (take_hint) begin
       hint_valid_d = 1'b1;
       hint_seq_d   = header.seq;
-      hint_round_d = full_round;
+      hint_index_d = full_index;
       hint_timed_d = round_ok;
     end
   end
@@ -296,12 +328,12 @@ module ksc_rx_segment_window
     if (!rst_ni) begin
       hint_valid_q <= 1'b0;
       hint_seq_q   <= '0;
-      hint_round_q <= '0;
+      hint_index_q <= '0;
       hint_timed_q <= 1'b0;
     end else begin
       hint_valid_q <= hint_valid_d;
       hint_seq_q   <= hint_seq_d;
-      hint_round_q <= hint_round_d;
+      hint_index_q <= hint_index_d;
       hint_timed_q <= hint_timed_d;
     end
   end
@@ -462,6 +494,7 @@ module ksc_rx_segment_window
     desc.patch = header.patch;
     desc.distance = header.distance;
     desc.round = full_round;
+    desc.round_index = full_index;
     desc.length = corrupted ? '0 : header.length;
     desc.raw_count = end_raw_count_i;
     desc.status = corrupted ? REC_CORRUPTED : good_status;
@@ -497,7 +530,7 @@ module ksc_rx_segment_window
   end
 
   logic unused_check;
-  assign unused_check = ^header.check;
+  assign unused_check = ^{header.check, round_i[KSC_ROUND_W-1:KSC_ROUND_TAG_W]};
 
   assign expected_o   = expected_q;
 
@@ -523,6 +556,11 @@ module ksc_rx_segment_window
   assign numbering_o = numbering_q;
 
   `KSC_ASSERT_KNOWN(EndKnown, end_valid_i)
+  `KSC_ASSERT(MatchOnlyOpen, round_match != '0 |-> round_valid_i)
+  `KSC_ASSERT(RoundMatchesHeader,
+              end_valid_i && round_ok |->
+              full_round[KSC_ROUND_TAG_W-1:0] == header.round)
+  `KSC_COVER(OlderRoundShadowed, end_valid_i && ($countones(round_match) > 1))
   `KSC_ASSERT(NakHeld, nak_valid_o && !nak_ready_i |=> nak_valid_o && $stable
                        ({nak_seq_o, nak_report_o}))
   `KSC_ASSERT(

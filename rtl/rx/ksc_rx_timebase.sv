@@ -1,7 +1,9 @@
-// Receive timebase: counts round strobes and keeps the strobe cycle and the
-// due cycle of the four open rounds, one round slot per round r mod 4. A
-// strobe loads the slot of its new round, and strobe_o follows one cycle
-// later, when round_o, ts_o and due_o all show that round. round_set_taken_o
+// Receive timebase: counts round strobes and keeps the strobe cycle, the due
+// cycle and the round number of the four open rounds. A round's slot is its
+// index mod 4, where the index counts strobes and is never written, so a ROUND
+// write changes the numbers but never makes two open rounds share a slot. A
+// strobe loads the slot of its new index, and strobe_o follows one cycle
+// later, when round_o, round_index_o, ts_o and due_o all show that round. round_set_taken_o
 // marks the strobe_o of a round whose number came from a ROUND write. The due cycle and
 // slot validity are refreshed every cycle from the version, so they follow a
 // commit one cycle after it applies.
@@ -18,13 +20,16 @@ module ksc_rx_timebase
     input  ksc_rx_version_t                                        version_i,
     output logic            [    KSC_CYCLE_W-1:0]                  cycle_o,
     output logic            [    KSC_ROUND_W-1:0]                  round_o,
+    output logic            [    KSC_ROUND_W-1:0]                  round_index_o,
     output logic                                                   round_valid_o,
     output logic                                                   round_set_pending_o,
     output logic                                                   strobe_o,
     output logic                                                   round_set_taken_o,
     output logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts_o,
     output logic            [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_o,
-    output logic            [KSC_OPEN_ROUNDS-1:0]                  slot_valid_o
+    output logic            [KSC_OPEN_ROUNDS-1:0]                  slot_valid_o,
+    output logic            [KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_round_o,
+    output logic            [KSC_OPEN_ROUNDS-1:0]                  slot_filled_o
 );
 
   localparam int unsigned Rounds = KSC_OPEN_ROUNDS;
@@ -33,6 +38,8 @@ module ksc_rx_timebase
   logic [KSC_CYCLE_W-1:0] cycle_q;
   logic [KSC_ROUND_W-1:0] round_q;
   logic [KSC_ROUND_W-1:0] round_next;
+  logic [KSC_ROUND_W-1:0] index_q;
+  logic [KSC_ROUND_W-1:0] index_next;
   logic round_valid_q;
   logic strobe_q;
   logic set_taken_q;
@@ -51,10 +58,12 @@ module ksc_rx_timebase
   // Round counter. A set written in the cycle of a strobe is kept for the
   // next strobe, and this strobe still follows the earlier rule.
   assign round_next = set_pending_q ? set_round_q : round_q + 1'b1;
+  assign index_next = index_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q <= '1;
+      index_q <= '1;
       round_valid_q <= 1'b0;
       strobe_q <= 1'b0;
       set_taken_q <= 1'b0;
@@ -65,6 +74,7 @@ module ksc_rx_timebase
       set_taken_q <= round_strobe_i && set_pending_q;
       if (round_strobe_i) begin
         round_q <= round_next;
+        index_q <= index_next;
         round_valid_q <= 1'b1;
       end
       if (round_set_valid_i) begin
@@ -107,7 +117,7 @@ module ksc_rx_timebase
     logic [KSC_CYCLE_W-1:0] hold_due;
     logic hold_valid;
 
-    assign load = round_strobe_i && (round_next[RsW-1:0] == RsW'(s));
+    assign load = round_strobe_i && (index_next[RsW-1:0] == RsW'(s));
     assign ts_d[s] = load ? cycle_q : ts_q[s];
     assign slot_round_d[s] = load ? round_next : slot_round_q[s];
     assign filled_d[s] = load || filled_q[s];
@@ -140,6 +150,7 @@ module ksc_rx_timebase
 
   assign cycle_o = cycle_q;
   assign round_o = round_q;
+  assign round_index_o = index_q;
   assign round_valid_o = round_valid_q;
   assign round_set_pending_o = set_pending_q;
   assign strobe_o = strobe_q;
@@ -147,6 +158,8 @@ module ksc_rx_timebase
   assign ts_o = ts_q;
   assign due_o = due_q;
   assign slot_valid_o = slot_valid_q;
+  assign slot_round_o = slot_round_q;
+  assign slot_filled_o = filled_q;
 
   // Assertions
   logic [RsW-1:0] current_slot;
@@ -154,7 +167,7 @@ module ksc_rx_timebase
   logic [KSC_ROUND_W-1:0] current_slot_round;
   logic [KSC_CYCLE_W-1:0] current_ts;
 
-  assign current_slot = round_q[RsW-1:0];
+  assign current_slot = index_q[RsW-1:0];
   assign current_filled = filled_q[current_slot];
   assign current_slot_round = slot_round_q[current_slot];
   assign current_ts = ts_q[current_slot];
@@ -165,6 +178,9 @@ module ksc_rx_timebase
   `KSC_ASSERT(StrobeSlotLoaded, strobe_q |-> current_filled && current_slot_round == round_q)
   `KSC_ASSERT(StrobeCycle, strobe_q |-> current_ts == cycle_q - 1'b1)
   `KSC_ASSERT(RoundValidAfterStrobe, strobe_q |-> round_valid_q)
+  `KSC_ASSERT(IndexSteps, strobe_q |-> index_q == $past(index_q) + 1'b1)
+  `KSC_ASSERT(IndexHeld, !strobe_q |-> $stable(index_q))
+  `KSC_ASSERT(FirstStrobeIndexZero, strobe_q && !$past(round_valid_q) |-> index_q == '0)
   `KSC_COVER(SetWithStrobe, round_set_valid_i && round_strobe_i)
   `KSC_COVER(StrobeTakesSet, round_strobe_i && set_pending_q)
   `KSC_ASSERT(SetTakenWithStrobe, round_set_taken_o |-> strobe_o)

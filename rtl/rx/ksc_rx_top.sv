@@ -48,6 +48,7 @@ module ksc_rx_top
   // Timebase
   logic [KSC_CYCLE_W-1:0] cycle;
   logic [KSC_ROUND_W-1:0] round;
+  logic [KSC_ROUND_W-1:0] round_index;
   logic round_valid;
   logic round_set_pending;
   logic round_set_valid;
@@ -57,6 +58,8 @@ module ksc_rx_top
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] ts;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due;
   logic [KSC_OPEN_ROUNDS-1:0] slot_valid;
+  logic [KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_round;
+  logic [KSC_OPEN_ROUNDS-1:0] slot_filled;
 
   // Control
   ksc_rx_cfg_t cfg;
@@ -103,13 +106,16 @@ module ksc_rx_top
       .version_i          (version),
       .cycle_o            (cycle),
       .round_o            (round),
+      .round_index_o      (round_index),
       .round_valid_o      (round_valid),
       .round_set_pending_o(round_set_pending),
       .strobe_o           (strobe),
       .round_set_taken_o  (round_set_taken),
       .ts_o               (ts),
       .due_o              (due),
-      .slot_valid_o       (slot_valid)
+      .slot_valid_o       (slot_valid),
+      .slot_round_o       (slot_round),
+      .slot_filled_o      (slot_filled)
   );
 
   ksc_rx_control #(
@@ -217,7 +223,10 @@ module ksc_rx_top
         .bytes_i       (bytes),
         .enable_i      (cfg.enable),
         .round_i       (round),
+        .round_index_i (round_index),
         .round_valid_i (round_valid),
+        .slot_round_i  (slot_round),
+        .slot_filled_i (slot_filled),
         .due_i         (due),
         .slot_valid_i  (slot_valid),
         .cycle_i       (cycle),
@@ -272,6 +281,7 @@ module ksc_rx_top
         .map_new_i        (map_new[l]),
         .version_i        (version),
         .round_i          (round),
+        .round_index_i    (round_index),
         .strobe_i         (strobe),
         .reference_clear_i(round_set_taken),
         .reserve_valid_o  (reserve_valid),
@@ -452,12 +462,12 @@ module ksc_rx_top
 
 `ifndef SYNTHESIS
   // Own round of every cell. A cell carries only its round slot, so we take
-  // its full round when reconstruction enqueues it, as the latest round with
-  // that slot (reconstruction enqueues only for the current round and the
-  // three before it), and follow it to the port in its (link, port) queue,
-  // which keeps its order. Each cell taken by a release store must then find its
-  // round slot holding its own round, which fails if it arrived after the
-  // slot opened for a round four later.
+  // its round number when reconstruction enqueues it, as the number that the
+  // timebase holds in that slot (reconstruction enqueues only for the current
+  // round index and the three before it), and follow it to the port in its
+  // (link, port) queue, which keeps its order. Each cell taken by a release
+  // store must then find its round slot holding its own round, which fails if
+  // it arrived after the slot opened for a round four later.
   localparam int unsigned RsW = KSC_ROUND_SLOT_W;
 
   logic [NUM_LINKS-1:0] shadow_enq_valid;
@@ -475,13 +485,6 @@ module ksc_rx_top
     assign shadow_enq_slot[l]  = gen_link[l].enq_cell.tag.round_slot;
   end
 
-  function automatic logic [KSC_ROUND_W-1:0] latest_round(input logic [KSC_ROUND_W-1:0] current,
-                                                          input logic [RsW-1:0] slot);
-    logic [RsW-1:0] back;
-    back = current[RsW-1:0] - slot;
-    return current - KSC_ROUND_W'(back);
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < NUM_LINKS; l++) begin
@@ -496,7 +499,7 @@ module ksc_rx_top
     end else begin
       for (int l = 0; l < NUM_LINKS; l++) begin
         if (shadow_enq_valid[l]) begin
-          shadow_queue[l][shadow_enq_port[l]].push_back(latest_round(round, shadow_enq_slot[l]));
+          shadow_queue[l][shadow_enq_port[l]].push_back(slot_round[shadow_enq_slot[l]]);
         end
       end
       for (int o = 0; o < NUM_PORTS; o++) begin

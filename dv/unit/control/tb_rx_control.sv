@@ -33,6 +33,7 @@ module tb_rx_control;
   logic [KSC_CYCLE_W-1:0] cycle;
   logic [KSC_ROUND_W-1:0] round;
   logic round_valid;
+  logic [KSC_ROUND_W-1:0] round_index;
   logic round_set_pending;
   logic strobe;
   logic round_set_taken;
@@ -74,13 +75,16 @@ module tb_rx_control;
       .version_i          (version),
       .cycle_o            (cycle),
       .round_o            (round),
+      .round_index_o      (round_index),
       .round_valid_o      (round_valid),
       .round_set_pending_o(round_set_pending),
       .strobe_o           (strobe),
       .round_set_taken_o  (round_set_taken),
       .ts_o               (ts),
       .due_o              (due),
-      .slot_valid_o       (slot_valid)
+      .slot_valid_o       (slot_valid),
+      .slot_round_o       (),
+      .slot_filled_o      ()
   );
 
   ksc_rx_control #(
@@ -494,8 +498,8 @@ module tb_rx_control;
         set_taken_round.size() == 2 && set_taken_round[0] == 16'h0100 &&
                  set_taken_round[1] == 16'h0200,
         $sformatf("round sets taken in rounds %p, expected 0x100 and 0x200", set_taken_round));
-    // Strobe cycle of the current round
-    tb_check(ts[round[1:0]] == last_strobe_cycle, "strobe cycle recorded");
+    // Strobe cycle of the current round, in the slot of its index
+    tb_check(ts[round_index[1:0]] == last_strobe_cycle, "strobe cycle recorded");
     tb_check(slot_valid == '0, "no slot valid before the first commit");
   endtask
 
@@ -558,9 +562,11 @@ module tb_rx_control;
     // Rounds before the switch round are invalid, rounds from it on valid
     while (round != 16'(first_round)) strobe_round();
     idle(2);
-    tb_check(slot_valid[first_round%4] == 1'b1, "switch round slot valid");
-    tb_check(due[first_round%4] == ts[first_round%4] + 24'd1024, "due cycle of the switch round");
-    tb_check(slot_valid[(first_round+3)%4] == 1'b0, "round before the switch is not valid");
+    tb_check(slot_valid[round_index[1:0]] == 1'b1, "switch round slot valid");
+    tb_check(due[round_index[1:0]] == ts[round_index[1:0]] + 24'd1024,
+             "due cycle of the switch round");
+    tb_check(slot_valid[2'(round_index[1:0] + 2'd3)] == 1'b0,
+             "round before the switch is not valid");
 
     // Second commit, new timing and a changed map, is held four rounds
     staged[0] = {3'd0, 4'd15, 1'b0, 1'b1};
@@ -599,7 +605,8 @@ module tb_rx_control;
     tb_check(map_old == first_map, "old map is the first map");
     tb_check(map_new[0][0] == entry_of(staged[0]), "new map entry");
     tb_check(slots_new == used && slots_new[0][15], "new used slots");
-    tb_check(slot_valid[round[1:0]] && due[round[1:0]] == ts[round[1:0]] + 24'd1024,
+    tb_check(slot_valid[round_index[1:0]] &&
+             due[round_index[1:0]] == ts[round_index[1:0]] + 24'd1024,
              "open round keeps its latency");
 
     // Refusals, each once the previous switch round has settled

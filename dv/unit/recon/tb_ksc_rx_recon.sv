@@ -32,6 +32,7 @@ module tb_ksc_rx_recon;
   logic overflow;
   logic disabled;
   logic [KSC_ROUND_W-1:0] current_round;
+  logic [KSC_ROUND_W-1:0] current_index;
   logic aged;
 
   ksc_rx_recon #(
@@ -46,6 +47,7 @@ module tb_ksc_rx_recon;
       .map_new_i        (map_new),
       .version_i        (version),
       .round_i          (current_round),
+      .round_index_i    (current_index),
       .strobe_i         (strobe),
       .reference_clear_i(reference_clear),
       .reserve_valid_o  (reserve_valid),
@@ -241,6 +243,7 @@ module tb_ksc_rx_recon;
   int aged_percent;
   // Data segments of 5 to 8 defects on record patches only, so that most close with two cells
   bit two_cell;
+  bit renumber;
 
   always_comb begin
     reserve_ok = 1'b0;
@@ -346,7 +349,8 @@ module tb_ksc_rx_recon;
   int segment_cycles;
   int first_cell_latency_max;
 
-  task automatic send_segment(ksc_rx_seg_desc_t desc, byte unsigned bytes[$], int now);
+  task automatic send_segment(ksc_rx_seg_desc_t desc, byte unsigned bytes[$], int now,
+                              int now_number);
     int words;
     words = (bytes.size() + 7) / 8;
     if (words == 0) words = 1;
@@ -363,13 +367,18 @@ module tb_ksc_rx_recon;
       end
       seg_valid <= 1'b1;
       seg <= item;
-      if (w == 0) current_round <= KSC_ROUND_W'(now);
+      if (w == 0) begin
+        current_index <= KSC_ROUND_W'(now);
+        current_round <= KSC_ROUND_W'(now_number);
+      end
       @(posedge clk);
       while (!seg_ready) @(posedge clk);
     end
   endtask
 
-  // One segment with its expected reservation and cells
+  // One segment with its expected reservation and cells. The round's index
+  // gives its age and slot, and its number the map version. With renumber
+  // set, as after ROUND writes, the number is unrelated to the index.
   task automatic run_segment(int patch, int round_number);
     ksc_rx_seg_desc_t desc;
     ksc_map_entry_t entry;
@@ -386,15 +395,20 @@ module tb_ksc_rx_recon;
     bit final_refused;
     bit held;
     int age;
+    int number;
+    int now_number;
 
-    use_new = ksc_round_at_or_after(16'(round_number), version.switch_round);
+    number = round_number;
+    if (renumber) number = $urandom_range(65535, 0);
+    use_new = ksc_round_at_or_after(16'(number), version.switch_round);
     entry = use_new ? map_new[patch] : map_old[patch];
     code = $urandom_range(12, 1);
     n = stabilizers(code);
     desc = '0;
     desc.patch = KSC_PATCH_W'(patch);
     desc.distance = KSC_DIST_W'(code);
-    desc.round = 16'(round_number);
+    desc.round = 16'(number);
+    desc.round_index = 16'(round_number);
     data = two_cell || ($urandom_range(99, 0) < 80);
 
     if (data) begin
@@ -540,7 +554,9 @@ module tb_ksc_rx_recon;
       expect_release.push_back(cells - written);
     end
 
-    send_segment(desc, bytes, (round_number + age) % 65536);
+    now_number = (number + age) % 65536;
+    if (renumber) now_number = (number + $urandom_range(65535, 0)) % 65536;
+    send_segment(desc, bytes, (round_number + age) % 65536, now_number);
     segment_number++;
   endtask
 
@@ -556,6 +572,7 @@ module tb_ksc_rx_recon;
     if (!$value$plusargs("aged=%d", aged_percent)) aged_percent = 0;
     if (!$value$plusargs("round_base=%d", round_base)) round_base = 0;
     two_cell = $test$plusargs("two_cell");
+    renumber = $test$plusargs("renumber");
     tb_seed_process(0);
 
     cycle_count = 0;
@@ -570,6 +587,7 @@ module tb_ksc_rx_recon;
     seg_valid = 1'b0;
     seg = '0;
     current_round = '0;
+    current_index = '0;
     for (int p = 0; p < KSC_MAX_PATCHES; p++) begin
       map_old[p].enable = (p != 13);
       map_old[p].bitmap = (p % 4 == 1);

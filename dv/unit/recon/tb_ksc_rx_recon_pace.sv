@@ -50,6 +50,7 @@ module tb_ksc_rx_recon_pace;
       .map_new_i        (map),
       .version_i        (version),
       .round_i          (seg.desc.round),
+      .round_index_i    (seg.desc.round_index),
       .strobe_i         (strobe),
       .reference_clear_i(reference_clear),
       .reserve_valid_o  (reserve_valid),
@@ -133,6 +134,7 @@ module tb_ksc_rx_recon_pace;
     item.desc.patch = KSC_PATCH_W'(number % 16);
     item.desc.distance = KSC_DIST_W'(Code);
     item.desc.round = KSC_ROUND_W'(number / 16);
+    item.desc.round_index = KSC_ROUND_W'(number / 16);
     item.desc.length = KSC_LEN_W'(length);
     for (int w = 0; w < words; w++) begin
       item.first = (w == 0);
@@ -156,6 +158,7 @@ module tb_ksc_rx_recon_pace;
     item.desc.patch = KSC_PATCH_W'(number % 16);
     item.desc.distance = KSC_DIST_W'(Code);
     item.desc.round = KSC_ROUND_W'(number / 16);
+    item.desc.round_index = KSC_ROUND_W'(number / 16);
     item.desc.length = KSC_LEN_W'(RawBytes);
     item.desc.raw_count = KSC_COUNT_W'(ones);
     for (int w = 0; w < RawWords; w++) begin
@@ -175,6 +178,7 @@ module tb_ksc_rx_recon_pace;
     item.desc.patch = KSC_PATCH_W'(number % 16);
     item.desc.distance = KSC_DIST_W'(Code);
     item.desc.round = KSC_ROUND_W'(number / 16);
+    item.desc.round_index = KSC_ROUND_W'(number / 16);
     item.first = 1'b1;
     item.last = 1'b1;
     send_word(item);

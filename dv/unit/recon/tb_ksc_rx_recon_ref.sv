@@ -56,6 +56,7 @@ module tb_ksc_rx_recon_ref;
       .map_new_i        (map),
       .version_i        (version),
       .round_i          (current_round),
+      .round_index_i    (current_round),
       .strobe_i         (strobe),
       .reference_clear_i(reference_clear),
       .reserve_valid_o  (reserve_valid),
@@ -488,6 +489,7 @@ module tb_ksc_rx_recon_ref;
     desc.patch = KSC_PATCH_W'(patch);
     desc.distance = KSC_DIST_W'(code);
     desc.round = 16'(round_number);
+    desc.round_index = 16'(round_number);
     desc.length = KSC_LEN_W'(bytes.size());
     desc.raw_count = KSC_COUNT_W'(events.size());
     desc.status = REC_DATA;

@@ -171,6 +171,46 @@ module tb_rxlink;
   int unsigned block_bytes;
   logic [15:0] round_now;
 
+  // Open rounds as the timebase shows them: the current index, and per round
+  // slot (index mod 4) the round number it holds. Without a ROUND write slot
+  // (index - k) mod 4 holds round_now - k.
+  logic [15:0] index_now;
+  logic [3:0][15:0] open_round;
+  logic [3:0] open_filled;
+
+  task automatic open_rounds(input int unsigned numbers[4]);
+    for (int k = 0; k < 4; k++) open_round[2'(index_now - 16'(k))] = 16'(numbers[k]);
+    open_filled = 4'hF;
+    round_now = 16'(numbers[0]);
+  endtask
+
+  // Round extension: the youngest open round whose number ends in the tag, or
+  // else a numbering error when the tag is 1 to 3 ahead of the current number
+  // and a window error otherwise
+  typedef enum int {
+    ExtendOk,
+    ExtendNumbering,
+    ExtendWindow
+  } extend_e;
+
+  function automatic extend_e extend_round(input int unsigned tag, output logic [15:0] number,
+                                           output int unsigned back);
+    int unsigned ahead;
+    number = '0;
+    back = 99;
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] slot;
+      slot = 2'(index_now - 16'(k));
+      if (open_filled[slot] && open_round[slot][3:0] == 4'(tag)) begin
+        number = open_round[slot];
+        back = k;
+        return ExtendOk;
+      end
+    end
+    ahead = 4'(4'(tag) - round_now[3:0]);
+    return (ahead >= 1 && ahead <= 3) ? ExtendNumbering : ExtendWindow;
+  endfunction
+
   task automatic append_idle(input int unsigned count);
     repeat (count) begin
       stream.push_back(8'hFF);
@@ -590,6 +630,16 @@ module tb_rxlink;
     append_idle(3);
   endtask
 
+  // An original whose header shows round tag
+  task automatic send_tagged(input int unsigned seq, input int unsigned tag);
+    segment_c seg;
+    seg = new_segment(0, seq);
+    seg.round_tag = 4'(tag);
+    originals[seq] = seg;
+    append_segment(seg);
+    append_idle(3);
+  endtask
+
   task automatic send_originals(input int unsigned first, input int unsigned last);
     for (int unsigned n = first; n <= last; n++) send_original(n, 0, SendClean);
   endtask
@@ -739,6 +789,56 @@ module tb_rxlink;
       want_missing = 1;
       want_naks = '{5, 9};
       want_reports = '{7, 10};
+    end else if (directed == "round_write_back") begin
+      // ROUND written with 1 during round 4 at L > P: rounds 2, 3 and 4 are
+      // still open beside the new round 1. Tags 4, 3 and 2 take their own
+      // rounds and slots, and 0, 15 and 5 match no open round and are not
+      // 1 to 3 ahead of 1, so they are outside the window.
+      open_rounds('{1, 4, 3, 2});
+      send_tagged(0, 1);
+      send_tagged(1, 4);
+      send_tagged(2, 3);
+      send_tagged(3, 2);
+      send_tagged(4, 0);
+      send_tagged(5, 15);
+      send_tagged(6, 5);
+      want_deliveries = 4;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks = '{};
+    end else if (directed == "round_write_forward") begin
+      // ROUND written with 8 during round 4 at L > P: rounds 2, 3 and 4 stay
+      // open beside round 8, each in its own slot. Tags 9 and 11 are 1 and 3
+      // ahead (numbering), and 7, 5 and 12 are outside the window.
+      open_rounds('{8, 4, 3, 2});
+      send_tagged(0, 8);
+      send_tagged(1, 4);
+      send_tagged(2, 3);
+      send_tagged(3, 2);
+      send_tagged(4, 7);
+      send_tagged(5, 5);
+      send_tagged(6, 9);
+      send_tagged(7, 11);
+      send_tagged(8, 12);
+      want_deliveries = 4;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks = '{};
+    end else if (directed == "round_write_repeat") begin
+      // Round 19 (0x13), then ROUND written with 3, round 4, and ROUND
+      // written with 3 again: tag 3 matches three open rounds and goes to
+      // the youngest, the current round 3. Tag 4 is round 4, tags 5 and 6
+      // are numbering errors and tag 2 is outside the window.
+      open_rounds('{3, 4, 3, 19});
+      send_tagged(0, 3);
+      send_tagged(1, 4);
+      send_tagged(2, 5);
+      send_tagged(3, 6);
+      send_tagged(4, 2);
+      want_deliveries = 2;
+      want_duplicates = 0;
+      want_missing = 0;
+      want_naks = '{};
     end else if (directed == "pair_headers") begin
       // PAIR headers are valid with a length of 1 to the RAW bytes of their
       // distance. One of length 0 and one a byte over RAW fail the field
@@ -1205,17 +1305,23 @@ module tb_rxlink;
     return REC_HISTORY;
   endfunction
 
+  // Rounds back from the current index, or 99 outside the open rounds
   function automatic int unsigned age_of(input segment_c seg);
-    return 4'(round_now[3:0] - 4'(seg.round_tag));
+    logic [15:0] number;
+    int unsigned back;
+    void'(extend_round(seg.round_tag, number, back));
+    return back;
   endfunction
 
   task automatic model_deliver(input segment_c seg, input bit corrupted);
     expect_c item;
-    int unsigned age;
+    extend_e extended;
+    logic [15:0] number;
+    int unsigned back;
     int unsigned ones;
-    age = age_of(seg);
-    if (age > 3) begin
-      if (age >= 13) expect_count[LCNT_NUMBERING]++;
+    extended = extend_round(seg.round_tag, number, back);
+    if (extended != ExtendOk) begin
+      if (extended == ExtendNumbering) expect_count[LCNT_NUMBERING]++;
       else expect_count[LCNT_WINDOW]++;
       return;
     end
@@ -1226,7 +1332,8 @@ module tb_rxlink;
     item.desc.reset = seg.reset;
     item.desc.patch = 4'(seg.patch);
     item.desc.distance = 4'(seg.distance);
-    item.desc.round = round_now - 16'(age);
+    item.desc.round = number;
+    item.desc.round_index = index_now - 16'(back);
     item.desc.length = corrupted ? '0 : 7'(seg.payload.size());
     ones = 0;
     foreach (seg.payload[i]) ones += $countones(seg.payload[i]);
@@ -1255,7 +1362,7 @@ module tb_rxlink;
   // now + RETRY_BUDGET <= T(r) - C, for a round that is still open
   function automatic bit hint_retry_fits();
     int unsigned slot;
-    slot = (round_now - hint_age) % 4;
+    slot = (index_now - hint_age) % 4;
     return hint_age <= 3 && !budget_fail_slots[slot];
   endfunction
 
@@ -1646,7 +1753,10 @@ module tb_rxlink;
       .bytes_i       (rx_bytes),
       .enable_i      (cfg.enable),
       .round_i       (round_now),
+      .round_index_i (index_now),
       .round_valid_i (1'b1),
+      .slot_round_i  (open_round),
+      .slot_filled_i (open_filled),
       .due_i         (due),
       .slot_valid_i  (4'hF),
       .cycle_i       (cycle),
@@ -1969,7 +2079,10 @@ module tb_rxlink;
     end
     if (mask_test) lanes = 2;
     block_bytes = KSC_BLOCK_PAYLOAD_BYTES * lanes;
-    round_now   = 16'h1237;
+    // Index and number differ, and agree mod 4 so that the budget tests'
+    // slot 3 is the current round
+    index_now   = 16'h0A5B;
+    open_rounds('{16'h1237, 16'h1236, 16'h1235, 16'h1234});
 
     if (directed != "") build_directed();
     else build_stream();
