@@ -64,6 +64,7 @@ module ksc_formal_front
       .map_new_i        (map_new_i),
       .version_i        (version_i),
       .round_i          (round_i),
+      .round_index_i    (round_i),
       .strobe_i         (strobe_i),
       .reference_clear_i(reference_clear_i),
       .reserve_valid_o  (),
@@ -588,6 +589,9 @@ module ksc_formal_front
 
   // A later round is a numbering error, which the segment checker discards
   `KSC_ASSUME(SegmentNotAhead, seg_valid_i |-> ksc_round_at_or_after(round_i, seg_i.desc.round))
+
+  // A counter write moves the number and the index alike here
+  `KSC_ASSUME(IndexIsNumber, seg_valid_i |-> (seg_i.desc.round_index == seg_i.desc.round))
 
   `KSC_ASSERT(PushTaken, push_taken)
   `KSC_ASSERT(ValidIsPrefix, valid_is_prefix)

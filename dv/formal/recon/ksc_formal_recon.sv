@@ -182,6 +182,7 @@ module ksc_formal_recon
     checked.desc.patch = seg.desc.patch;
     checked.desc.distance = seg.desc.distance;
     checked.desc.round = seg.desc.round;
+    checked.desc.round_index = seg.desc.round;
     checked.desc.length = seg.desc.length;
     checked.desc.raw_count = ones(raw_bits);
     checked.desc.status = seg.desc.reset ? REC_DATA_RESET : REC_DATA;
@@ -231,6 +232,7 @@ module ksc_formal_recon
       .map_new_i        (map),
       .version_i        (version),
       .round_i          (checked.desc.round),
+      .round_index_i    (checked.desc.round_index),
       .strobe_i         (1'b0),
       .reference_clear_i(1'b1),
       .reserve_valid_o  (reserve_valid),

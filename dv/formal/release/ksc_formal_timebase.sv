@@ -5,7 +5,10 @@
 // cycle, strobes come at least P apart, and the round counter is set only
 // before the first round opens. At every strobe the new due cycle must lie at
 // least a cut-off after the due cycle of every round still waiting for it,
-// and the round slot it takes must have passed its old due cycle.
+// and the round slot it takes must have passed its old due cycle. Our
+// bookkeeping keeps slots by round number, and the timebase by round index.
+// With the counter set only before the first round the two differ by a fixed
+// offset, so timebase slot s holds our slot s + offset.
 `include "ksc_assert.svh"
 
 module ksc_formal_timebase
@@ -49,12 +52,15 @@ module ksc_formal_timebase
 
   logic [KSC_CYCLE_W-1:0] cycle;
   logic [KSC_ROUND_W-1:0] round;
+  logic [KSC_ROUND_W-1:0] round_index;
   logic round_valid;
   logic set_pending;
   logic strobe;
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] ts;
   logic [Rounds-1:0][KSC_CYCLE_W-1:0] due;
   logic [Rounds-1:0] slot_valid;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] slot_round;
+  logic [Rounds-1:0] slot_filled;
 
   ksc_rx_timebase u_timebase (
       .clk_i              (clk_i),
@@ -65,12 +71,15 @@ module ksc_formal_timebase
       .version_i          (version),
       .cycle_o            (cycle),
       .round_o            (round),
+      .round_index_o      (round_index),
       .round_valid_o      (round_valid),
       .round_set_pending_o(set_pending),
       .strobe_o           (strobe),
       .ts_o               (ts),
       .due_o              (due),
-      .slot_valid_o       (slot_valid)
+      .slot_valid_o       (slot_valid),
+      .slot_round_o       (slot_round),
+      .slot_filled_o      (slot_filled)
   );
 
   // ---------------------------------------------------------------------------
@@ -124,6 +133,20 @@ module ksc_formal_timebase
       .slot_behind_o    (behind_ok)
   );
 
+  // Round index: strobes counted from reset, the first one giving 0
+  logic [KSC_ROUND_W-1:0] index_q;
+  logic [RsW-1:0] offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '1;
+    end else if (round_strobe_i) begin
+      index_q <= index_q + 1'b1;
+    end
+  end
+
+  assign offset = RsW'(round_q - index_q);
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -131,12 +154,16 @@ module ksc_formal_timebase
   logic [Rounds-1:0] outputs_match;
   logic counters_match;
 
-  assign counters_match = (cycle == cycle_q) && (round == round_q) &&
+  assign counters_match = (cycle == cycle_q) && (round == round_q) && (round_index == index_q) &&
       (round_valid == strobed_q) && (strobe == strobe_q) && (set_pending == set_pending_q);
 
   for (genvar s = 0; s < Rounds; s++) begin : gen_check
-    assign outputs_match[s] = (slot_valid[s] == filled_q[s]) &&
-        (!filled_q[s] || (due[s] == release_q[s]));
+    logic [RsW-1:0] ours;
+
+    assign ours = RsW'(s) + offset;
+    assign outputs_match[s] = (slot_valid[s] == filled_q[ours]) &&
+        (slot_filled[s] == filled_q[ours]) &&
+        (!filled_q[ours] || ((due[s] == release_q[ours]) && (slot_round[s] == slot_round_q[ours])));
   end
 
   // ---------------------------------------------------------------------------
@@ -157,18 +184,24 @@ module ksc_formal_timebase
       (u_timebase.round_valid_q == strobed_q) && (u_timebase.strobe_q == strobe_q) &&
       (!strobed_q || !set_pending_q) && (strobe_q == (since_strobe_q == (KSC_PERIOD_W + 1)'(1))) &&
       (since_strobe_q != '0) && (strobed_q || ((since_strobe_q == '1) && (filled_q == '0))) &&
-      (u_timebase.filled_q == filled_q) && (u_timebase.slot_valid_q == filled_q);
+      (u_timebase.index_q == index_q) && (strobed_q || (index_q == '1));
 
+  // Per slot of ours, with the timebase slot that holds it
   for (genvar s = 0; s < Rounds; s++) begin : gen_invariant
+    logic [RsW-1:0] theirs;
     logic [KSC_CYCLE_W-1:0] age;
 
-    assign age = cycle_q - u_timebase.ts_q[s];
+    assign theirs = RsW'(s) - offset;
+    assign age = cycle_q - u_timebase.ts_q[theirs];
     assign age_wide[s] = (age > KSC_CYCLE_W'({WideW{1'b1}})) ? '1 : WideW'(age);
 
-    assign slot_matches[s] = (!waiting_q[s] || filled_q[s]) && (!filled_q[s] || (strobed_q &&
-        (u_timebase.slot_round_q[s] == slot_round_q[s]) &&
-        (slot_round_q[s][RsW-1:0] == RsW'(s)) && (u_timebase.due_q[s] == release_q[s]) &&
-        (release_q[s] == u_timebase.ts_q[s] + KSC_CYCLE_W'(latency)) &&
+    assign slot_matches[s] = (!waiting_q[s] || filled_q[s]) &&
+        (u_timebase.filled_q[theirs] == filled_q[s]) &&
+        (u_timebase.slot_valid_q[theirs] == filled_q[s]) && (!filled_q[s] || (strobed_q &&
+        (u_timebase.slot_round_q[theirs] == slot_round_q[s]) &&
+        (slot_round_q[s][RsW-1:0] == RsW'(s)) &&
+        (RsW'(slot_round_q[s] - offset) == theirs) && (u_timebase.due_q[theirs] == release_q[s]) &&
+        (release_q[s] == u_timebase.ts_q[theirs] + KSC_CYCLE_W'(latency)) &&
         (!waiting_q[s] || ((age_wide[s] >= 1) && (age_wide[s] <= latency_wide)))));
 
     assign slot_behind[s] = !waiting_q[s] || behind_ok[s];

@@ -81,6 +81,7 @@ module tb_formal_front;
     word.desc.patch = KSC_PATCH_W'($urandom_range(15));
     // The segment checker passes the current round and the three before
     word.desc.round = now - KSC_ROUND_W'($urandom_range(3));
+    word.desc.round_index = word.desc.round;
     word.desc.seq = KSC_SEQ_W'($urandom);
     word.desc.status = ($urandom_range(5) == 0) ? ksc_release_rec_e'($urandom_range(3, 10)) :
         (($urandom_range(7) == 0) ? REC_DATA_RESET : REC_DATA);

@@ -29,6 +29,7 @@ module tb_formal_window;
   logic [KSC_WORD_W-1:0] end_payload;
   logic [KSC_ROUND_W-1:0] round;
   logic round_valid;
+  logic [KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_round;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due;
   logic [KSC_OPEN_ROUNDS-1:0] slot_valid;
   logic [KSC_CYCLE_W-1:0] cycle;
@@ -56,13 +57,23 @@ module tb_formal_window;
       .end_raw_count_i(end_raw_count),
       .end_payload_i  (end_payload),
       .round_i        (round),
+      .round_index_i  (round),
       .round_valid_i  (round_valid),
+      .slot_round_i   (slot_round),
+      .slot_filled_i  ('1),
       .due_i          (due),
       .slot_valid_i   (slot_valid),
       .cycle_i        (cycle),
       .retry_budget_i (retry_budget),
       .nak_ready_i    (nak_ready)
   );
+
+  // Open rounds without a ROUND write: the index equals the number
+  always_comb begin
+    for (int k = 0; k < KSC_OPEN_ROUNDS; k++) begin
+      slot_round[KSC_ROUND_SLOT_W'(round-KSC_ROUND_W'(k))] = round - KSC_ROUND_W'(k);
+    end
+  end
 
   initial begin
     clk = 1'b0;
