@@ -61,6 +61,8 @@ The **lane receiver** (``ksc_rx_lane``) runs two aligners, deskews the lanes by 
 
 The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 512-byte flop buffer with 32 descriptors while it computes the CRC-32 and counts the set bits of a RAW payload. The parser (``ksc_rx_segment_parse``) gets its headers from ``ksc_rx_segment_candidate``, which treats the five bytes ending at every byte position as a header, checks them and registers the result, so a header can be taken wherever it ends. Only a segment whose CRC-32 passed leaves the buffer. The buffer is sized for the backlog behind a dense round: a RAW round at 50% density decodes at four defects per cycle, half the lane rate, and the small segments of the next rounds queue behind it. A round of 12 patches of distance 3 to 25 left at most 39 words and 25 descriptors in use (``top_auto_2lane``), where the earlier 256 bytes and 8 descriptors dropped 9 clean segments. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends, so it needs no bypass when ends come in consecutive cycles. That happens when a header with a false length fails its CRC-32 one byte before the real segment beside it passes. If both bytes fall in one cycle, the parser holds the second end for a cycle, because the window takes one end per cycle. After a header-check failure, and beside every header it takes at its place, the parser searches byte by byte for a header just ahead of E or for the retransmission of a number the window still waits for (the window's missing and pending entries), following two candidates at once by the rule of the replay protocol's header search, and falls back to the next marker's pointer. When the lane receiver drops bytes, the parser ends a cut segment as a CRC-32 failure and waits for the next marker's pointer. Each tracker writes its payload into its own 10-word region past the buffer's reservation pointer and reserves its words only when its segment ends with a good CRC-32, so a failed segment or candidate leaves nothing to free. A segment taken from the second region carries a flag that makes the buffer skip the first, so a second candidate needs room for 10 words more than its own payload. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane, with its sequence number in the descriptor so that reconstruction can ask for a NAK_REPORT of it.
 
+The **timebase** (``ksc_rx_timebase``) counts strobes in a round index that a ``ROUND`` write never touches, and loads slot index mod 4 at each strobe with the strobe cycle, the due cycle and the round number. The window extends a header's 4 round bits by comparing them with the low bits of the four slots' numbers and picking the youngest match, which gives the descriptor both the full number and the index. The compare depends only on registers and the header, so it adds four 4-bit comparators and a 2-bit priority pick to the end cycle. Reconstruction ages segments and tags cells by index. The number still picks the configuration version and keys the reference store, so that a PAIR lookup compares full numbers.
+
 The window keeps a second request bit per entry beside the NAK request. When a gap covers the hint of a CRC-32 failure whose retry no longer fits the budget, the entry becomes pending and its report bit is set instead of its NAK bit. One picker serves both, NAK bits first and report bits only when no NAK is waiting, oldest number first, so the NAK handshake to the return lane carries a flag that marks the NAK as a NAK_REPORT. Report bits are withdrawn and cleared by the same events as NAK bits, and with one bit per entry no report is lost for lack of room.
 
 The **return-lane transmitter** (``ksc_rx_return_tx``) sends markers, NAKs, NAK_REPORTs, forwarded WRITEs and, in every block while the transmitter's mask differs from the wanted one, a LANE message. Reconstruction's report requests are one-cycle pulses with no ready, so they go into a 16-entry FIFO (``ksc_fifo``), and a pulse that finds it full is dropped and shown on ``report_drop_o``. Sixteen entries hold one request for every patch of a round, which is what a link sends when a whole round was lost while NAKs still hold the return lane. A waiting NAK from the checker goes first, then the checker's own NAK_REPORT, then the head of the FIFO, then a WRITE.

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Row T1 is a fault found later by a case with ROUND writes in mid-traffic. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +142,11 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - medium
      - The segment checker reads and writes the window in the cycle a segment ends, and segment ends are at least 4 cycles apart. A pipelined window must bypass every stage-2 write.
      - protocol model (pipeline model, cases 4 and 5); the top-level checker fails a link whose NAKs of clean originals exceed its segment-buffer losses
+   * - T1
+     - P = 400, L = 600, and ROUND is written with 8 (or with 1) during round 4. With round slots given by number mod 4, round 8 takes round 4's slot 200 cycles before T(4), and after the write of 1 the rounds still open are counted as numbering errors and the new round 1 as the oldest, so round 4 is lost or a release word announces data that never follows.
+     - high
+     - Rounds get an internal index, a count of strobes that is never written, and the index mod 4 picks the slot and measures age. A header round is extended by the youngest open round whose number matches its 4 bits, so a repeated number goes to the newer round and the older one is released by the usual rules.
+     - ``top_round_write_forward`` and ``top_round_write_back`` (planned), ``rxlink_round_write_back``, ``rxlink_round_write_forward``, ``rxlink_round_write_repeat``, ``recon_aged_renumber``, ``release.timebase``
 
 Later changes
 -------------

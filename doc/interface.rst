@@ -538,13 +538,15 @@ Timebase and release
 
 The receiver counts ``round_strobe_i`` in a 16-bit round counter. After reset it holds ``0xFFFF``, so the first strobe starts round 0. Software sets it through ``ROUND``: the written number is given to the next strobe. The receiver also keeps a free-running 24-bit cycle counter and the strobe cycle ts(r) of the last four rounds.
 
-A segment's 4-bit round is extended to the latest round r at or below the current round whose low bits match. If r is more than 3 rounds old the segment is discarded and counted (``LCNT_WINDOW``). A segment whose round tag matches none of the current round and the three before it but one of the next three is a numbering error: it arrived before its strobe, so it is discarded, counted (``LCNT_NUMBERING``) and raises ``IRQ_NUMBERING``. Until the first strobe after a receiver reset there is no current round, so every segment that would be delivered is a numbering error.
+Inside the receiver every round also has an index, the count of strobes since reset (the first strobe gives index 0), which a ``ROUND`` write never changes. A round's slot is its index mod 4, and its age is measured by index, so the four open rounds always sit in four different slots, even when a write makes their numbers jump back, forward or repeat. Without a write the index and the number differ by a constant, and every rule below reads the same by either.
 
-Under overload a segment can wait in the segment buffer for more than a round, so reconstruction looks at its round again when it takes the segment's head. If the current round is then r + 3 or later (modulo 2^16), the cut-off of r has passed, because L ≤ 3P, and the segment is discarded without a reservation or a cell and counted (``LCNT_WINDOW``). Its cells could otherwise reach the release store after round r + 4 has taken r's round slot. The release unit then announces the patch round MISSING or LATE by the rules below.
+A segment's 4-bit round is extended by the open rounds, the current round and the three before it by index: it belongs to the youngest open round whose number has those low 4 bits, and takes that round's number and index. When two open rounds carry the same number or the same low 4 bits after a ``ROUND`` write, the younger one gets every later segment of that tag, and the older one gets none and is released by the usual rules. For example, with ``ROUND`` written with 1 during round 4 and L > P, a segment of round 4 that arrives after the strobe of the new round 1 is still taken as round 4 in its own slot. A segment that matches no open round is discarded and counted (``LCNT_WINDOW``), unless its round tag is 1 to 3 ahead of the current round's low 4 bits (modulo 16). Such a segment is a numbering error: it arrived before its strobe, so it is discarded, counted (``LCNT_NUMBERING``) and raises ``IRQ_NUMBERING``. Until the first strobe after a receiver reset there is no current round, so every segment that would be delivered is a numbering error.
+
+Under overload a segment can wait in the segment buffer for more than a round, so reconstruction looks at its round again when it takes the segment's head. If the current round index is then 3 or more past the segment's own (modulo 2^16), the cut-off of its round has passed, because L ≤ 3P, and the segment is discarded without a reservation or a cell and counted (``LCNT_WINDOW``). Its cells could otherwise reach the release store after the round four strobes later has taken its round slot. The release unit then announces the patch round MISSING or LATE by the rules below.
 
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
-A cell carries only the low two bits of its round, so the release unit counts it to the round that holds its round slot. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
+A cell carries only its round slot (the low two bits of its round index), so the release unit counts it to the round that holds that slot. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
 
 Receive path delay
 ~~~~~~~~~~~~~~~~~~
@@ -681,7 +683,7 @@ The segment checker forwards only segments that passed both checks. The window r
 
 Reconstruction reserves the segment's cells in its link's cell store and under the VOQ's cap before it writes the first cell: exactly ceil(count/4) defect cells for RAW in record mode, ceil(n/64) bitmap cells plus a final cell in bitmap mode, and a bound from the length for SPARSE and RICE. The last defect cell carries the patch round's final information, and a separate final cell is sent only for a round with no defect cells. If the reservation fails, the segment is discarded and counted (``LCNT_OVERFLOW``), only a final cell with status OVERFLOW is sent, and the release shows OVERFLOW. If not even that cell fits, nothing is sent and the release shows MISSING. The count rises once per segment in both cases.
 
-Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. Every DATA segment that passed the CRC-32 and was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated. A write of ``ROUND`` invalidates every slot at the strobe that takes the written number, which is when the round numbers change. Until then the slots still hold rounds of the old numbering, which the rounds in flight may need. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
+Reconstruction keeps a reference store per link for PAIR segments: 4 round slots by 16 patches, each holding the events of one patch round as up to 10 words, with a tag of the full round number, the distance code, the event count and a mask of the words that hold an event. The reference store is keyed by round number, not index. Every DATA segment that passed the CRC-32, was not discarded for its round (``LCNT_WINDOW``, ``LCNT_NUMBERING``) and whose number r is at most 2 behind the current number when reconstruction takes its head writes its events into slot r mod 4 of its patch, whatever happens to its cells: admitted, refused for overflow, released late, or discarded because the map entry is disabled. At the strobe of round q, slot q mod 4 of every patch is invalidated. A write of ``ROUND`` invalidates every slot at the strobe that takes the written number, which is when the round numbers change. Until then the slots still hold rounds of the old numbering, which the rounds in flight may need. Round q's slot held round q − 4, which only round q − 3 could need, and round q − 3's cut-off lies before ts(q) because L ≤ 3P.
 
 A PAIR segment of round r is decoded only if slot (r − 1) mod 4 of its patch is valid and its tag names round r − 1 at the segment's distance, and the mask fits the payload (3 + m ≤ 8 x length). Otherwise the patch round is released as REFERENCE (``LCNT_REFERENCE``, ``IRQ_REFERENCE``) through a final cell, writes no reference, and reconstruction asks for a NAK_REPORT of the segment's sequence number. This holds for a disabled map entry too, which releases nothing but still counts the segment and asks for the report, so that the patch's next round is a key round when the entry is enabled again. A decoded PAIR segment counts in ``LCNT_PAIR`` and is delivered like any other DATA segment, as records or bitmap words. Two segments of one patch can reach reconstruction back to back (a retransmission of round r − 1 right before the original of round r), and the second sees the reference that the first wrote.
 
@@ -731,7 +733,7 @@ Software takes the addresses, fields and reset values below, and those of the tr
    * - ``0x010``
      - ROUND
      - RW
-     - write [15:0]: number of the next strobe's round. Read: [15:0] current round, [16] a set is pending.
+     - write [15:0]: number of the next strobe's round. Read: [15:0] current round number, [16] a set is pending. The internal round index and the round slots are never written.
      - 0xFFFF
    * - ``0x014``
      - RETRY_BUDGET
