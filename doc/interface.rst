@@ -544,7 +544,7 @@ Under overload a segment can wait in the segment buffer for more than a round, s
 
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
-A cell carries only the low two bits of its round, so the release unit counts it to the round that holds its round slot. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
+The strobes open the four round slots in turn: strobe k after reset, counted from 0, opens slot k mod 4. A round slot belongs to the round of the strobe that opened it, whatever number a ``ROUND`` write gave that round. A cell carries only the slot of its round, so the release unit counts it to the round that holds that slot. The release unit also orders open rounds by their strobes and not by their numbers, so a round that a write numbered back is still younger than the rounds before it. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
 
 Receive path delay
 ~~~~~~~~~~~~~~~~~~
@@ -670,7 +670,7 @@ Decoder stalls
 
 A decoder must accept every beat when it comes. When it holds ``TREADY`` low, the port keeps the beat it presents (AXI4-Stream rules), counts fault cycles (``PCNT_FAULT_CYCLES``) and raises ``IRQ_DECODER_FAULT``. Release words that fall due during a stall wait behind the held beat and are presented one after another, in round order, as soon as it is taken. Up to four words can wait. A fifth pushes the oldest waiting word out, which takes a stall of more than four periods. Each word lost this way is counted (``PCNT_WORD_DROP``) one cycle later and raises ``IRQ_WORD_DROP``. For example, a beat held from just after T(r) until T(r) + 6P + 200 keeps the words of rounds r + 1 to r + 6 waiting, so the words of rounds r + 1 and r + 2 are lost, the count rises by 2, and the words of rounds r + 3 to r + 6 are presented one after another when the beat is taken.
 
-Round r's data can go out from its release word until round r + 1's word falls due at T(r + 1) = T(r) + P. Every patch round of round r that has not been sent by then is dropped, freed and counted (``PCNT_STALL_DROPS``), and its beats that are already queued for the port are discarded. If the decoder held ``TREADY`` low at any time after round r's word fell due, the patch rounds of round r that are still in the release store 40 cycles before T(r + 1) are dropped at that point instead, and a stall that starts after that point drops them one cycle after its first stall cycle. The 40-cycle lead leaves time to free all 16 lists one per cycle. A later cut has fewer cycles but also fewer lists, because the budget keeps the beats still to send within the cycles that remain. Round r's data is thus freed by T(r) + P at the latest and its round slot is empty when it opens again. This matters most at L = 3P, where round r + 4 takes the slot at T(r + 1) itself while a round that fills its budget sends beats until then. A group that is cut ends without ``TLAST``. A stalled decoder therefore never holds a round slot, and the other ports keep their exact cycles.
+Round r's data can go out from its release word until round r + 1's word falls due at T(r + 1) = T(r) + P. Every patch round of round r that has not been sent by then is dropped, freed and counted (``PCNT_STALL_DROPS``), and its beats that are already queued for the port are discarded. If the decoder held ``TREADY`` low at any time after round r's word fell due, the patch rounds of round r that are still in the release store 40 cycles before T(r + 1) are dropped at that point instead, and a stall that starts after that point drops them one cycle after its first stall cycle. The 40-cycle lead leaves time to free all 16 lists one per cycle. A later cut has fewer cycles but also fewer lists, because the budget keeps the beats still to send within the cycles that remain. Round r's data is thus freed by T(r) + P at the latest and its round slot is empty when it opens again. This matters most at L = 3P, where the fourth strobe after round r's opens the slot again at T(r + 1) itself while a round that fills its budget sends beats until then. A group that is cut ends without ``TLAST``. A stalled decoder therefore never holds a round slot, and the other ports keep their exact cycles.
 
 The release store can still fill behind a stall, because a round is held until T(r) + P while later rounds arrive. Four rounds of one port must then fit in its 512 cells, or admission sends OVERFLOW and MISSING records for the rounds that arrive during the stall (see Receive datapath rules). For example, 16 bitmap patches at d = 25 on one port need 176 cells a round, and four such rounds need 704 cells.
 

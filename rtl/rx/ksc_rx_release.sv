@@ -17,6 +17,7 @@ module ksc_rx_release
     input  ksc_cell_t                                                   cell_i,
     input  logic            [         KSC_CYCLE_W-1:0]                  cycle_i,
     input  logic            [         KSC_ROUND_W-1:0]                  round_i,
+    input  logic            [         KSC_ROUND_W-1:0]                  round_index_i,
     input  logic                                                        strobe_i,
     input  logic            [     KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
     input  logic            [     KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
@@ -43,6 +44,7 @@ module ksc_rx_release
   // Status table
   logic [KSC_OPEN_ROUNDS-1:0] closed;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_round;
+  logic [KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_index;
   ksc_release_entry_t [Lists-1:0] entry;
   logic enq_valid;
   logic [ListW-1:0] enq_list;
@@ -54,23 +56,25 @@ module ksc_rx_release
   logic late_taken;
 
   ksc_rx_release_table u_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .strobe_i    (strobe_i),
-      .round_i     (round_i),
-      .cell_valid_i(cell_valid_i),
-      .cell_i      (cell_i),
-      .closed_i    (closed),
-      .round_o     (slot_round),
-      .entry_o     (entry),
-      .enq_valid_o (enq_valid),
-      .enq_list_o  (enq_list),
-      .enq_data_o  (enq_data),
-      .cell_freed_o(cell_freed),
-      .late_valid_o(late_valid),
-      .late_beat_o (late_beat),
-      .late_round_o(late_round),
-      .late_taken_i(late_taken)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .strobe_i     (strobe_i),
+      .round_i      (round_i),
+      .round_index_i(round_index_i),
+      .cell_valid_i (cell_valid_i),
+      .cell_i       (cell_i),
+      .closed_i     (closed),
+      .round_o      (slot_round),
+      .index_o      (slot_index),
+      .entry_o      (entry),
+      .enq_valid_o  (enq_valid),
+      .enq_list_o   (enq_list),
+      .enq_data_o   (enq_data),
+      .cell_freed_o (cell_freed),
+      .late_valid_o (late_valid),
+      .late_beat_o  (late_beat),
+      .late_round_o (late_round),
+      .late_taken_i (late_taken)
   );
 
   // Cell store
@@ -118,7 +122,7 @@ module ksc_rx_release
   ksc_release_word_t word;
   logic [KSC_ROUND_W-1:0] word_round;
   logic live;
-  logic [KSC_ROUND_W-1:0] live_round;
+  logic [KSC_ROUND_W-1:0] live_index;
   logic seen;
   logic port_drop;
   logic erasure;
@@ -129,41 +133,42 @@ module ksc_rx_release
   ksc_rx_release_sched #(
       .ITEM_DEPTH(ItemDepth)
   ) u_sched (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cycle_i     (cycle_i),
-      .strobe_i    (strobe_i),
-      .round_i     (round_i),
-      .due_i       (due_i),
-      .slot_valid_i(slot_valid_i),
-      .version_i   (version_i),
-      .slots_old_i (slots_old_i),
-      .slots_new_i (slots_new_i),
-      .enable_i    (enable_i),
-      .slot_round_i(slot_round),
-      .entry_i     (entry),
-      .list_empty_i(list_empty),
-      .closed_o    (closed),
-      .deq_valid_o (deq_valid),
-      .deq_list_o  (deq_list),
-      .deq_valid_i (read_valid),
-      .deq_data_i  (read_data),
-      .free_valid_o(free_valid),
-      .free_list_o (free_list),
-      .item_valid_o(item_valid),
-      .item_o      (item),
-      .item_count_i(item_count),
-      .word_due_o  (word_due),
-      .word_o      (word),
-      .word_round_o(word_round),
-      .live_o      (live),
-      .live_round_o(live_round),
-      .seen_o      (seen),
-      .port_drop_i (port_drop),
-      .stall_i     (fault),
-      .erasure_o   (erasure),
-      .budget_o    (budget),
-      .stall_drop_o(sched_drop)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cycle_i      (cycle_i),
+      .strobe_i     (strobe_i),
+      .round_index_i(round_index_i),
+      .due_i        (due_i),
+      .slot_valid_i (slot_valid_i),
+      .version_i    (version_i),
+      .slots_old_i  (slots_old_i),
+      .slots_new_i  (slots_new_i),
+      .enable_i     (enable_i),
+      .slot_round_i (slot_round),
+      .slot_index_i (slot_index),
+      .entry_i      (entry),
+      .list_empty_i (list_empty),
+      .closed_o     (closed),
+      .deq_valid_o  (deq_valid),
+      .deq_list_o   (deq_list),
+      .deq_valid_i  (read_valid),
+      .deq_data_i   (read_data),
+      .free_valid_o (free_valid),
+      .free_list_o  (free_list),
+      .item_valid_o (item_valid),
+      .item_o       (item),
+      .item_count_i (item_count),
+      .word_due_o   (word_due),
+      .word_o       (word),
+      .word_round_o (word_round),
+      .live_o       (live),
+      .live_index_o (live_index),
+      .seen_o       (seen),
+      .port_drop_i  (port_drop),
+      .stall_i      (fault),
+      .erasure_o    (erasure),
+      .budget_o     (budget),
+      .stall_drop_o (sched_drop)
   );
 
   // Port
@@ -183,7 +188,7 @@ module ksc_rx_release
       .word_i         (word),
       .word_round_i   (word_round),
       .live_i         (live),
-      .live_round_i   (live_round),
+      .live_index_i   (live_index),
       .seen_i         (seen),
       .late_valid_i   (late_valid),
       .late_beat_i    (late_beat),
@@ -235,7 +240,7 @@ module ksc_rx_release
   // Assertions
   logic [KSC_ROUND_SLOT_W-1:0] open_slot;
 
-  assign open_slot = round_i[KSC_ROUND_SLOT_W-1:0];
+  assign open_slot = round_index_i[KSC_ROUND_SLOT_W-1:0];
 
   `KSC_ASSERT_KNOWN(PortKnown, {cell_valid_i, strobe_i, m_axis_tready_i, m_axis_tvalid_o})
   `KSC_ASSERT(OpenedSlotEmpty, strobe_i |-> (&list_empty[open_slot*KSC_SLOTS+:KSC_SLOTS]))

@@ -40,12 +40,14 @@ package ksc_rx_release_pkg;
   } ksc_release_item_e;
 
   // One queued item: a composed patch beat, or a stored cell that becomes
-  // one or two defect beats or one bitmap beat
+  // one or two defect beats or one bitmap beat. The round number goes out in
+  // the beats, and the round index places the item against the live round.
   typedef struct packed {
     ksc_release_item_e      kind;
     logic                   last;
     logic [KSC_PATCH_W-1:0] patch;
     logic [KSC_ROUND_W-1:0] round;
+    logic [KSC_ROUND_W-1:0] index;
     logic [KSC_WORD_W-1:0]  data;
   } ksc_release_item_t;
 

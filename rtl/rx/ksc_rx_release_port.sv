@@ -22,7 +22,7 @@ module ksc_rx_release_port
     input  ksc_release_word_t                   word_i,
     input  logic              [KSC_ROUND_W-1:0] word_round_i,
     input  logic                                live_i,
-    input  logic              [KSC_ROUND_W-1:0] live_round_i,
+    input  logic              [KSC_ROUND_W-1:0] live_index_i,
     input  logic                                seen_i,
     input  logic                                late_valid_i,
     input  ksc_late_beat_t                      late_beat_i,
@@ -69,7 +69,7 @@ module ksc_rx_release_port
   logic head_current;
   logic head_stale;
 
-  assign head_distance = head.round - live_round_i;
+  assign head_distance = head.index - live_index_i;
   assign head_current = head_valid && seen_i && live_i && (head_distance == '0);
   assign head_stale = head_valid && seen_i &&
       (head_distance[KSC_ROUND_W-1] || ((head_distance == '0) && !live_i));

@@ -6,6 +6,8 @@
 // sent by then is dropped and its lists freed, one list per cycle. If the
 // decoder stalls while the round is live, its unsent lists are dropped from
 // 40 cycles before the window ends, so they are free before the slot reopens.
+// Round slots, ages and the order of open rounds follow the round index, and
+// the round number is used only in the beats and for the version pick.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_sched
@@ -19,7 +21,7 @@ module ksc_rx_release_sched
     input  logic                                                         rst_ni,
     input  logic               [       KSC_CYCLE_W-1:0]                  cycle_i,
     input  logic                                                         strobe_i,
-    input  logic               [       KSC_ROUND_W-1:0]                  round_i,
+    input  logic               [       KSC_ROUND_W-1:0]                  round_index_i,
     input  logic               [   KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due_i,
     input  logic               [   KSC_OPEN_ROUNDS-1:0]                  slot_valid_i,
     input  ksc_rx_version_t                                              version_i,
@@ -27,6 +29,7 @@ module ksc_rx_release_sched
     input  logic               [         KSC_SLOTS-1:0]                  slots_new_i,
     input  logic                                                         enable_i,
     input  logic               [   KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_round_i,
+    input  logic               [   KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] slot_index_i,
     input  ksc_release_entry_t [ KSC_RELEASE_LISTS-1:0]                  entry_i,
     input  logic               [ KSC_RELEASE_LISTS-1:0]                  list_empty_i,
     output logic               [   KSC_OPEN_ROUNDS-1:0]                  closed_o,
@@ -43,7 +46,7 @@ module ksc_rx_release_sched
     output ksc_release_word_t                                            word_o,
     output logic               [       KSC_ROUND_W-1:0]                  word_round_o,
     output logic                                                         live_o,
-    output logic               [       KSC_ROUND_W-1:0]                  live_round_o,
+    output logic               [       KSC_ROUND_W-1:0]                  live_index_o,
     output logic                                                         seen_o,
     input  logic                                                         port_drop_i,
     input  logic                                                         stall_i,
@@ -68,7 +71,7 @@ module ksc_rx_release_sched
   // and the pick pipeline fit in this time.
   localparam logic [KSC_PERIOD_W-1:0] StallCutLead = KSC_PERIOD_W'(KSC_STALL_CUT_LEAD);
 
-  // Round signed distance a - b
+  // Round index a before b, by their signed distance
   function automatic logic round_before(input logic [KSC_ROUND_W-1:0] a,
                                         input logic [KSC_ROUND_W-1:0] b);
     logic [KSC_ROUND_W-1:0] diff;
@@ -90,7 +93,7 @@ module ksc_rx_release_sched
   logic [Rounds-1:0] opening;
 
   for (genvar s = 0; s < Rounds; s++) begin : gen_events
-    assign opening[s] = strobe_i && (round_i[RsW-1:0] == RsW'(s));
+    assign opening[s] = strobe_i && (round_index_i[RsW-1:0] == RsW'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -357,7 +360,7 @@ module ksc_rx_release_sched
   logic [RsW-1:0] word_rs;
   logic live_q;
   logic seen_q;
-  logic [KSC_ROUND_W-1:0] live_round_q;
+  logic [KSC_ROUND_W-1:0] live_index_q;
   logic [KSC_PERIOD_W-1:0] window_q;
   logic window_end;
   logic drop_event;
@@ -401,12 +404,12 @@ module ksc_rx_release_sched
     if (!rst_ni) begin
       live_q <= 1'b0;
       seen_q <= 1'b0;
-      live_round_q <= '0;
+      live_index_q <= '0;
       window_q <= '0;
     end else if (word_event) begin
       live_q <= 1'b1;
       seen_q <= 1'b1;
-      live_round_q <= slot_round_i[word_rs];
+      live_index_q <= slot_index_i[word_rs];
       window_q <= period_q[word_rs];
     end else if (live_q) begin
       window_q <= window_q - 1'b1;
@@ -420,7 +423,7 @@ module ksc_rx_release_sched
   assign word_o = word_q[word_rs];
   assign word_round_o = slot_round_i[word_rs];
   assign live_o = live_q;
-  assign live_round_o = live_round_q;
+  assign live_index_o = live_index_q;
   assign seen_o = seen_q;
 
   // ---------------------------------------------------------------------------
@@ -436,6 +439,7 @@ module ksc_rx_release_sched
   sched_state_e state_q;
   logic [RsW-1:0] sched_rs_q;
   logic [KSC_ROUND_W-1:0] sched_round_q;
+  logic [KSC_ROUND_W-1:0] sched_index_q;
   logic [KSC_SLOTS-1:0] mask_q;
   logic [KSC_SLOT_W-1:0] slot_q;
   logic [CellsW-1:0] cells_left_q;
@@ -451,6 +455,7 @@ module ksc_rx_release_sched
   logic abort;
   logic stale;
   logic [KSC_ROUND_W-1:0] decided_round;
+  logic [KSC_ROUND_W-1:0] decided_index;
   logic [KSC_SLOT_W-1:0] first_slot;
   logic [KSC_SLOTS-1:0] first_mask;
   ksc_release_entry_t patch_entry;
@@ -463,11 +468,12 @@ module ksc_rx_release_sched
 
   assign space = (32'(item_count_i) + 32'(pipe1_valid_q) + 32'(pipe2_valid_q)) < ITEM_DEPTH;
   assign abort = (drop_event || stall_cut_q) && (state_q != SCHED_IDLE) &&
-      (sched_round_q == live_round_q);
+      (sched_index_q == live_index_q);
   assign decided_round = slot_round_i[decided_rs];
+  assign decided_index = slot_index_i[decided_rs];
   assign stale = seen_q && (round_before(
-      decided_round, live_round_q
-  ) || (decided_round == live_round_q && !live_q));
+      decided_index, live_index_q
+  ) || (decided_index == live_index_q && !live_q));
   assign decided_pop = decided_valid && (state_q == SCHED_IDLE) && !drop_event;
 
   always_comb begin
@@ -520,6 +526,7 @@ module ksc_rx_release_sched
       state_q <= SCHED_IDLE;
       sched_rs_q <= '0;
       sched_round_q <= '0;
+      sched_index_q <= '0;
       mask_q <= '0;
       slot_q <= '0;
       cells_left_q <= '0;
@@ -530,6 +537,7 @@ module ksc_rx_release_sched
             state_q <= SCHED_PATCH;
             sched_rs_q <= decided_rs;
             sched_round_q <= decided_round;
+            sched_index_q <= decided_index;
             mask_q <= send_q[decided_rs];
           end
         end
@@ -583,12 +591,14 @@ module ksc_rx_release_sched
         pipe1_item_q.last  <= (patch_cells == '0);
         pipe1_item_q.patch <= patch_entry.patch;
         pipe1_item_q.round <= sched_round_q;
+        pipe1_item_q.index <= sched_index_q;
         pipe1_item_q.data  <= patch_beat;
       end else if (issue_cell) begin
         pipe1_item_q.kind  <= cell_entry.bitmap ? ITEM_BITMAP : ITEM_DEFECT;
         pipe1_item_q.last  <= (cells_left_q == CellsW'(1));
         pipe1_item_q.patch <= cell_entry.patch;
         pipe1_item_q.round <= sched_round_q;
+        pipe1_item_q.index <= sched_index_q;
         pipe1_item_q.data  <= '0;
       end
       pipe2_valid_q <= pipe1_valid_q;
@@ -650,7 +660,7 @@ module ksc_rx_release_sched
 
   logic unused;
 
-  assign unused = ^{walk_entry, patch_entry, cell_entry, round_i, decided_count};
+  assign unused = ^{walk_entry, patch_entry, cell_entry, round_index_i, decided_count};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -666,10 +676,10 @@ module ksc_rx_release_sched
   `KSC_ASSERT(CellsNotEmpty, issue_cell |-> !list_empty_i[deq_list_o])
   `KSC_ASSERT(
       OpenedSlotIdle,
-      strobe_i |-> ((free_pending_q[round_i[RsW-1:0]*KSC_SLOTS+:KSC_SLOTS] == '0) && (drop_pending_q[round_i[RsW-1:0]*KSC_SLOTS+:KSC_SLOTS] == '0)))
+      strobe_i |-> ((free_pending_q[round_index_i[RsW-1:0]*KSC_SLOTS+:KSC_SLOTS] == '0) && (drop_pending_q[round_index_i[RsW-1:0]*KSC_SLOTS+:KSC_SLOTS] == '0)))
   `KSC_ASSERT(StallCutInWindow, stall_cut_q |-> live_q)
   `KSC_ASSERT(SchedulerNotInOpenedSlot,
-              strobe_i |-> !((state_q != SCHED_IDLE) && (sched_rs_q == round_i[RsW-1:0])))
+              strobe_i |-> !((state_q != SCHED_IDLE) && (sched_rs_q == round_index_i[RsW-1:0])))
 
 `ifndef SYNTHESIS
   // A round cut for a stall must hold no list once its window is over. The
@@ -686,7 +696,7 @@ module ksc_rx_release_sched
       cut_seen_q <= 1'b0;
     end else if (stall_cut_q) begin
       cut_seen_q <= 1'b1;
-      cut_rs_q   <= live_round_q[RsW-1:0];
+      cut_rs_q   <= live_index_q[RsW-1:0];
     end
   end
 

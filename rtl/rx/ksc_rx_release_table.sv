@@ -1,9 +1,10 @@
 // Release status table: takes the port's cells, keeps one status entry per
-// (round slot, patch slot) and the full round of each round slot. Cells that
-// arrive before their round's cut-off go to the cell store and update the
-// entry. Cells after the cut-off are freed at once, and the first one that
-// carries a patch round's final information raises one late beat. A round
-// slot belongs to its new round from the cycle of that round's strobe on.
+// (round slot, patch slot) and the round number and index of each round slot.
+// Cells that arrive before their round's cut-off go to the cell store and
+// update the entry. Cells after the cut-off are freed at once, and the first
+// one that carries a patch round's final information raises one late beat. A
+// strobe opens the round slot of its index mod 4, whatever number the round
+// has, and the slot belongs to that round from the strobe's cycle on.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_table
@@ -14,10 +15,12 @@ module ksc_rx_release_table
     input  logic                                                         rst_ni,
     input  logic                                                         strobe_i,
     input  logic               [       KSC_ROUND_W-1:0]                  round_i,
+    input  logic               [       KSC_ROUND_W-1:0]                  round_index_i,
     input  logic                                                         cell_valid_i,
     input  ksc_cell_t                                                    cell_i,
     input  logic               [   KSC_OPEN_ROUNDS-1:0]                  closed_i,
     output logic               [   KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] round_o,
+    output logic               [   KSC_OPEN_ROUNDS-1:0][KSC_ROUND_W-1:0] index_o,
     output ksc_release_entry_t [ KSC_RELEASE_LISTS-1:0]                  entry_o,
     output logic                                                         enq_valid_o,
     output logic               [KSC_RELEASE_LIST_W-1:0]                  enq_list_o,
@@ -43,7 +46,7 @@ module ksc_rx_release_table
   ksc_cell_t cell_q;
   logic late_q;
 
-  assign open_slot = round_i[KSC_ROUND_SLOT_W-1:0];
+  assign open_slot = round_index_i[KSC_ROUND_SLOT_W-1:0];
 
   for (genvar s = 0; s < Rounds; s++) begin : gen_cut_passed
     assign opening_slot[s] = strobe_i && (open_slot == KSC_ROUND_SLOT_W'(s));
@@ -82,18 +85,22 @@ module ksc_rx_release_table
   assign enq_data_o = cell_q.data;
   assign cell_freed_o = late || (on_time && is_final_cell);
 
-  // Round of each round slot
+  // Round number and index of each round slot
   logic [Rounds-1:0][KSC_ROUND_W-1:0] round_q;
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q <= '0;
+      index_q <= '0;
     end else if (strobe_i) begin
       round_q[open_slot] <= round_i;
+      index_q[open_slot] <= round_index_i;
     end
   end
 
   assign round_o = round_q;
+  assign index_o = index_q;
 
   // Status entries
   ksc_release_entry_t [Lists-1:0] entry_q;

@@ -401,6 +401,7 @@ module ksc_rx_top
         .cell_i         (out_cell[o]),
         .cycle_i        (cycle),
         .round_i        (round),
+        .round_index_i  (round_index),
         .strobe_i       (strobe),
         .due_i          (due),
         .slot_valid_i   (slot_valid),
