@@ -22,6 +22,7 @@ module tb_ksc_rx_release;
   ksc_cell_t drive_cell;
   logic [KSC_CYCLE_W-1:0] cycle;
   logic [KSC_ROUND_W-1:0] round;
+  logic [KSC_ROUND_W-1:0] round_index;
   logic strobe;
   logic [KSC_OPEN_ROUNDS-1:0][KSC_CYCLE_W-1:0] due;
   logic [KSC_OPEN_ROUNDS-1:0] slot_valid;
@@ -46,6 +47,7 @@ module tb_ksc_rx_release;
       .cell_i         (drive_cell),
       .cycle_i        (cycle),
       .round_i        (round),
+      .round_index_i  (round_index),
       .strobe_i       (strobe),
       .due_i          (due),
       .slot_valid_i   (slot_valid),
@@ -79,6 +81,11 @@ module tb_ksc_rx_release;
   int start_round;
   int gen_rounds;
   int end_round;
+  // A ROUND write during the round of index write_index gives its number to
+  // the next strobe
+  bit write_on;
+  int write_index;
+  int write_value;
   bit stall_allowed;
   int words_lost_expected;
 
@@ -158,27 +165,32 @@ module tb_ksc_rx_release;
 
   arrival_t arrivals[int];
 
-  function automatic int key_of(int round_number, int slot);
-    return round_number * KSC_SLOTS + slot;
+  function automatic int key_of(int strobe_index, int slot);
+    return strobe_index * KSC_SLOTS + slot;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Timebase model
   // ---------------------------------------------------------------------------
 
+  // The model knows each round by its index, the count of strobes, and
+  // number_of gives the number that the round carries in its beats
   longint now;
   int round_count;
+  int round_number;
   int phase;
   longint ts_of[int];
+  int number_of[int];
 
-  function automatic longint due_of(int round_number);
-    return ts_of[round_number] + latency;
+  function automatic longint due_of(int strobe_index);
+    return ts_of[strobe_index] + latency;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now <= start_cycle;
       round_count <= start_round - 1;
+      round_number <= start_round - 1;
       phase <= period - 20;
       strobe <= 1'b0;
       due <= '0;
@@ -186,10 +198,14 @@ module tb_ksc_rx_release;
     end else begin
       now <= now + 1;
       if (phase == period - 1) begin
+        int next_number;
+        next_number = (write_on && round_count == write_index) ? write_value : round_number + 1;
         phase <= 0;
         strobe <= 1'b1;
         round_count <= round_count + 1;
+        round_number <= next_number;
         ts_of[round_count+1] = now + 1;
+        number_of[round_count+1] = next_number;
         due[(round_count+1)%4] <= KSC_CYCLE_W'((now + 1 + latency) & CycleMask);
         slot_valid[(round_count+1)%4] <= 1'b1;
       end else begin
@@ -200,7 +216,8 @@ module tb_ksc_rx_release;
   end
 
   assign cycle = KSC_CYCLE_W'(now & CycleMask);
-  assign round = KSC_ROUND_W'(round_count);
+  assign round = KSC_ROUND_W'(round_number);
+  assign round_index = KSC_ROUND_W'(round_count);
 
   // ---------------------------------------------------------------------------
   // Cell driver
@@ -227,7 +244,7 @@ module tb_ksc_rx_release;
     sends.insert(place, item);
   endfunction
 
-  function automatic ksc_cell_t make_cell(ksc_cell_kind_e kind, bit last, int round_number,
+  function automatic ksc_cell_t make_cell(ksc_cell_kind_e kind, bit last, int strobe_index,
                                           int slot, int link, int patch, logic [63:0] data);
     ksc_cell_t made;
     made.tag.kind = kind;
@@ -235,7 +252,7 @@ module tb_ksc_rx_release;
     made.tag.link = KSC_LINK_W'(link);
     made.tag.patch = KSC_PATCH_W'(patch);
     made.tag.slot = KSC_SLOT_W'(slot);
-    made.tag.round_slot = KSC_ROUND_SLOT_W'(round_number % 4);
+    made.tag.round_slot = KSC_ROUND_SLOT_W'(strobe_index % 4);
     made.data = data;
     return made;
   endfunction
@@ -252,13 +269,13 @@ module tb_ksc_rx_release;
   endfunction
 
   // Closing cell of a patch round, with the record and its count in the top bits
-  function automatic ksc_cell_t final_cell(int round_number, int slot, int link, int patch,
+  function automatic ksc_cell_t final_cell(int strobe_index, int slot, int link, int patch,
                                            ksc_final_info_t info);
-    return make_cell(CELL_FINAL, 1'b1, round_number, slot, link, patch, {info, 43'd0});
+    return make_cell(CELL_FINAL, 1'b1, strobe_index, slot, link, patch, {info, 43'd0});
   endfunction
 
   // Cells of one DATA patch round, as reconstruction sends them
-  function automatic void send_data(int round_number, int slot, int defects, bit reset,
+  function automatic void send_data(int strobe_index, int slot, int defects, bit reset,
                                     longint first_at, int spacing);
     patch_round_c payload;
     bit taken[int];
@@ -269,7 +286,7 @@ module tb_ksc_rx_release;
     send_t item;
     ksc_final_info_t info;
     payload = new();
-    payload.round = round_number;
+    payload.round = strobe_index;
     payload.slot = slot;
     payload.link = slot_link[slot];
     payload.patch = slot_patch[slot];
@@ -294,7 +311,7 @@ module tb_ksc_rx_release;
     info = make_info(reset ? REC_DATA_RESET : REC_DATA, defects, payload.code, reset);
 
     at = first_at;
-    item.round = round_number;
+    item.round = strobe_index;
     item.data_id = id;
     if (payload.bitmap) begin
       cells = event_beats(payload.code);
@@ -308,16 +325,16 @@ module tb_ksc_rx_release;
         end
         item.at = at;
         item.drive_cell =
-            make_cell(CELL_BITMAP, 1'b0, round_number, slot, payload.link, payload.patch, word);
+            make_cell(CELL_BITMAP, 1'b0, strobe_index, slot, payload.link, payload.patch, word);
         schedule(item);
         at += spacing;
       end
       item.at = at;
-      item.drive_cell = final_cell(round_number, slot, payload.link, payload.patch, info);
+      item.drive_cell = final_cell(strobe_index, slot, payload.link, payload.patch, info);
       schedule(item);
     end else if (defects == 0) begin
       item.at = at;
-      item.drive_cell = final_cell(round_number, slot, payload.link, payload.patch, info);
+      item.drive_cell = final_cell(strobe_index, slot, payload.link, payload.patch, info);
       schedule(item);
     end else begin
       cells = (defects + 3) / 4;
@@ -337,7 +354,7 @@ module tb_ksc_rx_release;
         end
         item.at = at;
         item.drive_cell =
-            make_cell(CELL_DEFECT, last, round_number, slot, payload.link, payload.patch, body);
+            make_cell(CELL_DEFECT, last, strobe_index, slot, payload.link, payload.patch, body);
         schedule(item);
         at += spacing;
       end
@@ -352,14 +369,14 @@ module tb_ksc_rx_release;
     return (defects == 0) ? 1 : (defects + 3) / 4;
   endfunction
 
-  function automatic void send_status(int round_number, int slot, ksc_release_rec_e status,
+  function automatic void send_status(int strobe_index, int slot, ksc_release_rec_e status,
                                       longint at);
     send_t item;
     item.at = at;
-    item.round = round_number;
+    item.round = strobe_index;
     item.data_id = -1;
     item.drive_cell = final_cell(
-        round_number,
+        strobe_index,
         slot,
         slot_link[slot],
         slot_patch[slot],
@@ -446,18 +463,18 @@ module tb_ksc_rx_release;
   int model_budget;
   int model_groups;
 
-  function automatic void expect_round(int round_number, output ksc_release_word_t word,
+  function automatic void expect_round(int strobe_index, output ksc_release_word_t word,
                                        ref beat_t beats[$]);
     int budget;
     logic [15:0] round16;
-    round16 = 16'(round_number);
+    round16 = 16'(number_of[strobe_index]);
     budget  = 0;
     beats.delete();
     for (int slot = 0; slot < KSC_SLOTS; slot++) begin
       arrival_t log;
       ksc_release_rec_e record;
       int key;
-      key = key_of(round_number, slot);
+      key = key_of(strobe_index, slot);
       log = '{default: 0, erasure_status: REC_UNUSED, late_status: REC_UNUSED};
       if (arrivals.exists(key)) begin
         log = arrivals[key];
@@ -605,15 +622,15 @@ module tb_ksc_rx_release;
   endfunction
 
   // A word that finds four waiting pushes the oldest out
-  function automatic void next_word_due(int round_number);
+  function automatic void next_word_due(int strobe_index);
     ksc_release_word_t word;
     beat_t beats[$];
-    expect_round(round_number, word, beats);
+    expect_round(strobe_index, word, beats);
     if (waiting_rounds.size() == WordDepth) begin
       words_superseded++;
       drop_head();
     end
-    waiting_rounds.push_back(round_number);
+    waiting_rounds.push_back(strobe_index);
     waiting_words.push_back(word);
     waiting_counts.push_back(beats.size());
     foreach (beats[i]) begin
@@ -627,7 +644,7 @@ module tb_ksc_rx_release;
     found = -1;
     foreach (arrivals[key]) begin
       if (found < 0 && arrivals[key].late_expected && (key % KSC_SLOTS) == int'(beat.slot) &&
-          16'(key / KSC_SLOTS) == beat.round) begin
+          16'(number_of[key/KSC_SLOTS]) == beat.round) begin
         found = key;
       end
     end
@@ -666,9 +683,10 @@ module tb_ksc_rx_release;
         if (!(fresh && tuser.kind == BEAT_RELEASE)) begin
           tb_error($sformatf("cycle %0d: release word of round %0d expected", now, pending_round));
         end else begin
-          if (tuser.round != 16'(pending_round)) begin
-            tb_error($sformatf("release word round %h, expected %h", tuser.round, 16'(pending_round)
-                     ));
+          if (tuser.round != 16'(number_of[pending_round])) begin
+            tb_error(
+                $sformatf(
+                "release word round %h, expected %h", tuser.round, 16'(number_of[pending_round])));
           end
           if (tdata != pending_word) begin
             tb_error($sformatf(
@@ -713,7 +731,7 @@ module tb_ksc_rx_release;
           BEAT_RELEASE: tb_error($sformatf("cycle %0d: unexpected release word", now));
           BEAT_PATCH, BEAT_DEFECT, BEAT_BITMAP: begin
             data_beats++;
-            if (!live || tuser.round != 16'(live_round)) begin
+            if (!live || tuser.round != 16'(number_of[live_round])) begin
               tb_error($sformatf("data beat of round %h outside its round", tuser.round));
             end else if (live_beats.size() == 0) begin
               tb_error($sformatf(
@@ -789,13 +807,13 @@ module tb_ksc_rx_release;
 
   int near_cases[int];
 
-  function automatic void generate_round(int round_number, longint ts);
+  function automatic void generate_round(int strobe_index, longint ts);
     longint cut;
     longint release_at;
     int index;
     cut = ts + latency - Cutoff;
     release_at = ts + latency;
-    index = round_number - start_round;
+    index = strobe_index - start_round;
     if (index < 0 || index >= gen_rounds) begin
       return;
     end
@@ -808,17 +826,17 @@ module tb_ksc_rx_release;
           pick = $urandom_range(99, 0);
           at   = ts + 4 + $urandom_range(60, 0);
           if (pick < 55) begin
-            send_data(round_number, slot, $urandom_range(40, 0), $urandom_range(99, 0) < 15, at, 1);
+            send_data(strobe_index, slot, $urandom_range(40, 0), $urandom_range(99, 0) < 15, at, 1);
           end else if (pick < 80) begin
-            send_status(round_number, slot, random_erasure(), at);
+            send_status(strobe_index, slot, random_erasure(), at);
           end else if (pick < 90) begin
             // Two erasure copies, the later one wins
-            send_status(round_number, slot, random_erasure(), at);
-            send_status(round_number, slot, random_erasure(), at + 30);
+            send_status(strobe_index, slot, random_erasure(), at);
+            send_status(strobe_index, slot, random_erasure(), at + 30);
           end else if (pick < 95) begin
             // Erasure copy, then the data
-            send_status(round_number, slot, random_erasure(), at);
-            send_data(round_number, slot, $urandom_range(20, 0), 1'b0, at + 20, 1);
+            send_status(strobe_index, slot, random_erasure(), at);
+            send_data(strobe_index, slot, $urandom_range(20, 0), 1'b0, at + 20, 1);
           end
         end
       end
@@ -829,37 +847,37 @@ module tb_ksc_rx_release;
         offset  = (index % 5) - 2;
         defects = (index % 2 == 0) ? 3 : 11;
         // Slot 0: on time
-        send_data(round_number, 0, $urandom_range(12, 0), 1'b0, ts + 10, 1);
+        send_data(strobe_index, 0, $urandom_range(12, 0), 1'b0, ts + 10, 1);
         // Slot 1: final cell from two cycles before to two cycles after the cut-off
         final_at = cut + offset;
-        send_data(round_number, 1, defects, 1'b0, final_at - (data_cells(1, defects) - 1), 1);
+        send_data(strobe_index, 1, defects, 1'b0, final_at - (data_cells(1, defects) - 1), 1);
         near_cases[(offset+2)*100+data_cells(1, defects)]++;
         // Slot 2: an erasure just before or just after the cut-off
-        send_status(round_number, 2, random_erasure(), cut + ((index % 2 == 0) ? -5 : 5));
+        send_status(strobe_index, 2, random_erasure(), cut + ((index % 2 == 0) ? -5 : 5));
         // Slot 3: everything after the release word
-        send_data(round_number, 3, $urandom_range(9, 1), 1'b0, release_at + 20, 1);
+        send_data(strobe_index, 3, $urandom_range(9, 1), 1'b0, release_at + 20, 1);
         // Slot 5: data on time, then a corrupted copy after the cut-off
-        send_data(round_number, 5, $urandom_range(6, 0), 1'b0, ts + 30, 1);
-        send_status(round_number, 5, REC_CORRUPTED, release_at + 40);
+        send_data(strobe_index, 5, $urandom_range(6, 0), 1'b0, ts + 30, 1);
+        send_status(strobe_index, 5, REC_CORRUPTED, release_at + 40);
         // Slot 12: an erasure on time
-        send_status(round_number, 12, random_erasure(), ts + 50);
+        send_status(strobe_index, 12, random_erasure(), ts + 50);
       end
       "reference": begin
         // REFERENCE records against the combining rule: data overrides every
         // erasure cause, and among erasures the latest wins
         longint at;
         at = ts + 6;
-        send_status(round_number, 0, REC_REFERENCE, at);
-        send_status(round_number, 1, REC_REFERENCE, at + 2);
-        send_data(round_number, 1, $urandom_range(12, 0), 1'b0, at + 20, 1);
-        send_data(round_number, 2, $urandom_range(12, 0), index % 3 == 1, at + 4, 1);
-        send_status(round_number, 2, REC_REFERENCE, at + 40);
-        send_status(round_number, 3, random_erasure(), at + 6);
-        send_status(round_number, 3, REC_REFERENCE, at + 30);
-        send_status(round_number, 4, REC_REFERENCE, at + 8);
-        send_status(round_number, 4, random_erasure(), at + 36);
+        send_status(strobe_index, 0, REC_REFERENCE, at);
+        send_status(strobe_index, 1, REC_REFERENCE, at + 2);
+        send_data(strobe_index, 1, $urandom_range(12, 0), 1'b0, at + 20, 1);
+        send_data(strobe_index, 2, $urandom_range(12, 0), index % 3 == 1, at + 4, 1);
+        send_status(strobe_index, 2, REC_REFERENCE, at + 40);
+        send_status(strobe_index, 3, random_erasure(), at + 6);
+        send_status(strobe_index, 3, REC_REFERENCE, at + 30);
+        send_status(strobe_index, 4, REC_REFERENCE, at + 8);
+        send_status(strobe_index, 4, random_erasure(), at + 36);
         // After the cut-off: MISSING, and a late beat that carries REFERENCE
-        send_status(round_number, 5, REC_REFERENCE, cut + 5);
+        send_status(strobe_index, 5, REC_REFERENCE, cut + 5);
       end
       "stall_late": begin
         // Every fourth round fills its budget of P - 1 beats exactly (twelve
@@ -872,7 +890,7 @@ module tb_ksc_rx_release;
           for (int slot = 0; slot < KSC_SLOTS; slot++) begin
             int defects;
             defects = (slot == 12) ? 20 : 56;
-            send_data(round_number, slot, defects, 1'b0, at, 1);
+            send_data(strobe_index, slot, defects, 1'b0, at, 1);
             at += data_cells(slot, defects);
           end
         end
@@ -883,7 +901,7 @@ module tb_ksc_rx_release;
         for (int slot = 0; slot < KSC_SLOTS; slot++) begin
           int defects;
           defects = (index % 2 == 0) ? $urandom_range(56, 40) : $urandom_range(40, 28);
-          send_data(round_number, slot, defects, 1'b0, at, 1);
+          send_data(strobe_index, slot, defects, 1'b0, at, 1);
           at += data_cells(slot, defects);
         end
       end
@@ -893,14 +911,14 @@ module tb_ksc_rx_release;
         at = ts + 8;
         a_first = index % 2;
         // Slots 2 and 5 from links 0 and 1, cells interleaved
-        send_data(round_number, 2, $urandom_range(40, 0), index == 3, at + a_first, 2);
-        send_data(round_number, 5, $urandom_range(40, 0), 1'b0, at + 1 - a_first, 2);
+        send_data(strobe_index, 2, $urandom_range(40, 0), index == 3, at + a_first, 2);
+        send_data(strobe_index, 5, $urandom_range(40, 0), 1'b0, at + 1 - a_first, 2);
         if (index % 3 == 2) begin
-          send_status(round_number, 8, random_erasure(), ts + 60);
+          send_status(strobe_index, 8, random_erasure(), ts + 60);
         end else begin
-          send_data(round_number, 8, $urandom_range(30, 0), 1'b0, ts + 60, 1);
+          send_data(strobe_index, 8, $urandom_range(30, 0), 1'b0, ts + 60, 1);
         end
-        send_data(round_number, 1, $urandom_range(30, 0), 1'b0, ts + 70, 1);
+        send_data(strobe_index, 1, $urandom_range(30, 0), 1'b0, ts + 70, 1);
       end
       "opening": begin
         longint next_ts;
@@ -910,30 +928,39 @@ module tb_ksc_rx_release;
         // erasure and the first bitmap cell
         next_ts = ts + period;
         if (index + 1 < gen_rounds) begin
-          ts_of[round_number+1] = next_ts;
+          ts_of[strobe_index+1] = next_ts;
           kind = (index + 1) % 4;
           unique case (kind)
-            0: send_data(round_number + 1, 0, 0, 1'b0, next_ts, 1);
-            1: send_data(round_number + 1, 1, 9, 1'b0, next_ts, 1);
-            2: send_status(round_number + 1, 2, random_erasure(), next_ts);
-            default: send_data(round_number + 1, 3, $urandom_range(30, 1), 1'b0, next_ts, 1);
+            0: send_data(strobe_index + 1, 0, 0, 1'b0, next_ts, 1);
+            1: send_data(strobe_index + 1, 1, 9, 1'b0, next_ts, 1);
+            2: send_status(strobe_index + 1, 2, random_erasure(), next_ts);
+            default: send_data(strobe_index + 1, 3, $urandom_range(30, 1), 1'b0, next_ts, 1);
           endcase
         end
         // Slot 4 starts on time and its final cell lands in the cycle before
         // the next strobe
-        send_data(round_number, 4, 9, 1'b0, ts + 21, (period - 22) / 2);
-        send_data(round_number, 9, $urandom_range(20, 0), 1'b0, ts + 4 + $urandom_range(60, 0), 1);
+        send_data(strobe_index, 4, 9, 1'b0, ts + 21, (period - 22) / 2);
+        send_data(strobe_index, 9, $urandom_range(20, 0), 1'b0, ts + 4 + $urandom_range(60, 0), 1);
       end
       "stall_long", "stall_store": begin
         for (int slot = 0; slot < KSC_SLOTS; slot++) begin
           if (slot_on[slot]) begin
-            send_data(round_number, slot, $urandom_range(60, 0), 1'b0, ts + 8 + 12 * slot, 1);
+            send_data(strobe_index, slot, $urandom_range(60, 0), 1'b0, ts + 8 + 12 * slot, 1);
+          end
+        end
+      end
+      "round_ahead", "round_back": begin
+        // Every patch sends data in every round, so the rounds on either side
+        // of the ROUND write both hold cells while they are open
+        for (int slot = 0; slot < KSC_SLOTS; slot++) begin
+          if (slot_on[slot]) begin
+            send_data(strobe_index, slot, $urandom_range(24, 1), 1'b0, ts + 4 + 16 * slot, 1);
           end
         end
       end
       "stall", "stall_words": begin
         for (int slot = 0; slot < 6; slot++) begin
-          send_data(round_number, slot, $urandom_range(40, 10), 1'b0, ts + 4 + 12 * slot, 1);
+          send_data(strobe_index, slot, $urandom_range(40, 10), 1'b0, ts + 4 + 12 * slot, 1);
         end
       end
       default: begin
@@ -955,7 +982,7 @@ module tb_ksc_rx_release;
 
   always @(posedge clk) begin
     if (rst_n && strobe && cell_valid &&
-        drive_cell.tag.round_slot == round[KSC_ROUND_SLOT_W-1:0]) begin
+        drive_cell.tag.round_slot == round_index[KSC_ROUND_SLOT_W-1:0]) begin
       opening_cells++;
     end
   end
@@ -1004,6 +1031,9 @@ module tb_ksc_rx_release;
     gen_rounds = 12;
     stall_allowed = 1'b0;
     words_lost_expected = 0;
+    write_on = 1'b0;
+    write_index = 0;
+    write_value = 0;
     foreach (slot_on[s]) begin
       slot_on[s] = 1'b0;
       slot_link[s] = 0;
@@ -1088,6 +1118,18 @@ module tb_ksc_rx_release;
         stall_allowed = 1'b1;
         for (int s = 0; s < ((scenario == "stall_long") ? 8 : 10); s++) begin
           map_slot(s, s % 8, s, 12, 1'b1);
+        end
+      end
+      "round_ahead", "round_back": begin
+        // L > P, and the write during round 4 gives the next strobe number 8
+        // (the slot of round 4 by number) or 1 (three rounds back)
+        latency = 600;
+        gen_rounds = 10;
+        write_on = 1'b1;
+        write_index = start_round + 4;
+        write_value = (scenario == "round_ahead") ? 8 : 1;
+        for (int s = 0; s < 8; s++) begin
+          map_slot(s, s, 2 * s, 2 + s, s == 5);
         end
       end
       "stall", "stall_words": begin
@@ -1227,9 +1269,18 @@ module tb_ksc_rx_release;
              ));
     tb_check(stall_allowed || counted[PCNT_STALL_DROPS] == 0, $sformatf(
              "STALL_DROPS %0d without a stall", counted[PCNT_STALL_DROPS]));
+    tb_check(!write_on || words_exact == end_round - start_round + 1, $sformatf(
+             "%0d release words at T(r) across the ROUND write, %0d rounds",
+             words_exact,
+             end_round - start_round + 1
+             ));
 
     $display("scenario %s: P %0d, L %0d, rounds %0d to %0d (16-bit %h to %h)", scenario, period,
              latency, start_round, end_round, 16'(start_round), 16'(end_round));
+    if (write_on) begin
+      $display("  ROUND write %0d during round %0d, numbers %0d to %0d after it", write_value,
+               number_of[write_index], number_of[write_index+1], number_of[end_round]);
+    end
     $display("  cells sent %0d, most cells held %0d, credits outstanding at end %0d", cells_sent,
              int'(Depth) - min_free, outstanding);
     $display("  release words: %0d at T(r), %0d after a stall, %0d pushed out while waiting",
