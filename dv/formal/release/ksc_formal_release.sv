@@ -3,11 +3,11 @@
 // Strobes, the round set, cells and the patch slots in use are free. The
 // period P, the latency L and the slot masks are chosen in the first cycle
 // within the specification's limits, strobes come at least P cycles apart,
-// and the round counter is set only before the first round opens, because a
-// later set may reuse the slot of an open round. The harness shapes the
-// cells the way reconstruction and the crossbar send them, and the decoder
-// accepts every beat. We keep our own cycle count and, per round slot, the
-// round that the strobe opened and its T(r).
+// and the round counter is set only before the first round opens. The
+// harness shapes the cells the way reconstruction and the crossbar send
+// them, and the decoder accepts every beat. We keep our own cycle count, the
+// round index and, per round slot, the round that the strobe opened and its
+// T(r).
 // With FREE_DUE set the timebase is left out: the harness hands the release
 // unit its own cycle, round and strobe, and each new round a free due cycle
 // under the rules that the timebase proof shows for the real one.
@@ -81,6 +81,23 @@ module ksc_formal_release
 
   ksc_rx_version_t version;
 
+  // The round bookkeeping keys its slots by round number and the release unit
+  // by round index, so the set clears the low bits of the number. The first
+  // round's number is then a multiple of four, and the index, counted from 0
+  // at the first strobe as the timebase counts it, shares its low bits.
+  logic [KSC_ROUND_W-1:0] round_set;
+  logic [KSC_ROUND_W-1:0] index_q;
+
+  assign round_set = {round_set_i[KSC_ROUND_W-1:RsW], RsW'(0)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '1;
+    end else if (round_strobe_i) begin
+      index_q <= index_q + 1'b1;
+    end
+  end
+
   // Timebase and release unit
   logic [KSC_CYCLE_W-1:0] cycle;
   logic [KSC_ROUND_W-1:0] round;
@@ -145,7 +162,7 @@ module ksc_formal_release
       .rst_ni           (rst_ni),
       .round_strobe_i   (round_strobe_i),
       .round_set_valid_i(round_set_valid_i),
-      .round_set_i      (round_set_i),
+      .round_set_i      (round_set),
       .period_i         (period),
       .latency_i        (latency),
       .lead_i           (lead),
@@ -178,7 +195,7 @@ module ksc_formal_release
         .rst_ni             (rst_ni),
         .round_strobe_i     (round_strobe_i),
         .round_set_valid_i  (round_set_valid_i),
-        .round_set_i        (round_set_i),
+        .round_set_i        (round_set),
         .version_i          (version),
         .cycle_o            (cycle),
         .round_o            (round),
@@ -306,7 +323,7 @@ module ksc_formal_release
     end else begin
       port_cell.tag.kind = CELL_DEFECT;
     end
-    port_cell.tag.round_slot = round[KSC_ROUND_SLOT_W-1:0] -
+    port_cell.tag.round_slot = index_q[KSC_ROUND_SLOT_W-1:0] -
         ((cell_age_i == 2'd3) ? 2'd2 : cell_age_i);
     cell_status = cell_i.data[StatusLsb+:4];
     if ((cell_status == 4'(REC_UNUSED)) || (cell_status > 4'(REC_REFERENCE))) begin
@@ -329,7 +346,7 @@ module ksc_formal_release
   // A round's first cell comes at least one cycle after the strobe that opens
   // it, as reconstruction and the crossbar take cycles of their own. In the
   // strobe cycle the slot still shows the cut-off of its previous round.
-  assign cell_opens = strobe && (port_cell.tag.round_slot == round[KSC_ROUND_SLOT_W-1:0]);
+  assign cell_opens = strobe && (port_cell.tag.round_slot == index_q[KSC_ROUND_SLOT_W-1:0]);
   assign cell_valid = cell_req_i && (credit_q != '0) && opened_q[port_cell.tag.round_slot] &&
       !closed_q[cell_list] && !cell_opens;
 
@@ -342,9 +359,9 @@ module ksc_formal_release
     end else begin
       credit_q <= credit_q + credit_return - KSC_RELEASE_CREDIT_W'(cell_valid);
       if (strobe) begin
-        opened_q[round[KSC_ROUND_SLOT_W-1:0]] <= 1'b1;
-        closed_q[round[KSC_ROUND_SLOT_W-1:0]*KSC_SLOTS+:KSC_SLOTS] <= '0;
-        stored_q[round[KSC_ROUND_SLOT_W-1:0]*KSC_SLOTS+:KSC_SLOTS] <= '0;
+        opened_q[index_q[KSC_ROUND_SLOT_W-1:0]] <= 1'b1;
+        closed_q[index_q[KSC_ROUND_SLOT_W-1:0]*KSC_SLOTS+:KSC_SLOTS] <= '0;
+        stored_q[index_q[KSC_ROUND_SLOT_W-1:0]*KSC_SLOTS+:KSC_SLOTS] <= '0;
       end
       if (cell_valid) begin
         closed_q[cell_list] <= port_cell.tag.last;
@@ -371,6 +388,7 @@ module ksc_formal_release
       .cell_i         (port_cell),
       .cycle_i        (cycle),
       .round_i        (round),
+      .round_index_i  (index_q),
       .strobe_i       (strobe),
       .due_i          (due),
       .slot_valid_i   (slot_valid),
@@ -450,6 +468,7 @@ module ksc_formal_release
   assign latency_wide = FREE_DUE ? FreeLatency : WideW'(latency);
 
   // Global state
+  logic index_matches;
   logic timebase_matches;
   logic port_idle;
   logic idle_without_slots;
@@ -458,6 +477,8 @@ module ksc_formal_release
   logic stage_records;
   logic table_status;
 
+  assign index_matches = (index_q[RsW-1:0] == round_q[RsW-1:0]) && (set_round_q[RsW-1:0] == '0) &&
+      (strobed_q || (index_q[RsW-1:0] == '1)) && (!strobed_q || !set_pending_q);
   assign timebase_matches = (cycle_q == base_cycle_q) && (round_q == base_round_q) &&
       (set_pending_q == base_set_pending_q) && (set_round_q == base_set_round_q) &&
       (strobed_q == base_round_valid_q) && (!strobed_q || !set_pending_q) &&
@@ -716,6 +737,8 @@ module ksc_formal_release
   assert property (@(posedge clk_i) !rst_ni || word_records);
 
   // Invariants
+  IndexMatches :
+  assert property (@(posedge clk_i) !rst_ni || index_matches);
   TimebaseMatches :
   assert property (@(posedge clk_i) !rst_ni || timebase_matches);
   PortIdle :
@@ -750,6 +773,7 @@ module ksc_formal_release
   `KSC_ASSERT(WordWhenDue, word_when_due)
   `KSC_ASSERT(WordOnlyWhenDue, word_beat |-> word_expected)
   `KSC_ASSERT(WordRecords, word_beat |-> records_match)
+  `KSC_ASSERT(IndexMatches, index_matches)
   `KSC_ASSERT(TimebaseMatches, timebase_matches)
   `KSC_ASSERT(PortIdle, port_idle)
   `KSC_ASSERT(IdleWithoutSlots, idle_without_slots)
