@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Row T1 is a fault found later by a case with ROUND writes in mid-traffic. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Rows T1 to T6 are faults found after the release by cases with legal input at the ports. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +146,32 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - P = 400, L = 600, and ROUND is written with 8 (or with 1) during round 4. With round slots given by number mod 4, round 8 takes round 4's slot 200 cycles before T(4), and after the write of 1 the rounds still open are counted as numbering errors and the new round 1 as the oldest, so round 4 is lost or a release word announces data that never follows.
      - high
      - Rounds get an internal index, a count of strobes that is never written, and the index mod 4 picks the slot and measures age. A header round is extended by the youngest open round whose number matches its 4 bits, so a repeated number goes to the newer round and the older one is released by the usual rules.
-     - ``top_round_write_forward`` and ``top_round_write_back`` (planned), ``rxlink_round_write_back``, ``rxlink_round_write_forward``, ``rxlink_round_write_repeat``, ``recon_aged_renumber``, ``release.timebase``
+     - ``top_round_write_forward``, ``top_round_write_back``, ``rxlink_round_write_back``, ``rxlink_round_write_forward``, ``rxlink_round_write_repeat``, ``recon_aged_renumber``, ``release_round_ahead``, ``release_round_back``, ``release.timebase``
+   * - T2
+     - A strobe comes in the cycle that the TLAST beat of the open round is taken. The ingest closed the open round on the strobe before it looked at the beat, so the round went out INCOMPLETE and the next one HISTORY.
+     - high
+     - A strobe does not close the open round when a beat of that round with TLAST is taken in the same cycle. That beat ends the round.
+     - ``txlink_strobe_tlast``, ``txlink_ingest_strobe_last``
+   * - T3
+     - A commit names a history reset (or a distance change) for round 5, the patch sends nothing until round 10, and a second commit comes first. The pending reset was derived from the two versions, so the second commit lost it and round 10 went out HISTORY.
+     - high
+     - The ingest keeps a pending reset and a pending enable per patch for each version, and a commit moves what the retired version still owed to the old one.
+     - ``txlink_commit_reset_carry``, ``txlink_ingest_reset_carry``
+   * - T4
+     - A COMMIT for round 11 is forwarded again with its tag and applied again in round 3. The second application made the old version a copy of the new one, so rounds 4 to 10 were coded at the new distance.
+     - high
+     - A COMMIT right behind an applied COMMIT with the same tag and switch round is acknowledged and leaves the versions and pending resets as they are.
+     - ``txlink_commit_repeat``, ``txlink_ingest_commit_repeat``, ``txlink_regs_commit_repeat``
+   * - T5
+     - One lane, 87-byte RAW segments, a segment that would end 6 cycles before its deadline. The scheduler added a fixed pipeline and marker allowance to the decision cycle, so it sent a DROP in its place.
+     - medium
+     - The scheduler counts the lane cycles to the deadline from the lane's own block position, with a marker only where one falls inside the span, for new segments, retransmissions and copies.
+     - ``txlink_deadline_edge``, ``txlink_deadline_cases``, ``txlink_deadline_random``
+   * - T6
+     - A PAIR NONE segment padded with zeros to its RAW length. The PAIR engine ends after the mask and leaves the padding words untaken, and the assertion ``PairTakesEveryWord`` took that for a lost word. The records were right.
+     - low
+     - The assertion asks only for the words that hold bits of the stream.
+     - ``recon_pair_none_padded``, ``recon_ref_padded``
 
 Later changes
 -------------
