@@ -111,6 +111,7 @@ module ksc_formal_release
   // Timebase state as the invariants see it
   logic [KSC_CYCLE_W-1:0] base_cycle_q;
   logic [KSC_ROUND_W-1:0] base_round_q;
+  logic [KSC_ROUND_W-1:0] base_index_q;
   logic base_set_pending_q;
   logic [KSC_ROUND_W-1:0] base_set_round_q;
   logic base_round_valid_q;
@@ -209,6 +210,7 @@ module ksc_formal_release
 
     assign base_cycle_q = u_timebase.cycle_q;
     assign base_round_q = u_timebase.round_q;
+    assign base_index_q = u_timebase.index_q;
     assign base_set_pending_q = u_timebase.set_pending_q;
     assign base_set_round_q = u_timebase.set_round_q;
     assign base_round_valid_q = u_timebase.round_valid_q;
@@ -278,6 +280,7 @@ module ksc_formal_release
 
     assign base_cycle_q = cycle_q;
     assign base_round_q = round_q;
+    assign base_index_q = index_q;
     assign base_set_pending_q = set_pending_q;
     assign base_set_round_q = set_round_q;
     assign base_round_valid_q = strobed_q;
@@ -480,6 +483,7 @@ module ksc_formal_release
   assign index_matches = (index_q[RsW-1:0] == round_q[RsW-1:0]) && (set_round_q[RsW-1:0] == '0) &&
       (strobed_q || (index_q[RsW-1:0] == '1)) && (!strobed_q || !set_pending_q);
   assign timebase_matches = (cycle_q == base_cycle_q) && (round_q == base_round_q) &&
+      (index_q == base_index_q) &&
       (set_pending_q == base_set_pending_q) && (set_round_q == base_set_round_q) &&
       (strobed_q == base_round_valid_q) && (!strobed_q || !set_pending_q) &&
       (base_strobe_q == (since_strobe_q == (KSC_PERIOD_W + 1)'(1))) &&
