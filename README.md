@@ -134,4 +134,4 @@ Every test or check named here still runs where its target runs and is reported 
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. The tests of the repairs (21 unit and top-level tests, most of them seconds long, and three top-level ROUND write runs) were not timed on two cores either. On eight cores it took 1,886 s on commit d37c46f, which holds the checks after 4d9ab20, against about 30 minutes, and 3,566 s on commit 66a0eb8 with the receive layout and synthesis at 8 x 8 beside it on the same cores, so that figure does not measure the test command alone. |
+| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. The 21 tests of the repairs (three top-level ROUND write runs, the rest unit tests of seconds) were not timed on two cores either. On eight cores it took 1,886 s on commit d37c46f, which holds the checks after 4d9ab20, against about 30 minutes, and 3,566 s on commit 66a0eb8 with the receive layout and synthesis at 8 x 8 beside it on the same cores, so that figure does not measure the test command alone. |
