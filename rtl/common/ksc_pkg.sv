@@ -514,11 +514,14 @@ package ksc_pkg;
     logic [KSC_LATENCY_W-1:0] latency;
   } ksc_rx_timing_t;
 
-  // Two committed versions; data of round r uses the new one from the switch round on
+  // Two committed versions. The new one applies from the round whose strobe
+  // index is switch_index; switch_round is the number software wrote.
   typedef struct packed {
     logic                   old_valid;
     logic                   new_valid;
     logic [KSC_ROUND_W-1:0] switch_round;
+    logic [KSC_ROUND_W-1:0] switch_index;
+    logic                   switch_reached;
     ksc_rx_timing_t         timing_old;
     ksc_rx_timing_t         timing_new;
   } ksc_rx_version_t;
@@ -705,6 +708,20 @@ package ksc_pkg;
     logic [KSC_ROUND_W-1:0] diff;
     diff = round - switch_round;
     return !diff[KSC_ROUND_W-1];
+  endfunction
+
+  // Version of the round with strobe index index. Until the switch strobe has
+  // been seen only that strobe's own round can match. After it every open
+  // round lies within four strobes of the switch until the map settles and
+  // copies the new version to the old, so the sign of the distance is exact
+  // for as long as the choice matters.
+  function automatic logic ksc_rx_use_new(input logic new_valid,
+                                          input logic switch_reached,
+                                          input logic [KSC_ROUND_W-1:0] switch_index,
+                                          input logic [KSC_ROUND_W-1:0] index);
+    logic [KSC_ROUND_W-1:0] diff;
+    diff = index - switch_index;
+    return new_valid && (switch_reached ? !diff[KSC_ROUND_W-1] : (diff == '0));
   endfunction
 
   function automatic logic ksc_distance_valid(input logic [KSC_DIST_W-1:0] code);
