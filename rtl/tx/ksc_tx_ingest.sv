@@ -97,15 +97,50 @@ module ksc_tx_ingest
   // Configuration version of the round tag
   // ---------------------------------------------------------------------------
 
-  logic              use_new;
-  ksc_tx_patch_cfg_t cfg_old;
-  ksc_tx_patch_cfg_t cfg_new;
-  ksc_tx_patch_cfg_t cfg_round;
-  ksc_pair_mode_e    cfg_pair_mode;
+  logic                                from_switch;
+  logic                                near_switch;
+  logic              [KSC_ROUND_W-3:0] switch_next_group;
+  logic                                settled_q;
+  logic                                settled_d;
+  logic                                settled;
+  logic                                settles;
+  logic                                use_new;
+  ksc_tx_patch_cfg_t                   cfg_old;
+  ksc_tx_patch_cfg_t                   cfg_new;
+  ksc_tx_patch_cfg_t                   cfg_round;
+  ksc_pair_mode_e                      cfg_pair_mode;
 
-  assign use_new = cfg_i.switch_valid && ksc_round_at_or_after(in_user_q.round, cfg_i.switch_round);
-  assign cfg_old = cfg_i.patch_old[in_user_q.patch];
-  assign cfg_new = cfg_i.patch_new[in_user_q.patch];
+  // Once we take a round 4 to 2^15 - 1 past the switch round, every later
+  // round takes the new version until the next commit, whatever its tag, so
+  // the old version never comes back when the tags wrap. The commit pulse
+  // comes with the new versions, so in that cycle the settled state of the
+  // version before is masked.
+  //
+  // We find rounds R to R + 3 by equality on the upper 14 bits, because
+  // taking them from the low bits of the full difference made synthesis build
+  // a ripple subtractor for the pick's sign as well.
+  assign from_switch = ksc_round_at_or_after(in_user_q.round, cfg_i.switch_round);
+  assign switch_next_group = cfg_i.switch_round[KSC_ROUND_W-1:2] + 1'b1;
+  assign near_switch =
+      ((in_user_q.round[KSC_ROUND_W-1:2] == cfg_i.switch_round[KSC_ROUND_W-1:2]) &&
+       (in_user_q.round[1:0] >= cfg_i.switch_round[1:0])) ||
+      ((in_user_q.round[KSC_ROUND_W-1:2] == switch_next_group) &&
+       (in_user_q.round[1:0] < cfg_i.switch_round[1:0]));
+  assign settled = settled_q && !cfg_i.commit;
+  assign settles = in_beat_q && cfg_i.switch_valid && from_switch && !near_switch;
+  assign settled_d = settled || settles;
+  assign use_new = cfg_i.switch_valid && (settled || from_switch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= settled_d;
+    end
+  end
+
+  assign cfg_old   = cfg_i.patch_old[in_user_q.patch];
+  assign cfg_new   = cfg_i.patch_new[in_user_q.patch];
   assign cfg_round = use_new ? cfg_new : cfg_old;
 
   // The unused pair mode value reads as OFF
@@ -662,6 +697,12 @@ module ksc_tx_ingest
   `KSC_ASSERT(PrevDataNeedsHistory, word_valid && word_meta.prev_data |-> !word_zero)
   `KSC_ASSERT(PrevDataWholeRound,
               word_valid && !word_meta.first |-> word_meta.prev_data == open_prev_data_q)
+  `KSC_ASSERT(SettledNeedsSwitch, settled_q |-> cfg_i.switch_valid)
+  `KSC_ASSERT(SettledPicksNew, dec_beat_q && settled_q |-> dec_use_new_q)
+  `KSC_ASSERT(NewFromSwitchRound, in_beat_q && cfg_i.switch_valid && from_switch |-> use_new)
+  `KSC_ASSERT(NearSwitchRange,
+              in_beat_q |-> near_switch == (KSC_ROUND_W'(in_user_q.round - cfg_i.switch_round) < 4))
+  `KSC_COVER(SettledPastHalfRange, in_beat_q && settled && !from_switch)
   `KSC_COVER(StrobeOnLastBeat, dec_strobe_q && last_in_open)
   `KSC_COVER(PrevDataRound, word_valid && word_meta.first && word_meta.prev_data)
   `KSC_COVER(PrevDataEnableCleared, word_valid && enable_pending && data_held_q[dec_user_q.patch])
