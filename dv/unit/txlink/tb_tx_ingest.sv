@@ -1,7 +1,10 @@
 // Transmit registers and ingest, with the round outcomes the tests expect by
 // the measurement stream's rules. +strobe_last puts strobes on TLAST beats,
 // +reset_carry commits again before a history reset or distance change was
-// used, and +commit_repeat applies one COMMIT twice before its switch round.
+// used, +commit_repeat applies one COMMIT twice before its switch round, and
+// +long_run, +tag_jump and +silent_pending keep a commit in force 2^15 rounds
+// and more past its switch round. +commit_settled commits again in the cycle
+// a beat's version is picked.
 `timescale 1ns / 1ps
 
 module tb_tx_ingest;
@@ -97,6 +100,7 @@ module tb_tx_ingest;
   round_t expected[$];
   int unsigned rounds_checked;
   int unsigned acks;
+  int unsigned discards;
 
   // Results of each patch's last round, and the code it was sent at
   logic [Patches-1:0][MaxBits-1:0] results;
@@ -142,6 +146,10 @@ module tb_tx_ingest;
                "WRITE_ACK tag %h address %h status %0d", ack_tag, ack_addr, ack_status));
       acks++;
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && discard) discards++;
   end
 
   function automatic void check_round(input round_t seen);
@@ -245,6 +253,10 @@ module tb_tx_ingest;
     tb_check(expected.size() == 0, $sformatf("%0d expected rounds never reached the coder",
                                              expected.size()));
     tb_check(!in_round, "a round is still open at the coder");
+  endtask
+
+  task automatic expect_no_discards();
+    tb_check(discards == 0, $sformatf("%0d beats discarded, none expected", discards));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -370,6 +382,119 @@ module tb_tx_ingest;
     tb_check(acks == 8, $sformatf("%0d WRITE_ACKs for 8 writes", acks));
   endtask
 
+  // Patch 0 at d = 3 (one beat), COMMIT 0, then one round per strobe with
+  // tags 0 to 2^15 + 19 and no write. Every round is DATA of the committed
+  // version, also from tag 2^15 on, where tag - R reads negative.
+  task automatic long_run();
+    int unsigned rounds;
+    rounds = 32'h8000 + 20;
+    write(8'h40, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(1, 1'b0));
+    write(8'h41, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h42, KSC_TX_REG_CTRL, 32'd1);
+    for (int unsigned r = 0; r < rounds; r++) begin
+      strobe();
+      send_patch(0, r, 1, ROUND_OK, r == 0);
+    end
+    drain();
+    expect_no_discards();
+    tb_check(rounds_checked == rounds, $sformatf(
+             "%0d rounds reached the coder, %0d sent", rounds_checked, rounds));
+  endtask
+
+  // Patches 0 and 1 at d = 3 and 5 after COMMIT 0, tags 0 to 5, then a jump
+  // to 32,765 that runs on past 32,768. The first round after the jump is a
+  // HISTORY erasure, as the tag does not follow the last one, and the rest
+  // are DATA.
+  task automatic tag_jump();
+    write(8'h48, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(1, 1'b0));
+    write(8'h49, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(2, 1'b0));
+    write(8'h4A, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h4B, KSC_TX_REG_CTRL, 32'd1);
+    for (int r = 0; r < 6; r++) begin
+      strobe();
+      send_patch(0, r, 1, ROUND_OK, r == 0);
+      send_patch(1, r, 2, ROUND_OK, r == 0);
+    end
+    for (int r = 32765; r < 32775; r++) begin
+      strobe();
+      send_patch(0, r, 1, (r == 32765) ? ROUND_HISTORY : ROUND_OK, 1'b0);
+      send_patch(1, r, 2, (r == 32765) ? ROUND_HISTORY : ROUND_OK, 1'b0);
+    end
+    drain();
+    expect_no_discards();
+  endtask
+
+  // COMMIT 6 changes patch 1 from d = 3 to d = 5, enables patch 2 and resets
+  // patch 3's history. Patch 0 sends every round and takes round 10, which
+  // settles the pick. Patches 1 to 3 are silent in rounds 6 to 11. Patch 1
+  // comes back in round 12, and patches 2 and 3 only after a tag jump to
+  // 32,780, which lies more than 2^15 past the switch round. Each gets its
+  // pending reset in its first round.
+  task automatic silent_pending();
+    write(8'h50, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(1, 1'b0));
+    write(8'h51, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(1, 1'b0));
+    write(8'h52, KSC_TX_REG_PATCH_BASE + 8'd3, patch_cfg(1, 1'b0));
+    write(8'h53, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h54, KSC_TX_REG_CTRL, 32'd1);
+    for (int r = 0; r < 5; r++) begin
+      strobe();
+      send_patch(0, r, 1, ROUND_OK, r == 0);
+      send_patch(1, r, 1, ROUND_OK, r == 0);
+      send_patch(3, r, 1, ROUND_OK, r == 0);
+    end
+
+    write(8'h55, KSC_TX_REG_PATCH_BASE + 8'd1, patch_cfg(2, 1'b0));
+    write(8'h56, KSC_TX_REG_PATCH_BASE + 8'd2, patch_cfg(1, 1'b0));
+    write(8'h57, KSC_TX_REG_PATCH_BASE + 8'd3, patch_cfg(1, 1'b1));
+    write(8'h58, KSC_TX_REG_COMMIT, 32'd6);
+    for (int r = 5; r < 12; r++) begin
+      strobe();
+      send_patch(0, r, 1, ROUND_OK, 1'b0);
+    end
+    strobe();
+    send_patch(0, 12, 1, ROUND_OK, 1'b0);
+    send_patch(1, 12, 2, ROUND_OK, 1'b1);
+
+    for (int r = 32780; r < 32783; r++) begin
+      strobe();
+      send_patch(0, r, 1, (r == 32780) ? ROUND_HISTORY : ROUND_OK, 1'b0);
+      send_patch(1, r, 2, (r == 32780) ? ROUND_HISTORY : ROUND_OK, 1'b0);
+      send_patch(2, r, 1, ROUND_OK, r == 32780);
+      send_patch(3, r, 1, ROUND_OK, r == 32780);
+    end
+    drain();
+    expect_no_discards();
+  endtask
+
+  // Patch 0 at d = 3 after COMMIT 0 runs rounds 0 to 9, which settles the
+  // pick. COMMIT 12 moves it to d = 5, and round 10's beat is accepted in the
+  // cycle the COMMIT is applied, so its version is picked in the cycle of the
+  // commit pulse. Rounds 10 and 11 still take the version of COMMIT 0.
+  task automatic commit_settled();
+    write(8'h60, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(1, 1'b0));
+    write(8'h61, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h62, KSC_TX_REG_CTRL, 32'd1);
+    for (int r = 0; r < 10; r++) begin
+      strobe();
+      send_patch(0, r, 1, ROUND_OK, r == 0);
+    end
+
+    write(8'h63, KSC_TX_REG_PATCH_BASE + 8'd0, patch_cfg(2, 1'b0));
+    strobe();
+    fork
+      write(8'h64, KSC_TX_REG_COMMIT, 32'd12);
+      send_patch(0, 10, 1, ROUND_OK, 1'b0);
+    join
+    strobe();
+    send_patch(0, 11, 1, ROUND_OK, 1'b0);
+    strobe();
+    send_patch(0, 12, 2, ROUND_OK, 1'b1);
+    strobe();
+    send_patch(0, 13, 2, ROUND_OK, 1'b0);
+    drain();
+    expect_no_discards();
+  endtask
+
   initial begin
     wr_valid = 1'b0;
     wr_tag = '0;
@@ -385,6 +510,7 @@ module tb_tx_ingest;
     in_round = 1'b0;
     rounds_checked = 0;
     acks = 0;
+    discards = 0;
     tb_seed_process(1);
     u_clock.release_reset(5);
     repeat (2) @(posedge clk);
@@ -392,6 +518,10 @@ module tb_tx_ingest;
     if ($test$plusargs("strobe_last")) strobe_last();
     else if ($test$plusargs("reset_carry")) reset_carry();
     else if ($test$plusargs("commit_repeat")) commit_repeat();
+    else if ($test$plusargs("long_run")) long_run();
+    else if ($test$plusargs("tag_jump")) tag_jump();
+    else if ($test$plusargs("silent_pending")) silent_pending();
+    else if ($test$plusargs("commit_settled")) commit_settled();
     else tb_error("no test named");
     $display("%0d rounds checked", rounds_checked);
     tb_finish();

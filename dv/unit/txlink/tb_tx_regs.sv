@@ -47,9 +47,15 @@ module tb_tx_regs;
 
   // WRITE_ACKs as the framer takes them: tag, address and status
   logic [23:0] acks[$];
+  int unsigned commit_pulses;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && ack_valid && ack_ready) acks.push_back({ack_tag, ack_addr, ack_status});
+  end
+
+  // The ingest clears its settled version pick on this pulse
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && cfg.commit) commit_pulses++;
   end
 
   task automatic write(input logic [KSC_TAG_W-1:0] tag, input logic [KSC_TX_ADDR_W-1:0] address,
@@ -138,7 +144,8 @@ module tb_tx_regs;
   endtask
 
   // A COMMIT sent again with its tag leaves both versions and the switch
-  // round as one application does, and a later COMMIT moves them on
+  // round as one application does, and gives no commit pulse. A later COMMIT
+  // moves them on.
   task automatic commit_repeat();
     ksc_tx_patch_cfg_t [KSC_MAX_PATCHES-1:0] first_new;
     ack_ready = 1'b1;
@@ -153,6 +160,7 @@ module tb_tx_regs;
              8'(cfg.patch_new[1]) == 8'h89 && cfg.switch_round == 16'd11, $sformatf(
              "after COMMIT 11: old %h new %h %h, switch round %0d", cfg.patch_old[0],
              cfg.patch_new[0], cfg.patch_new[1], cfg.switch_round));
+    tb_check(commit_pulses == 2, $sformatf("%0d commit pulses for COMMIT 0 and 11", commit_pulses));
 
     write(8'h64, KSC_TX_REG_COMMIT, 32'd11);
     repeat (3) @(posedge clk);
@@ -161,6 +169,7 @@ module tb_tx_regs;
              $sformatf("after COMMIT 11 again: old %h %h new %h %h, switch round %0d",
                        cfg.patch_old[0], cfg.patch_old[1], cfg.patch_new[0], cfg.patch_new[1],
                        cfg.switch_round));
+    tb_check(commit_pulses == 2, $sformatf("%0d commit pulses after the repeat", commit_pulses));
 
     write(8'h65, KSC_TX_REG_COMMIT, 32'd20);
     repeat (3) @(posedge clk);
@@ -168,6 +177,7 @@ module tb_tx_regs;
              cfg.patch_new == first_new && cfg.switch_round == 16'd20, $sformatf(
              "after COMMIT 20: old %h %h, switch round %0d", cfg.patch_old[0], cfg.patch_old[1],
              cfg.switch_round));
+    tb_check(commit_pulses == 3, $sformatf("%0d commit pulses after COMMIT 20", commit_pulses));
 
     expect_ack(8'h60, KSC_TX_REG_PATCH_BASE + 8'd0, 8'd0);
     expect_ack(8'h61, KSC_TX_REG_COMMIT, 8'd0);
@@ -185,6 +195,7 @@ module tb_tx_regs;
     wr_addr = '0;
     wr_data = '0;
     ack_ready = 1'b0;
+    commit_pulses = 0;
     u_clock.release_reset(5);
     repeat (2) @(posedge clk);
 
