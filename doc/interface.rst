@@ -220,7 +220,7 @@ The round tags number the rounds. The deadline reference of a patch round is the
 
 Each patch keeps a history state: *reset* (the next round is XORed against zero), *valid* or *invalid*. Every patch is in *reset* after a transmit reset. The outcome of a patch round is decided in this order:
 
-1. A beat for a patch that is disabled in the configuration version of its round tag is discarded. Nothing is sent, and the beat does not end another patch's open round. The transmitter keeps no count of discarded beats.
+1. A beat for a patch that is disabled in the configuration version of its round is discarded. Nothing is sent, and the beat does not end another patch's open round. The transmitter keeps no count of discarded beats.
 2. The round is *incomplete* if ``TLAST`` comes before beat ceil(n/64) − 1, if the expected last beat comes without ``TLAST``, if a beat of another patch or another round tag arrives before the round ends, or if ``round_strobe_i`` pulses while the round is open. An incomplete round is sent as an ERASURE segment with cause INCOMPLETE and leaves the history *invalid*. After a missing ``TLAST``, further beats of the same patch and tag up to and including ``TLAST`` are discarded. Further beats of a round cut by a strobe are taken as a new round of the same patch and tag, which ends INCOMPLETE too.
 3. If the history was *invalid*, or the round tag is not the previous tag of the patch plus one (modulo 2^16) while the history is *valid*, the round is sent as an ERASURE with cause HISTORY. Its results are written to the history, which becomes *valid*, unless a beat of the round carried the readout erasure flag, in which case the history stays *invalid*.
 4. If any beat carried the readout erasure flag, the round is sent as an ERASURE with cause READOUT. Its results are written to the history, which becomes *invalid*, so the next round of the patch is an ERASURE with cause HISTORY. The results of a flagged round can't be trusted, and without this rule the next round would be delivered as data computed from them.
@@ -228,7 +228,7 @@ Each patch keeps a history state: *reset* (the next round is XORed against zero)
 
 The reset flag is set only on DATA segments. A strobe in the same cycle as the beat that carries ``TLAST`` does not cut that round short.
 
-A history reset named in a configuration commit, or a change of the patch's distance, puts the patch in *reset* for its first round whose tag is at or after the commit's switch round.
+A history reset named in a configuration commit, or a change of the patch's distance, puts the patch in *reset* for its first round that takes the configuration of that commit or of a later one (see *Transmit registers*).
 
 Link byte stream
 ----------------
@@ -516,7 +516,7 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - 0xFFFF
    * - ``0x04``
      - COMMIT
-     - [15:0] switch round R. The staged patch configuration applies to rounds with tags at or after R.
+     - [15:0] switch round R, the first round of the staged patch configuration
      - 0
    * - ``0x05``
      - KEY_INTERVAL
@@ -531,7 +531,7 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS, 3 read as OFF). Staged.
      - 0
 
-Each transmitter keeps two configuration versions and a switch round, and picks the version by the round tag of the data: tag − R (modulo 2^16) below 2^15 selects the new version. A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
+Each transmitter keeps two configuration versions, the old and the new, and the switch round R of the last COMMIT. A beat takes the new version if its round tag lies 0 to 2^15 − 1 rounds after R (modulo 2^16), or if a beat with a tag 4 to 2^15 − 1 rounds after R has been accepted on the measurement stream since the COMMIT was applied. Otherwise it takes the old version. Once such a beat has been accepted, every round takes the new version, whatever its tag, until a later COMMIT changes the versions. A committed configuration therefore stays in force past R + 2^15 and across a jump of the tags. For example, after a COMMIT for round 0 and rounds 0 to 4, round 32,768 takes the new version although its tag lies 2^15 rounds after R. Until the first COMMIT every round takes the old version, in which every patch is disabled. A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
 
 Timebase and release
 --------------------
