@@ -30,6 +30,7 @@ module ksc_tx_framer
     input  logic            [              7:0]      ack_status_i,
     // Lane transmitter
     input  ksc_lane_mask_t                           lane_mask_i,
+    input  ksc_lane_mask_t                           next_mask_i,
     input  logic                                     restart_i,
     output logic            [KSC_NUM_LANES-1:0]      byte_valid_o,
     output logic            [KSC_NUM_LANES-1:0][7:0] byte_o,
@@ -275,6 +276,7 @@ module ksc_tx_framer
       .enable_i        (cfg_i.enable),
       .ret_locked_i    (ret_locked_i),
       .lane_mask_i     (lane_mask_i),
+      .next_mask_i     (next_mask_i),
       .block_word_i    (block_word_i),
       .restart_i       (restart_i),
       .nak_valid_i     (nak_valid_i),

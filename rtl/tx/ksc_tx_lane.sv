@@ -18,6 +18,7 @@ module ksc_tx_lane
     output logic           [KSC_NUM_LANES-1:0]      byte_ready_o,
     input  logic           [KSC_POINTER_W-1:0]      pointer_i,
     output ksc_lane_mask_t                          mask_o,
+    output ksc_lane_mask_t                          next_mask_o,
     output logic                                    restart_o,
     output logic           [  KSC_BLOCK_W-1:0]      block_word_o,
     output logic           [KSC_NUM_LANES-1:0][7:0] phy_tx_data_o
@@ -146,6 +147,7 @@ module ksc_tx_lane
 
   assign phy_tx_data_o = phy_q;
   assign mask_o = block_mask_q;
+  assign next_mask_o = wanted_mask_q;
   assign restart_o = block_restart_q;
   assign block_word_o = word_q;
 
@@ -154,6 +156,7 @@ module ksc_tx_lane
   `KSC_ASSERT(BytesInOrder, !byte_valid_i[0] |-> !byte_valid_i[1])
   `KSC_ASSERT(BlockMaskNotEmpty, block_mask_q != '0)
   `KSC_ASSERT(MaskOnlyAtBlockStart, !block_start |=> $stable(block_mask_q))
+  `KSC_ASSERT(BlockTakesNextMask, block_start |=> block_mask_q == $past(next_mask_o))
   `KSC_ASSERT_KNOWN(PhyKnown, phy_q)
   `KSC_COVER(OneLaneBlock, block_start && wanted_mask_q != BothLanes)
   `KSC_COVER(PointerInFlight, block_start && pointer != '0)

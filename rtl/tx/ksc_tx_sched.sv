@@ -27,6 +27,7 @@ module ksc_tx_sched
     input  logic                                enable_i,
     input  logic                                ret_locked_i,
     input  ksc_lane_mask_t                      lane_mask_i,
+    input  ksc_lane_mask_t                      next_mask_i,
     input  logic            [  KSC_BLOCK_W-1:0] block_word_i,
     input  logic                                restart_i,
     // NAKs from the return lane
@@ -166,18 +167,27 @@ module ksc_tx_sched
 
   logic [BlockCountW-1:0] block_q;
   logic [KSC_TX_TIME_W-1:0] limit_offset_q;
+  logic first_word_q;
+  logic [SlotW-1:0] room_q;
 
   // Pop cycles must come before the deadline reference plus SEND_DEADLINE - 1,
-  // since a byte taken in cycle c leaves in c + 1
+  // since a byte taken in cycle c leaves in c + 1. The free words left in
+  // the block (room) and the block's first word are registered a cycle early
+  // to keep them off the decision path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_q <= '0;
       limit_offset_q <= '0;
+      first_word_q <= 1'b1;
+      room_q <= SlotW'(FreeWords);
     end else begin
       if (block_word_i == '1) begin
         block_q <= block_q + 1'b1;
       end
       limit_offset_q <= send_deadline_i - 1'b1 + {block_q, block_word_i} - time_i;
+      first_word_q <= block_word_i == '1;
+      room_q <= block_word_i >= KSC_BLOCK_W'(MarkerWords - 1) && block_word_i != '1 ?
+          SlotW'(KSC_BLOCK_W'(~block_word_i)) : SlotW'(FreeWords);
     end
   end
 
@@ -227,6 +237,10 @@ module ksc_tx_sched
   logic job_valid_q;
   logic [AheadW-1:0] job_bytes_q;
   logic two_lane;
+  logic block_two;
+  logic next_two;
+  logic [SlotW-1:0] room_bytes;
+  logic [2:0] first_bytes;
   logic [AheadW-1:0] queued;
   logic lane_room;
   logic word_free;
@@ -253,40 +267,71 @@ module ksc_tx_sched
       lane_width : ahead_i) + (AheadW + 1)'(job_valid_q ? job_bytes_q : '0);
   assign word_free_before = word_free ? block_word_i - KSC_BLOCK_W'(MarkerWords) : '0;
 
-  // Slots are the lane cycles without a marker from now until the entry's
-  // limit. The limit's block count less ours is taken up to 3, which is more
-  // than any segment behind the queue needs.
+  // Widths of this block and of every later one. In its first word a block
+  // still shows the mask of the one before, and takes the next mask at the
+  // end of that word.
+  assign block_two = first_word_q ? next_mask_i == 2'b11 : two_lane;
+  assign next_two = next_mask_i == 2'b11;
+  assign room_bytes = block_two ? room_q << 1 : room_q;
+  assign first_bytes = block_two ? {first_slot, 1'b0} : {1'b0, first_slot};
+
+  // Capacity is the number of bytes the lanes can take from now until the
+  // entry's limit: the rest of this block at its width, then the later
+  // blocks at the next block's width. The limit's block count less ours is
+  // taken up to 3, which is more than any segment behind the queue needs.
+  // A limit in this block gives a negative base, so the sum still holds.
   for (genvar s = 0; s < KSC_TX_SOURCES; s++) begin : gen_checks
     logic [BlockCountW-1:0] blocks_left;
+    logic expired;
+    logic limit_two;
     logic [KSC_BLOCK_W-1:0] limit_word;
     logic [KSC_BLOCK_W-1:0] limit_free_before;
-    logic [SlotW-1:0] block_slots;
-    logic signed [SlotW-1:0] slots;
-    logic signed [SlotW-1:0] slot_bytes;
+    logic [SlotW-1:0] limit_bytes;
+    logic [SlotW-1:0] base;
+    logic signed [SlotW-1:0] capacity;
     logic [SlotW-1:0] length_last;
-    logic [SlotW-1:0] length_slots;
     logic [SlotW-1:0] end_bytes;
+    logic [SlotW-1:0] first_end_bytes;
     logic [PTR_W-1:0] age;
 
     assign blocks_left = entry_limit[s][KSC_TX_TIME_W-1:KSC_BLOCK_W] - block_q;
+    assign expired = blocks_left[BlockCountW-1];
+    assign limit_two = blocks_left == '0 ? block_two : next_two;
     assign limit_word = entry_limit[s][KSC_BLOCK_W-1:0];
     assign limit_free_before = (limit_word >= KSC_BLOCK_W'(MarkerWords)) ?
         limit_word - KSC_BLOCK_W'(MarkerWords) : '0;
-    assign block_slots = (blocks_left >= BlockCountW'(3)) ? SlotW'(3 * FreeWords) :
-        SlotW'(blocks_left[1:0]) * SlotW'(FreeWords);
-    assign slots = blocks_left[BlockCountW-1] ? '0 :
-        $signed(block_slots + SlotW'(limit_free_before) - SlotW'(word_free_before));
-    assign slot_bytes = two_lane ? slots <<< 1 : slots;
+    assign limit_bytes = limit_two ? SlotW'(limit_free_before) << 1 : SlotW'(limit_free_before);
+
+    always_comb begin
+      if (blocks_left == '0) begin
+        base = block_two ? -SlotW'(2 * FreeWords) : -SlotW'(FreeWords);
+      end else if (blocks_left == BlockCountW'(1)) begin
+        base = '0;
+      end else if (blocks_left == BlockCountW'(2)) begin
+        base = next_two ? SlotW'(2 * FreeWords) : SlotW'(FreeWords);
+      end else begin
+        base = next_two ? SlotW'(4 * FreeWords) : SlotW'(2 * FreeWords);
+      end
+    end
+
+    assign capacity = $signed(room_bytes + base + limit_bytes);
     assign length_last = SlotW'(entry_desc[s].length) + SlotW'(SegmentOverhead - 1);
-    assign length_slots = two_lane ? length_last >> 1 : length_last;
     assign end_bytes = SlotW'(ahead_slots) + length_last;
+    assign first_end_bytes = SlotW'(first_bytes) + length_last;
 
     // The last byte is taken behind the queue, or from the first slot the
     // job can reach
-    assign end_ok[s] = $signed(end_bytes) < slot_bytes &&
-        $signed(SlotW'(first_slot) + length_slots) < slots;
-    assign start_ok[s] = $signed(SlotW'(ahead_slots)) < slot_bytes &&
-        $signed(SlotW'(first_slot)) < slots;
+    assign end_ok[s] = !expired && $signed(end_bytes) < capacity &&
+        $signed(first_end_bytes) < capacity;
+    assign start_ok[s] = !expired && $signed(SlotW'(ahead_slots)) < capacity &&
+        $signed(SlotW'(first_bytes)) < capacity;
+
+    // With one width throughout, capacity is the free slots before the limit
+    // times that width
+    `KSC_ASSERT(CapacityOneWidth, !expired && blocks_left < BlockCountW'(3) && block_two == next_two
+                |-> capacity == (block_two ? 2 : 1) * $signed(
+                    SlotW'(blocks_left) * SlotW'(FreeWords) + SlotW'(limit_free_before) -
+                    SlotW'(word_free_before)))
 
     assign age = write_ptr_i - entry_start[s];
     assign intact[s] = entry_desc[s].length == '0 || age <= IntactLimit;
@@ -679,6 +724,9 @@ module ksc_tx_sched
   };
 
   // Assertions
+  `KSC_ASSERT(FirstWordFollowsLane, first_word_q == (block_word_i == '0))
+  `KSC_ASSERT(RoomFollowsLane, room_q == SlotW'(FreeWords) - SlotW'(word_free_before))
+  `KSC_COVER(WidthChangeAhead, decide && block_two != next_two && consume != '0)
   `KSC_ASSERT(JobHeld, job_valid_o && !job_ready_i && !job_withdraw |=> job_valid_o && $stable
                        (job_header_o))
   `KSC_ASSERT(WithdrawOnlyReplays, job_withdraw |-> job_header_q.replay)

@@ -132,6 +132,7 @@ module ksc_tx_top
 
   // Framer and lanes
   ksc_lane_mask_t active_mask;
+  ksc_lane_mask_t next_mask;
   logic restart;
   logic [KSC_NUM_LANES-1:0] byte_valid;
   logic [KSC_NUM_LANES-1:0][7:0] byte_data;
@@ -163,6 +164,7 @@ module ksc_tx_top
       .ack_addr_i      (ack_addr),
       .ack_status_i    (ack_status),
       .lane_mask_i     (active_mask),
+      .next_mask_i     (next_mask),
       .restart_i       (restart),
       .byte_valid_o    (byte_valid),
       .byte_o          (byte_data),
@@ -230,6 +232,7 @@ module ksc_tx_top
       .byte_ready_o (byte_ready),
       .pointer_i    (pointer),
       .mask_o       (active_mask),
+      .next_mask_o  (next_mask),
       .restart_o    (restart),
       .block_word_o (block_word),
       .phy_tx_data_o(phy_tx_data_o)

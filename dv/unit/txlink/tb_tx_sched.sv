@@ -57,6 +57,7 @@ module tb_tx_sched;
       .enable_i       (1'b1),
       .ret_locked_i   (1'b1),
       .lane_mask_i    (2'b11),
+      .next_mask_i    (2'b11),
       .block_word_i   (block_word),
       .restart_i      (1'b0),
       .nak_valid_i    (nak_valid),

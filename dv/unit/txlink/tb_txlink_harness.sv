@@ -56,6 +56,7 @@ module tb_txlink_harness
   logic [1:0] byte_ready;
   logic [KSC_POINTER_W-1:0] pointer;
   logic [KSC_BLOCK_W-1:0] block_word;
+  ksc_lane_mask_t next_mask;
 
   tb_ksc_clock u_clock (
       .clk_o (clk_o),
@@ -127,6 +128,7 @@ module tb_txlink_harness
       .ack_addr_i  (ack_addr),
       .ack_status_i(ack_status),
       .lane_mask_i (active_mask_o),
+      .next_mask_i (next_mask),
       .restart_i   (restart),
       .byte_valid_o(byte_valid),
       .byte_o      (byte_data),
@@ -145,6 +147,7 @@ module tb_txlink_harness
       .byte_ready_o (byte_ready),
       .pointer_i    (pointer),
       .mask_o       (active_mask_o),
+      .next_mask_o  (next_mask),
       .restart_o    (restart),
       .block_word_o (block_word),
       .phy_tx_data_o(phy_o)
