@@ -1,14 +1,15 @@
 // Send deadline at its edge: a new segment whose last byte, or a NAK
 // retransmission or proactive copy whose first byte, leaves in the last
 // allowed cycle or one cycle later, on one and two lanes, on idle lanes and
-// behind a queued segment, with and without a marker in the way
+// behind a queued segment, with and without a marker in the way, and across
+// a block start that changes the lane mask
 `timescale 1ns / 1ps
 
 module tb_txlink_deadline;
   import ksc_pkg::*;
   import tb_ksc_common_pkg::*;
 
-  localparam int unsigned Deadline = 311;
+  localparam int unsigned DefaultDeadline = 311;
   localparam int unsigned FillerBytes = 78;
   localparam int unsigned TargetBytes = 40;
   localparam int unsigned Overhead = KSC_HEADER_BYTES + KSC_CRC_BYTES;
@@ -24,6 +25,11 @@ module tb_txlink_deadline;
     KIND_NAK,
     KIND_COPY
   } kind_e;
+
+  int unsigned deadline = DefaultDeadline;
+  // Set by the mask-change cases: each trial then sends a LANE message for
+  // the other mask just before the target is decided
+  bit change_mask;
 
   logic clk;
   logic rst_n;
@@ -90,6 +96,7 @@ module tb_txlink_deadline;
   seen_t originals[int];
   seen_t replays[int];
   int replay_count[int];
+  bit two_lane_of[int];
 
   function automatic void clear_monitor();
     aligned = 1'b0;
@@ -99,6 +106,22 @@ module tb_txlink_deadline;
     originals.delete();
     replays.delete();
     replay_count.delete();
+    two_lane_of.delete();
+  endfunction
+
+  function automatic int block_of(input int time_value);
+    int offset;
+    offset = time_value - block_zero;
+    return offset >= 0 ? offset / int'(BlockWords) : -((-offset + BlockWords - 1) / BlockWords);
+  endfunction
+
+  // Lane mask of a block as its markers gave it
+  function automatic bit two_lane_at(input int time_value);
+    if (!two_lane_of.exists(block_of(time_value))) begin
+      tb_error($sformatf("no marker seen for the block of cycle %0d", time_value));
+      return 1'b1;
+    end
+    return two_lane_of[block_of(time_value)];
   endfunction
 
   // Lane format: words 0 to 3 of every block hold the marker
@@ -112,9 +135,9 @@ module tb_txlink_deadline;
   endfunction
 
   // Cycle in which the last of total bytes leaves when the first leaves on
-  // lane first_lane in cycle first, with the bytes back to back
-  function automatic int lane_end(input int first, input int first_lane, input int total,
-                                  input bit two_lane);
+  // lane first_lane in cycle first, with the bytes back to back, each block
+  // at the width its markers give
+  function automatic int lane_end(input int first, input int first_lane, input int total);
     int t;
     int left;
     int lane;
@@ -123,7 +146,7 @@ module tb_txlink_deadline;
     lane = first_lane;
     forever begin
       if (!marker_at(t)) begin
-        left -= two_lane ? 2 - lane : 1;
+        left -= two_lane_at(t) ? 2 - lane : 1;
         lane = 0;
         if (left <= 0) return t;
       end
@@ -177,6 +200,7 @@ module tb_txlink_deadline;
         if (block_word == 1) begin
           // Marker byte 1: restart, then the lane mask of the block
           block_two_lane = phy[0][6:5] == 2'b11;
+          two_lane_of[block_of(int'(now))] = block_two_lane;
         end
         if (block_word >= MarkerWords) begin
           parse_byte(phy[0], 0);
@@ -257,6 +281,13 @@ module tb_txlink_deadline;
     repeat (3) @(posedge clk);
   endtask
 
+  task automatic send_lane(input ksc_lane_mask_t mask);
+    lane_valid <= 1'b1;
+    lane_mask  <= mask;
+    @(posedge clk);
+    lane_valid <= 1'b0;
+  endtask
+
   task automatic inject_nak(input int unsigned seq);
     nak_valid <= 1'b1;
     nak_seq   <= KSC_SEQ_W'(seq);
@@ -267,7 +298,7 @@ module tb_txlink_deadline;
   // The rule checked in every trial from the lane bytes alone. A new segment
   // (DATA, or the DROP in its place) takes the lanes from its first byte, so
   // its end follows from the bytes and markers from there on.
-  function automatic void check_rule(input bit two_lane);
+  function automatic void check_rule();
     foreach (originals[seq]) begin
       seen_t seen;
       int finish;
@@ -276,9 +307,9 @@ module tb_txlink_deadline;
         tb_error($sformatf("segment %0d was never built", seq));
         continue;
       end
-      finish = lane_end(seen.start, seen.start_lane, built_total[seq], two_lane);
+      finish = lane_end(seen.start, seen.start_lane, built_total[seq]);
       if (seen.header.kind == SEG_DROP) begin
-        tb_check(finish - built_reference[seq] >= int'(Deadline), $sformatf(
+        tb_check(finish - built_reference[seq] >= int'(deadline), $sformatf(
                  "segment %0d dropped, though it would end %0d cycles after its reference",
                  seq,
                  finish - built_reference[seq]
@@ -290,7 +321,7 @@ module tb_txlink_deadline;
                  seen.finish,
                  finish
                  ));
-        tb_check(seen.finish - built_reference[seq] < int'(Deadline), $sformatf(
+        tb_check(seen.finish - built_reference[seq] < int'(deadline), $sformatf(
                  "segment %0d ended %0d cycles after its reference",
                  seq,
                  seen.finish - built_reference[seq]
@@ -298,7 +329,7 @@ module tb_txlink_deadline;
       end
     end
     foreach (replays[seq]) begin
-      tb_check(replays[seq].start - built_reference[seq] < int'(Deadline), $sformatf(
+      tb_check(replays[seq].start - built_reference[seq] < int'(deadline), $sformatf(
                "replay of %0d started %0d cycles after its reference",
                seq,
                replays[seq].start - built_reference[seq]
@@ -330,7 +361,7 @@ module tb_txlink_deadline;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    write_register(KSC_TX_REG_SEND_DEADLINE, Deadline);
+    write_register(KSC_TX_REG_SEND_DEADLINE, deadline);
     write_register(KSC_TX_REG_RETRY_HORIZON, kind == KIND_COPY ? 32'd0 : 32'hFFFF);
     if (!two_lane) begin
       lane_valid <= 1'b1;
@@ -339,6 +370,10 @@ module tb_txlink_deadline;
       lane_valid <= 1'b0;
     end
 
+    if (change_mask && kind != KIND_NAK) begin
+      wait_until(start - 1);
+      send_lane(two_lane ? 2'b01 : 2'b11);
+    end
     wait_until(start);
     target = 0;
     case (kind)
@@ -351,6 +386,10 @@ module tb_txlink_deadline;
       end
       KIND_NAK: begin
         send_segment(TargetBytes, reference);
+        if (change_mask) begin
+          wait_until(start + 120);
+          send_lane(two_lane ? 2'b01 : 2'b11);
+        end
         wait_until(start + 150);
         if (behind) begin
           send_segment(FillerBytes, start + 150);
@@ -365,7 +404,7 @@ module tb_txlink_deadline;
     endcase
     wait_until(start + TrialCycles);
 
-    check_rule(two_lane);
+    check_rule();
     result = '{default: 0};
     if (kind == KIND_NEW) begin
       if (originals.exists(target)) begin
@@ -385,10 +424,26 @@ module tb_txlink_deadline;
   // Random traffic with references near the deadline: segments of any length
   // at random gaps, NAKs of earlier numbers and copies, each trial on one or
   // two lanes. Slots that come within two cycles of the edge are counted.
+  // With lane_changes, LANE messages for a random mask come between the
+  // segments, each after a pause in which every earlier limit has passed, so
+  // no segment is decided before a message that changes its blocks.
   int near_edge;
+  int crossing_edge;
+  bit lane_changes;
+  bit quiet;
+
+  // A segment whose span holds a block start that changed the mask
+  function automatic bit crosses_change(input int first, input int last);
+    for (int t = first + 1; t <= last; t++) begin
+      if (block_position(t) == 0 && two_lane_at(t) != two_lane_at(t - 1)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic random_trial(input bit two_lane, input int unsigned segments);
     int unsigned horizon;
+    int last_build;
+    bit two_now;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     clear_monitor();
@@ -399,7 +454,7 @@ module tb_txlink_deadline;
     @(posedge clk);
 
     horizon = $urandom_range(0, 3) == 0 ? 32'hFFFF : $urandom_range(0, 250);
-    write_register(KSC_TX_REG_SEND_DEADLINE, Deadline);
+    write_register(KSC_TX_REG_SEND_DEADLINE, deadline);
     write_register(KSC_TX_REG_RETRY_HORIZON, horizon);
     if (!two_lane) begin
       lane_valid <= 1'b1;
@@ -415,29 +470,49 @@ module tb_txlink_deadline;
         tb_seed_process(2 + built_count);
         while (built_count < segments) begin
           repeat ($urandom_range(1, 40)) @(posedge clk);
-          if (built_count > 2) inject_nak($urandom_range(built_count - 3, built_count - 1));
+          if (built_count > 2 && !quiet) begin
+            inject_nak($urandom_range(built_count - 3, built_count - 1));
+          end
         end
       end
     join_none
 
+    two_now = two_lane;
+    quiet = 1'b0;
+    last_build = int'(now);
     for (int unsigned i = 0; i < segments; i++) begin
       int unsigned payload;
       int slack;
+      if (lane_changes && $urandom_range(0, 11) == 0) begin
+        quiet = 1'b1;
+        wait_until(last_build + 210);
+        two_now = $urandom_range(0, 1);
+        send_lane(two_now ? 2'b11 : 2'b01);
+        repeat ($urandom_range(0, 255)) @(posedge clk);
+        quiet = 1'b0;
+      end
       payload = $urandom_range(0, 3) == 0 ? $urandom_range(0, 8) : $urandom_range(0, FillerBytes);
       // Time left from the build to the deadline, so that the end lands on
       // either side of it
-      slack = $urandom_range(8, two_lane ? 110 : 200);
-      send_segment(payload, int'(now) + slack - int'(Deadline));
+      slack = $urandom_range(8, two_now ? 110 : 200);
+      send_segment(payload, int'(now) + slack - int'(deadline));
+      last_build = int'(now);
       repeat ($urandom_range(0, 3) == 0 ? $urandom_range(0, 60) : 0) @(posedge clk);
     end
     repeat (800) @(posedge clk);
 
-    check_rule(two_lane);
+    check_rule();
     foreach (originals[seq]) begin
       int distance;
-      distance = lane_end(originals[seq].start, originals[seq].start_lane, built_total[seq],
-                          two_lane) - built_reference[seq] - int'(Deadline);
-      if (distance >= -3 && distance <= 1) near_edge++;
+      distance = lane_end(originals[seq].start, originals[seq].start_lane, built_total[seq]) -
+          built_reference[seq] - int'(deadline);
+      if (distance >= -3 && distance <= 1) begin
+        near_edge++;
+        if (crosses_change(originals[seq].start,
+                           distance + built_reference[seq] + int'(deadline))) begin
+          crossing_edge++;
+        end
+      end
     end
   endtask
 
@@ -449,9 +524,10 @@ module tb_txlink_deadline;
       KIND_NAK: name = "retransmission";
       default:  name = "copy";
     endcase
-    return $sformatf("%s, %0d lane%s, %s, %s", name, two_lane ? 2 : 1, two_lane ? "s" : "",
+    return $sformatf("%s, %0d lane%s, %s, %s%s", name, two_lane ? 2 : 1, two_lane ? "s" : "",
                      behind ? "behind a segment" : "idle lanes",
-                     marker ? "marker in the way" : "no marker");
+                     marker ? "marker in the way" : "no marker",
+                     change_mask ? ", mask changed there" : "");
   endfunction
 
   function automatic int block_position(input int time_value);
@@ -482,10 +558,13 @@ module tb_txlink_deadline;
         offset = 150;
       end else if (kind == KIND_NEW) begin
         placed = marker_between(found.start, found.finish) && !marker_between(
-            found.start - 20, found.start);
+            found.start - 20, found.start) && (!change_mask || crosses_change(
+            found.start, found.finish));
         offset = BlockWords - 15;
       end else begin
-        placed = found.start - start > clear_delay && marker_between(found.start - 6, found.start - 1);
+        placed = found.start - start > clear_delay &&
+            marker_between(found.start - 6, found.start - 1) &&
+            (!change_mask || crosses_change(found.start - 6, found.start));
       end
       if (!placed && !(marker && kind != KIND_NEW)) begin
         offset = ((offset - block_position(found.start)) % int'(BlockWords) + BlockWords) % BlockWords;
@@ -513,32 +592,80 @@ module tb_txlink_deadline;
     if (!marker) clear_delay = found.start - start;
     edge_time = (kind == KIND_NEW) ? found.finish : found.start;
 
-    trial(kind, two_lane, behind, start, edge_time - int'(Deadline) + 1, result);
+    trial(kind, two_lane, behind, start, edge_time - int'(deadline) + 1, result);
     if (kind == KIND_NEW) begin
       tb_check(result.seen && !result.drop && result.finish == edge_time, $sformatf(
-               "%s ending %0d cycles after its reference: %s", name, Deadline - 1,
+               "%s ending %0d cycles after its reference: %s", name, deadline - 1,
                result.drop ? "DROP sent" : "not sent as placed"));
     end else begin
       tb_check(result.seen && result.start == edge_time, $sformatf(
-               "%s starting %0d cycles after its reference: %s", name, Deadline - 1,
+               "%s starting %0d cycles after its reference: %s", name, deadline - 1,
                result.seen ? "not sent as placed" : "not sent"));
     end
 
-    trial(kind, two_lane, behind, start, edge_time - int'(Deadline), result);
+    trial(kind, two_lane, behind, start, edge_time - int'(deadline), result);
     if (kind == KIND_NEW) begin
       tb_check(result.seen && result.drop && result.start == found.start, $sformatf(
-               "%s ending %0d cycles after its reference: %s", name, Deadline,
+               "%s ending %0d cycles after its reference: %s", name, deadline,
                result.drop ? "DROP not in its place" : "sent"));
     end else begin
       tb_check(!result.seen, $sformatf("%s starting %0d cycles after its reference: sent", name,
-                                       Deadline));
+                                       deadline));
     end
     $display("%s: edge in cycle %0d, block word %0d", name, edge_time, block_position(edge_time));
+  endtask
+
+  // Eight 87-byte segments with one reference, and a LANE message for the
+  // other mask 3 cycles after the block start before. The reference sweeps
+  // over the block so that segments decided before the change cross it.
+  task automatic burst_trial(input bit two_lane, input int offset, inout int drops,
+                             inout int crossing, inout int crossing_near);
+    int previous_start;
+    int reference;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_monitor();
+    built_total.delete();
+    built_reference.delete();
+    built_count = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    write_register(KSC_TX_REG_SEND_DEADLINE, deadline);
+    write_register(KSC_TX_REG_RETRY_HORIZON, 32'hFFFF);
+    if (!two_lane) send_lane(2'b01);
+    wait (aligned);
+    previous_start = block_zero + 2 * int'(BlockWords);
+    wait_until(previous_start + 3);
+    send_lane(two_lane ? 2'b01 : 2'b11);
+    reference = previous_start + offset;
+    wait_until(reference);
+    for (int unsigned i = 0; i < 8; i++) send_segment(FillerBytes, reference);
+    wait_until(previous_start + 3 * int'(BlockWords));
+
+    check_rule();
+    tb_check(originals.num() == 8, $sformatf("offset %0d: %0d of 8 segments seen", offset,
+                                             originals.num()));
+    foreach (originals[seq]) begin
+      int finish;
+      int distance;
+      finish = lane_end(originals[seq].start, originals[seq].start_lane, built_total[seq]);
+      distance = finish - reference - int'(deadline);
+      if (originals[seq].header.kind == SEG_DROP) drops++;
+      if (crosses_change(originals[seq].start, finish)) begin
+        crossing++;
+        if (distance >= -3 && distance <= 1) crossing_near++;
+      end
+    end
   endtask
 
   initial begin
     int clear_delay;
     int unsigned trials;
+    int drops;
+    int crossing;
+    int crossing_near;
+    bit lane_cases;
     rst_n = 1'b0;
     seg_valid = 1'b0;
     seg = '0;
@@ -557,17 +684,48 @@ module tb_txlink_deadline;
     if ($value$plusargs("random=%d", trials)) begin
       tb_seed_process(1);
       near_edge = 0;
+      crossing_edge = 0;
+      lane_changes = $test$plusargs("lane_changes");
       for (int unsigned t = 0; t < trials; t++) random_trial($urandom_range(0, 1), 60);
       $display("random: %0d trials, %0d new segments within 3 cycles before or 1 after the edge",
                trials, near_edge);
+      if (lane_changes) begin
+        $display("random: %0d of them across a block start that changed the mask", crossing_edge);
+        tb_check(crossing_edge > 0, "no segment near the edge across a mask change");
+      end
       tb_finish();
     end
+
+    // The report-shaped burst at SEND_DEADLINE = 255, from two lanes to one
+    // and back
+    if ($test$plusargs("burst")) begin
+      deadline = 255;
+      for (int lanes = 2; lanes >= 1; lanes--) begin
+        drops = 0;
+        crossing = 0;
+        crossing_near = 0;
+        for (int offset = 4; offset < int'(BlockWords); offset++) begin
+          burst_trial(lanes == 2, offset, drops, crossing, crossing_near);
+        end
+        $display({"burst from %0d lane(s): %0d drops, %0d segments across the change, ",
+                  "%0d within 3 cycles before or 1 after the edge"}, lanes, drops, crossing,
+                 crossing_near);
+        tb_check(drops > 0 && crossing_near > 0,
+                 "burst: no drop, or no segment near the edge across the change");
+      end
+      tb_finish();
+    end
+
+    // With +lane, the lanes' mask changes at the marker in the way. The
+    // replays' placement there takes its delay from the case without one.
+    lane_cases = $test$plusargs("lane");
 
     for (int kind = KIND_NEW; kind <= KIND_COPY; kind++) begin
       for (int lanes = 1; lanes <= 2; lanes++) begin
         for (int behind = 0; behind <= 1; behind++) begin
           clear_delay = 0;
           for (int marker = 0; marker <= 1; marker++) begin
+            change_mask = lane_cases && marker != 0;
             edge_case(kind_e'(kind), lanes == 2, behind != 0, marker != 0, clear_delay);
           end
         end
