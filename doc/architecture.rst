@@ -44,7 +44,7 @@ For pair coding the ingest also hands the coder the previous round's events of t
 
 The **coder** (``ksc_tx_coder``) works in two passes over a 32-word ring of event words. Pass one extracts up to 8 defects per cycle with a pipelined priority structure and accumulates the bit counts of SPARSE and RICE k = 2 to 6 (RAW is fixed by the distance). When a round's last word is in, it picks the shortest coding. Pass two reads the words again and emits the chosen payload through a bit packer, 8 bytes per word. A 10-word gate holds a segment's words until its last word is in and then passes them on consecutive cycles, so the framer can start a segment on the lanes as soon as its first word is stored (cut-through) without ever running dry. Erased rounds become zero-length ERASURE segments with their cause.
 
-The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. It has two parts of its own: ``ksc_tx_sched_queue`` holds the NAK queue, the copy stack and the replayed and booked flags of the index, and ``ksc_tx_sched_prefetch`` keeps one prefetched index entry for each of the NAK head, the next new segment and the copy head, and sweeps the index for passed deadlines in the read cycles those leave free. The decision, the job register, the live flags and the tracking of originals on the lanes stay in ``ksc_tx_sched``. For the deadline the scheduler follows the lane transmitter's block word. The prefetch keeps beside each entry its deadline in lane time, so the decision only counts the lane cycles without a marker from now to that limit and compares them with the bytes queued ahead and the segment's own bytes. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
+The **framer** is split three ways. ``ksc_tx_framer`` writes payloads into the 256 x 64 transmit store, a circular byte store, and fills the 128-entry replay index. ``ksc_tx_sched`` picks the next thing to send in the fixed priority (NAK replays, new segments, proactive copies, acknowledgements, status) and applies the send deadline, replacing a segment that can no longer finish in time by a DROP notice. It has two parts of its own: ``ksc_tx_sched_queue`` holds the NAK queue, the copy stack and the replayed and booked flags of the index, and ``ksc_tx_sched_prefetch`` keeps one prefetched index entry for each of the NAK head, the next new segment and the copy head, and sweeps the index for passed deadlines in the read cycles those leave free. The decision, the job register, the live flags and the tracking of originals on the lanes stay in ``ksc_tx_sched``. For the deadline the scheduler follows the lane transmitter's block word. The prefetch keeps beside each entry its deadline in lane time, so the decision only counts the lane cycles without a marker from now to that limit, turns them into bytes and compares those with the bytes queued ahead and the segment's own bytes. The cycles left in the current block count at its width and every later one at the width of the mask the lane transmitter will take at the next block start (``next_mask_o``, the mask of the last LANE message). The scheduler registers the free words left in the block and a flag for the block's first word a cycle ahead, so that each check adds only a constant picked by the block count and the limit's own free words to that registered room. In its first word a block still reports the previous block's mask, so there the check takes the next mask for the current block as well. ``ksc_tx_emit`` builds the header with its CRC-7, streams the payload from the store, computes the CRC-32 on the fly and appends it.
 
 Beside the index RAM the framer keeps the patch of every entry in flops (128 x 4 bits), with a held bit that is set when the entry is written and cleared when its number is retired, 65 numbers later. The lookup runs on the return lane's sequence field in every cycle, so a NAK of either kind finds its patch one cycle after it arrives without a read port of the RAM, and a NAK_REPORT never enters the scheduler. A deadline that has passed does not stop the lookup, because the receiver may still lack that round. The scheduler reports the DROP notices it decides with their patch, a NAK that finds the NAK queue full, and the end of each DATA original on the lanes (or of the DROP notice sent in its place) with its patch, from the tracking of originals that already books the proactive copies.
 

@@ -460,7 +460,7 @@ Transmitter order and deadlines
 
 The transmitter numbers DATA, ERASURE and DROP segments in the order it builds them, from 0 after reset, modulo 128. On the lanes it sends, in this priority: retransmissions answering NAKs, new segments, proactive copies, write acknowledgements, status, idle. The priority holds for every segment that has not yet been taken for the lanes, so a retransmission waits only for the segment on the lanes and at most one more that was taken just before its NAK. The replay protocol document gives the figures.
 
-A new segment starts on the lanes only if it can end before its deadline reference plus ``SEND_DEADLINE`` cycles. Otherwise a DROP notice with the same sequence number is sent in its place. A segment that ends after its deadline reference plus ``RETRY_HORIZON`` is sent a second time with the replay flag set, as a proactive copy, in cycles that nothing else needs. Copies go out newest first. A retransmission or a copy starts only if its first byte leaves before its deadline reference plus ``SEND_DEADLINE``. The transmitter works out these cycles exactly: the segment's bytes leave back to back behind those already queued for the lanes, and a marker counts only when one falls before its last byte (or, for a replay, before its first). A DROP notice starts in the cycle in which the segment would have started, so the segment's end can be counted from the DROP's first byte. NAK handling, and how a NAK takes the place of a copy still waiting, are in the replay protocol document.
+A new segment starts on the lanes only if it can end before its deadline reference plus ``SEND_DEADLINE`` cycles. Otherwise a DROP notice with the same sequence number is sent in its place. A segment that ends after its deadline reference plus ``RETRY_HORIZON`` is sent a second time with the replay flag set, as a proactive copy, in cycles that nothing else needs. Copies go out newest first. A retransmission or a copy starts only if its first byte leaves before its deadline reference plus ``SEND_DEADLINE``. The transmitter works out these cycles exactly: the segment's bytes leave back to back behind those already queued for the lanes, and a marker counts only when one falls before its last byte (or, for a replay, before its first). Lane cycles up to the next block start carry bytes at the width of the current block's mask. Every later cycle is counted at the width of the mask that the next block start will take, as known when the segment is decided, which is the mask of the last LANE message received by then. A LANE message that arrives after the decision and changes that mask again is not taken into account, so a segment decided just before it can end after its deadline, or be dropped although it could have ended in time. A DROP notice starts in the cycle in which the segment would have started, so the segment's end can be counted from the DROP's first byte. NAK handling, and how a NAK takes the place of a copy still waiting, are in the replay protocol document.
 
 Return lane
 -----------
