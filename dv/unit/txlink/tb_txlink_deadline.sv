@@ -707,9 +707,9 @@ module tb_txlink_deadline;
         for (int offset = 4; offset < int'(BlockWords); offset++) begin
           burst_trial(lanes == 2, offset, drops, crossing, crossing_near);
         end
-        $display({"burst from %0d lane(s): %0d drops, %0d segments across the change, ",
-                  "%0d within 3 cycles before or 1 after the edge"}, lanes, drops, crossing,
-                 crossing_near);
+        // Near the edge: within 3 cycles before it or 1 after
+        $display("burst from %0d lane(s): %0d drops, %0d across the change, %0d near the edge",
+                 lanes, drops, crossing, crossing_near);
         tb_check(drops > 0 && crossing_near > 0,
                  "burst: no drop, or no segment near the edge across the change");
       end
