@@ -1,4 +1,4 @@
-// Transmit build at its ports: strobe and TLAST, repeated and carried commits, and the send deadline
+// Transmit build at its ports: strobe and TLAST, commits, long runs, tag jumps and the send deadline
 `timescale 1ns / 1ps
 
 module tb_txlink_rules;
@@ -14,6 +14,9 @@ module tb_txlink_rules;
   // Switch round of the first configuration, far enough back that every later commit keeps the
   // rule of four rounds between switch rounds
   localparam logic [15:0] FirstSwitch = 16'hFFF0;
+  localparam real ClockPeriodNs = 2.778;
+  // A span that ends this close to its deadline counts as a check of the edge
+  localparam int unsigned EdgeCycles = 4;
 
   logic clk;
   logic rst_n;
@@ -53,6 +56,22 @@ module tb_txlink_rules;
       .ret_rx_valid_i (ret_valid)
   );
 
+  int unsigned send_deadline;
+  int unsigned drop_bytes;
+
+  tb_tx_deadline_check u_deadline (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .round_strobe_i (round_strobe),
+      .s_axis_tvalid_i(s_valid),
+      .s_axis_tready_i(s_ready),
+      .s_axis_tlast_i (s_last),
+      .s_axis_tuser_i (s_user),
+      .phy_tx_data_i  (phy),
+      .send_deadline_i(send_deadline),
+      .drop_bytes_i   (drop_bytes)
+  );
+
   // ---------------------------------------------------------------------------
   // Return lane: markers with mask 01, messages never across a block start
   // ---------------------------------------------------------------------------
@@ -62,11 +81,23 @@ module tb_txlink_rules;
   int unsigned message_left;
   int unsigned return_word;
   logic far_rst_n;
+  // A message placed at a set cycle: its first byte is on the return lane in that cycle
+  byte unsigned timed_bytes[$];
+  longint unsigned timed_first;
+  bit timed_waiting;
 
   function automatic void send_message(input byte unsigned message[$]);
     message.push_back(ref_crc8(message));
     foreach (message[i]) message_bytes.push_back(message[i]);
     message_lengths.push_back(message.size());
+  endfunction
+
+  function automatic void send_message_at(input byte unsigned message[$],
+                                         input longint unsigned first);
+    message.push_back(ref_crc8(message));
+    timed_bytes = message;
+    timed_first = first;
+    timed_waiting = 1'b1;
   endfunction
 
   function automatic void send_write(input byte unsigned tag, input byte unsigned address,
@@ -86,8 +117,23 @@ module tb_txlink_rules;
       marker = '{8'hF6, 8'h20, 8'h00};
       marker.push_back(ref_crc8(marker));
       if (return_word < MarkerWords) begin
+        if (timed_waiting && timed_first == cycle + 1) begin
+          tb_error($sformatf("testbench: the message for cycle %0d meets a return-lane marker",
+                             timed_first));
+          timed_waiting = 1'b0;
+        end
         ret_data <= marker[return_word];
       end else begin
+        if (timed_waiting && timed_first == cycle + 1) begin
+          timed_waiting = 1'b0;
+          if (message_left != 0 || return_word + timed_bytes.size() > BlockWords) begin
+            tb_error($sformatf("testbench: the message for cycle %0d meets a marker or another message",
+                               timed_first));
+          end else begin
+            message_left = timed_bytes.size();
+            message_bytes = {timed_bytes, message_bytes};
+          end
+        end
         if (message_left == 0 && message_lengths.size() != 0
             && message_lengths[0] <= BlockWords - return_word) begin
           message_left = message_lengths.pop_front();
@@ -107,7 +153,15 @@ module tb_txlink_rules;
   // Expected patch rounds, from the rules of the measurement stream
   // ---------------------------------------------------------------------------
 
+  typedef enum int unsigned {
+    HISTORY_RESET,
+    HISTORY_VALID,
+    HISTORY_INVALID
+  } history_state_e;
+
   typedef struct {
+    ksc_seg_kind_e kind;
+    ksc_erase_cause_e cause;
     int unsigned code;
     bit reset;
     int unsigned events[$];
@@ -120,6 +174,13 @@ module tb_txlink_rules;
   logic [639:0] history[16];
   int unsigned patch_code[16];
   bit pending_reset[16];
+  history_state_e history_state[16];
+  logic [15:0] previous_tag[16];
+  int unsigned rounds_offered;
+  int unsigned rounds_sent;
+  // Long runs print only the segments of the rounds named here
+  bit quiet;
+  int unsigned printed_rounds[$];
   int unsigned latest_tag;
   bit any_tag;
   longint unsigned last_strobe;
@@ -169,9 +230,20 @@ module tb_txlink_rules;
     beats = (count + 63) / 64;
     results = '0;
     for (int i = 0; i < count; i++) results[i] = ($urandom_range(0, 99) < 8);
-    previous = pending_reset[patch] ? '0 : history[patch];
+    if (pending_reset[patch]) history_state[patch] = HISTORY_RESET;
+    previous = history_state[patch] == HISTORY_RESET ? '0 : history[patch];
+    entry.kind = SEG_DATA;
+    entry.cause = ERASE_CAUSE_HISTORY;
     entry.code = code;
-    entry.reset = pending_reset[patch];
+    entry.reset = history_state[patch] == HISTORY_RESET;
+    if (history_state[patch] == HISTORY_INVALID
+        || (history_state[patch] == HISTORY_VALID && 16'(tag) != previous_tag[patch] + 16'd1)) begin
+      entry.kind  = SEG_ERASURE;
+      entry.reset = 1'b0;
+    end
+    history_state[patch] = HISTORY_VALID;
+    previous_tag[patch] = 16'(tag);
+    rounds_offered++;
     entry.events = {};
     for (int i = 0; i < count; i++) if (results[i] != previous[i]) entry.events.push_back(i);
     entry.seen = 1'b0;
@@ -240,7 +312,7 @@ module tb_txlink_rules;
   bit locked_seen;
   int unsigned acks[int unsigned];  // key tag * 256 + address: acknowledgements with status 0
   bit deadline_case;
-  int unsigned send_deadline;
+  bit drops_allowed;
   int unsigned edge_checks_marker;
   int unsigned edge_checks_clear;
   int unsigned late_drops;
@@ -326,6 +398,25 @@ module tb_txlink_rules;
     end
   endfunction
 
+  function automatic string outcome(input int unsigned kind, input int unsigned coding,
+                                    input bit reset);
+    string cause;
+    case (kind)
+      SEG_DATA: return $sformatf("DATA with reset flag %0d", reset);
+      SEG_DROP: return "DROP";
+      SEG_ERASURE: begin
+        case (coding)
+          ERASE_CAUSE_READOUT: cause = "READOUT";
+          ERASE_CAUSE_INCOMPLETE: cause = "INCOMPLETE";
+          ERASE_CAUSE_HISTORY: cause = "HISTORY";
+          default: cause = "undefined";
+        endcase
+        return {"ERASURE with cause ", cause};
+      end
+      default: return "CONTROL";
+    endcase
+  endfunction
+
   function automatic void check_round(input segment_t segment, input byte unsigned payload[$]);
     int unsigned tag;
     int unsigned key;
@@ -344,21 +435,30 @@ module tb_txlink_rules;
     end
     tb_check(!expected[key].seen, $sformatf("patch %0d round %0d arrived twice", segment.patch, tag));
     expected[key].seen = 1'b1;
+    rounds_sent++;
+    if (quiet && tag inside {printed_rounds}) begin
+      $display("tb: round %0d: seq %0d kind %0d coding %0d reset %0d patch %0d code %0d in cycles %0d to %0d",
+               tag, segment.seq, segment.kind, segment.coding, segment.reset, segment.patch,
+               segment.code, segment.start, segment.finish);
+    end
 
-    if (segment.kind == 2) begin
-      if (!deadline_case) tb_error($sformatf("patch %0d round %0d: DROP", segment.patch, tag));
+    if (segment.kind == SEG_DROP) begin
+      if (!deadline_case && !drops_allowed) tb_error($sformatf("patch %0d round %0d: DROP", segment.patch, tag));
       return;
     end
-    if (segment.kind == 1) begin
-      string cause;
-      case (segment.coding)
-        0: cause = "READOUT";
-        1: cause = "INCOMPLETE";
-        2: cause = "HISTORY";
-        default: cause = "undefined";
-      endcase
-      tb_error($sformatf("patch %0d round %0d: ERASURE with cause %s, expected DATA with reset flag %0d",
-                         segment.patch, tag, cause, expected[key].reset));
+    if (segment.kind != expected[key].kind) begin
+      tb_error($sformatf("patch %0d round %0d: %s, expected %s", segment.patch, tag,
+                         outcome(segment.kind, segment.coding, segment.reset),
+                         outcome(expected[key].kind, expected[key].cause, expected[key].reset)));
+      return;
+    end
+    if (segment.kind == SEG_ERASURE) begin
+      tb_check(segment.coding == expected[key].cause && segment.code == expected[key].code
+               && !segment.reset, $sformatf(
+               "patch %0d round %0d: %s with distance code %0d, expected %s with code %0d",
+               segment.patch, tag, outcome(segment.kind, segment.coding, segment.reset),
+               segment.code, outcome(expected[key].kind, expected[key].cause, expected[key].reset),
+               expected[key].code));
       return;
     end
     tb_check(segment.code == expected[key].code && segment.reset == expected[key].reset, $sformatf(
@@ -369,7 +469,7 @@ module tb_txlink_rules;
     tb_check(defects == expected[key].events, $sformatf(
              "patch %0d round %0d coding %0d: decoded %p, expected %p", segment.patch, tag,
              segment.coding, defects, expected[key].events));
-    if (deadline_case) begin
+    if (deadline_case || drops_allowed) begin
       tb_check(segment.coding == 0 && segment.length == raw_bytes(segment.code) + 9, $sformatf(
                "patch %0d round %0d: coding %0d, %0d bytes with RAW forced", segment.patch, tag,
                segment.coding, segment.length));
@@ -455,9 +555,11 @@ module tb_txlink_rules;
     tb_check(segment.seq == next_seq % 128, $sformatf("sequence %0d, expected %0d", segment.seq,
                                                       next_seq % 128));
     next_seq = segment.seq + 1;
-    $display("tb: seq %0d kind %0d coding %0d reset %0d patch %0d code %0d round %0d in cycles %0d to %0d",
-             segment.seq, segment.kind, segment.coding, segment.reset, segment.patch, segment.code,
-             segment.round, segment.start, segment.finish);
+    if (!quiet) begin
+      $display("tb: seq %0d kind %0d coding %0d reset %0d patch %0d code %0d round %0d in cycles %0d to %0d",
+               segment.seq, segment.kind, segment.coding, segment.reset, segment.patch, segment.code,
+               segment.round, segment.start, segment.finish);
+    end
     if (deadline_case) check_deadline(segment);
     check_round(segment, payload);
   endtask
@@ -538,7 +640,8 @@ module tb_txlink_rules;
 
   // Patches enabled at the given codes from the first round on, then the stream enabled
   task automatic configure(input int unsigned patches[$], input int unsigned codes[$],
-                           input int unsigned compression);
+                           input int unsigned compression,
+                           input logic [15:0] switch_round = FirstSwitch);
     longint unsigned start;
     start = cycle;
     while (!locked_seen && cycle < start + 20000) @(posedge clk);
@@ -548,7 +651,7 @@ module tb_txlink_rules;
       patch_code[patches[i]] = codes[i];
       pending_reset[patches[i]] = 1'b1;
     end
-    write_register(RegCommit, 32'(FirstSwitch));
+    write_register(RegCommit, 32'(switch_round));
     write_register(RegCtrl, 32'h1);
   endtask
 
@@ -565,8 +668,6 @@ module tb_txlink_rules;
   localparam int unsigned DeadlinePeriod = 1500;
   localparam int unsigned DeadlineWrite = 600;
   localparam int unsigned DeadlineRounds = 32;
-  // A span that ends this close to its deadline counts as a check of the edge
-  localparam int unsigned EdgeCycles = 4;
 
   // Strobe in the cycle of a round's TLAST beat, at d = 25 and d = 9
   task automatic case_strobe_tlast();
@@ -662,6 +763,7 @@ module tb_txlink_rules;
       codes.push_back(12);
     end
     deadline_case = 1'b1;
+    drop_bytes = raw_bytes(12) + 9;
     configure(patches, codes, 1);
 
     // Wait for one-lane blocks
@@ -682,6 +784,128 @@ module tb_txlink_rules;
       send_round(tag, patches, 1'b1, 1'b0);
       wait_until(start + DeadlinePeriod);
     end
+  endtask
+
+  localparam int unsigned LongPeriod = 360;
+  localparam int unsigned LongRounds = 32768 + 20;
+  localparam int unsigned JumpTag = 32765;
+  localparam int unsigned JumpRounds = 26;
+  // LANE cases: eight 87-byte RAW segments a round, the LANE message's last byte 3 cycles after a
+  // block start, and the round's strobe and first beat swept across that block
+  localparam int unsigned LanePatches = 8;
+  localparam int unsigned LaneDeadline = 255;
+  localparam int unsigned LaneFirstOffset = 8;
+  localparam int unsigned LaneOffsetStep = 12;
+  localparam int unsigned LaneOffsets = 18;
+  localparam int unsigned LaneDelayStep = 16;
+  localparam int unsigned LaneDelays = 5;
+
+  // Rounds of one patch at d = 3, a strobe every 360 cycles and consecutive tags from the switch
+  // round 0, for 2^15 rounds and more with no other write
+  task automatic case_long_run();
+    int unsigned rounds;
+    longint unsigned previous_strobe;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = LongRounds;
+    quiet = 1'b1;
+    printed_rounds = '{0, 1, 2, 32766, 32767, 32768, 32769, rounds - 1};
+    configure('{0}, '{1}, 0, 16'd0);
+    for (int unsigned tag = 0; tag < rounds; tag++) begin
+      longint unsigned start;
+      start = cycle;
+      send_round(tag, '{0}, 1'b1, 1'b0);
+      if (tag != 0) begin
+        tb_check(last_strobe == previous_strobe + LongPeriod, $sformatf(
+                 "testbench: strobe of round %0d in cycle %0d, %0d after the one before", tag,
+                 last_strobe, last_strobe - previous_strobe));
+      end
+      previous_strobe = last_strobe;
+      if (tag % 4096 == 4095) $display("tb: %0d rounds offered by cycle %0d", tag + 1, cycle);
+      wait_until(start + LongPeriod);
+    end
+  endtask
+
+  // Two patches, tags 0 to 5, then a jump to 32,765 and on past 32,768
+  task automatic case_tag_jump();
+    int unsigned tags[$];
+    for (int unsigned tag = 0; tag < 6; tag++) tags.push_back(tag);
+    for (int unsigned tag = JumpTag; tag < JumpTag + JumpRounds; tag++) tags.push_back(tag);
+    configure('{0, 1}, '{1, 4}, 0, 16'd0);
+    foreach (tags[i]) begin
+      longint unsigned start;
+      start = cycle;
+      send_round(tags[i], '{0, 1}, 1'b1, 1'b0);
+      wait_until(start + LongPeriod);
+    end
+  endtask
+
+  // First cycle of the next block start at least the given number of cycles from now
+  function automatic longint unsigned block_start_after(input longint unsigned lead);
+    longint unsigned at;
+    at = cycle + lead;
+    return at + (BlockWords - word_of(at)) % BlockWords;
+  endfunction
+
+  task automatic wait_for_mask(input logic [1:0] mask);
+    longint unsigned start;
+    start = cycle;
+    while (!(block_word == 2 && block_mask == mask) && cycle < start + 4 * BlockWords) @(posedge clk);
+    tb_check(block_mask == mask, $sformatf("lane mask %b, expected %b", block_mask, mask));
+  endtask
+
+  // One round per trial. The LANE message for the new mask ends 3 cycles after block start B, so
+  // the block from B + 256 carries the new mask. The round's strobe lies at B + offset and its
+  // first beat follows after a delay, both swept so that the round's segments are decided on both
+  // sides of B + 256 and end on both sides of their deadline.
+  task automatic lane_change_trials(input logic [1:0] from_mask, input logic [1:0] to_mask);
+    int unsigned patches[$];
+    int unsigned codes[$];
+    for (int unsigned p = 0; p < LanePatches; p++) begin
+      patches.push_back(p);
+      codes.push_back(12);
+    end
+    drops_allowed = 1'b1;
+    drop_bytes = raw_bytes(12) + 9;
+    configure(patches, codes, 1);
+    send_deadline = LaneDeadline;
+    write_register(RegSendDeadline, 32'(LaneDeadline));
+
+    for (int unsigned trial = 0; trial < LaneOffsets * LaneDelays; trial++) begin
+      longint unsigned block_start;
+      int unsigned offset;
+      int unsigned delay;
+      int unsigned drops_before;
+      if (block_mask != from_mask) begin
+        send_message('{8'h03, 8'(from_mask)});
+        wait_for_mask(from_mask);
+      end
+      offset = LaneFirstOffset + (trial % LaneOffsets) * LaneOffsetStep;
+      delay = (trial / LaneOffsets) * LaneDelayStep;
+      block_start = block_start_after(2 * BlockWords);
+      send_message_at('{8'h03, 8'(to_mask)}, block_start + 1);
+      wait_until(block_start + offset - 1);
+      drops_before = u_deadline.drops;
+      pulse_strobe();
+      repeat (delay) @(posedge clk);
+      send_round(trial, patches, 1'b0, 1'b0);
+      tb_check(last_strobe == block_start + offset, $sformatf(
+               "testbench: strobe in cycle %0d, expected %0d", last_strobe, block_start + offset));
+      wait_until(block_start + BlockWords + 2);
+      tb_check(block_mask == to_mask, $sformatf(
+               "block from cycle %0d: lane mask %b, expected %b from the LANE message that ended in cycle %0d",
+               block_start + BlockWords, block_mask, to_mask, block_start + 3));
+      wait_until(block_start + offset + LaneDeadline + 100);
+      $display("tb: trial %0d: LANE %b ends in cycle %0d, strobe %0d, first beat %0d cycles after it, new mask from %0d (strobe + %0d), deadline cycle %0d, %0d DROP notices",
+               trial, to_mask, block_start + 3, last_strobe, delay + 1, block_start + BlockWords,
+               BlockWords - offset, last_strobe + LaneDeadline, u_deadline.drops - drops_before);
+    end
+  endtask
+
+  task automatic case_lane_narrow();
+    lane_change_trials(2'b11, 2'b01);
+  endtask
+
+  task automatic case_lane_widen();
+    lane_change_trials(2'b01, 2'b11);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -709,7 +933,13 @@ module tb_txlink_rules;
     latest_tag = 0;
     last_strobe = 0;
     deadline_case = 1'b0;
+    drops_allowed = 1'b0;
     send_deadline = 965;
+    drop_bytes = 0;
+    timed_waiting = 1'b0;
+    rounds_offered = 0;
+    rounds_sent = 0;
+    quiet = 1'b0;
     edge_checks_marker = 0;
     edge_checks_clear = 0;
     late_drops = 0;
@@ -717,6 +947,8 @@ module tb_txlink_rules;
       history[p] = '0;
       patch_code[p] = 0;
       pending_reset[p] = 1'b1;
+      history_state[p] = HISTORY_RESET;
+      previous_tag[p] = '0;
     end
 `ifdef VERILATOR
     // Two-state flops start at zero, so the synchronized reset has to rise
@@ -736,6 +968,10 @@ module tb_txlink_rules;
       "commit_reset_carry": case_commit_reset_carry();
       "commit_repeat": case_commit_repeat();
       "deadline_edge": case_deadline_edge();
+      "long_run": case_long_run();
+      "tag_jump": case_tag_jump();
+      "lane_narrow": case_lane_narrow();
+      "lane_widen": case_lane_widen();
       default: $fatal(1, "tb: unknown case %s", name);
     endcase
     wait_until(cycle + 3000);
@@ -744,6 +980,8 @@ module tb_txlink_rules;
       tb_check(expected[key].seen, $sformatf("patch %0d round %0d: no segment", key / 65536,
                                              key % 65536));
     end
+    $display("tb: %0d patch rounds offered, %0d sent", rounds_offered, rounds_sent);
+    u_deadline.close();
     if (deadline_case) begin
       $display("tb: deadline edge checks: %0d spans with a marker, %0d without, %0d early DROPs",
                edge_checks_marker, edge_checks_clear, late_drops);
@@ -753,8 +991,17 @@ module tb_txlink_rules;
     tb_finish();
   end
 
+  // Long runs get the time of their rounds on top
   initial begin
-    #20ms;
+    int unsigned rounds;
+    string name;
+    realtime limit;
+    limit = 20ms;
+    if ($value$plusargs("case=%s", name) && name == "long_run") begin
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = LongRounds;
+      limit += rounds * LongPeriod * ClockPeriodNs * 1ns;
+    end
+    #(limit);
     tb_error("time-out");
     tb_finish();
   end
