@@ -170,7 +170,9 @@ module tb_txlink_rules;
     longint unsigned reference;
   } expected_t;
 
-  expected_t expected[int unsigned];  // key patch * 65536 + tag
+  // Rounds are counted past 2^16 here, and the tag is their low 16 bits
+  localparam int unsigned KeyRounds = 1 << 20;
+  expected_t expected[int unsigned];  // key patch * KeyRounds + round
   logic [639:0] history[16];
   int unsigned patch_code[16];
   bit pending_reset[16];
@@ -201,7 +203,7 @@ module tb_txlink_rules;
   endfunction
 
   function automatic int unsigned key_of(input int unsigned patch, input int unsigned tag);
-    return patch * 65536 + tag;
+    return patch * KeyRounds + tag;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -801,13 +803,13 @@ module tb_txlink_rules;
   localparam int unsigned LaneDelays = 5;
 
   // Rounds of one patch at d = 3, a strobe every 360 cycles and consecutive tags from the switch
-  // round 0, for 2^15 rounds and more with no other write
+  // round 0, for 2^15 rounds and more with no other write, or past the tag's wrap at 2^16
   task automatic case_long_run();
     int unsigned rounds;
     longint unsigned previous_strobe;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = LongRounds;
     quiet = 1'b1;
-    printed_rounds = '{0, 1, 2, 32766, 32767, 32768, 32769, rounds - 1};
+    printed_rounds = '{0, 1, 2, 32766, 32767, 32768, 32769, 65535, 65536, 65537, rounds - 1};
     configure('{0}, '{1}, 0, 16'd0);
     for (int unsigned tag = 0; tag < rounds; tag++) begin
       longint unsigned start;
@@ -977,8 +979,8 @@ module tb_txlink_rules;
     wait_until(cycle + 3000);
 
     foreach (expected[key]) begin
-      tb_check(expected[key].seen, $sformatf("patch %0d round %0d: no segment", key / 65536,
-                                             key % 65536));
+      tb_check(expected[key].seen, $sformatf("patch %0d round %0d: no segment", key / KeyRounds,
+                                             key % KeyRounds));
     end
     $display("tb: %0d patch rounds offered, %0d sent", rounds_offered, rounds_sent);
     u_deadline.close();
