@@ -180,6 +180,9 @@ module tb_txlink_rules;
   logic [15:0] previous_tag[16];
   int unsigned rounds_offered;
   int unsigned rounds_sent;
+  // Rounds driven while this is set are expected to be discarded
+  bit discarding;
+  int unsigned rounds_discarded;
   // Long runs print only the segments of the rounds named here
   bit quiet;
   int unsigned printed_rounds[$];
@@ -225,13 +228,26 @@ module tb_txlink_rules;
     int unsigned count;
     int unsigned beats;
     logic [639:0] results;
-    logic [639:0] previous;
-    expected_t entry;
     code = patch_code[patch];
     count = stabilizers(code);
     beats = (count + 63) / 64;
     results = '0;
     for (int i = 0; i < count; i++) results[i] = ($urandom_range(0, 99) < 8);
+    if (discarding) begin
+      rounds_discarded++;
+    end else begin
+      expect_round(patch, tag, code, results);
+    end
+    send_beats(patch, tag, beats, results, strobe_on_last);
+  endtask
+
+  // Outcome of a round that is not discarded, and the history it leaves
+  function automatic void expect_round(input int unsigned patch, input int unsigned tag,
+                                       input int unsigned code, input logic [639:0] results);
+    int unsigned count;
+    logic [639:0] previous;
+    expected_t entry;
+    count = stabilizers(code);
     if (pending_reset[patch]) history_state[patch] = HISTORY_RESET;
     previous = history_state[patch] == HISTORY_RESET ? '0 : history[patch];
     entry.kind = SEG_DATA;
@@ -253,9 +269,13 @@ module tb_txlink_rules;
     expected[key_of(patch, tag)] = entry;
     history[patch] = results;
     pending_reset[patch] = 1'b0;
-    if (!any_tag || tag > latest_tag) latest_tag = tag;
+    latest_tag = tag;
     any_tag = 1'b1;
+  endfunction
 
+  task automatic send_beats(input int unsigned patch, input int unsigned tag,
+                            input int unsigned beats, input logic [639:0] results,
+                            input bit strobe_on_last);
     // TREADY is read at the falling edge, where it has settled, and the strobe that goes with
     // the TLAST beat is raised there only once the beat will be taken at the next rising edge
     for (int b = 0; b < beats; b++) begin
@@ -840,6 +860,23 @@ module tb_txlink_rules;
     end
   endtask
 
+  // The new version is kept only once a tag 4 or more after the switch round is taken. Tags 0 to 3
+  // and then 32,768 take the old version, in which the patches are disabled, and tag 4 after them
+  // follows tag 3 in the history. From then on the jump to 32,770 is kept.
+  task automatic case_tag_jump_edge();
+    int unsigned tags[$];
+    configure('{0, 1}, '{1, 4}, 0, 16'd0);
+    tags = '{0, 1, 2, 3, 32768, 32769, 4, 32770, 32771, 32772};
+    foreach (tags[i]) begin
+      longint unsigned start;
+      start = cycle;
+      discarding = tags[i] inside {32768, 32769};
+      send_round(tags[i], '{0, 1}, 1'b1, 1'b0);
+      wait_until(start + LongPeriod);
+    end
+    discarding = 1'b0;
+  endtask
+
   // First cycle of the next block start at least the given number of cycles from now
   function automatic longint unsigned block_start_after(input longint unsigned lead);
     longint unsigned at;
@@ -941,6 +978,8 @@ module tb_txlink_rules;
     timed_waiting = 1'b0;
     rounds_offered = 0;
     rounds_sent = 0;
+    discarding = 1'b0;
+    rounds_discarded = 0;
     quiet = 1'b0;
     edge_checks_marker = 0;
     edge_checks_clear = 0;
@@ -972,6 +1011,7 @@ module tb_txlink_rules;
       "deadline_edge": case_deadline_edge();
       "long_run": case_long_run();
       "tag_jump": case_tag_jump();
+      "tag_jump_edge": case_tag_jump_edge();
       "lane_narrow": case_lane_narrow();
       "lane_widen": case_lane_widen();
       default: $fatal(1, "tb: unknown case %s", name);
@@ -982,7 +1022,8 @@ module tb_txlink_rules;
       tb_check(expected[key].seen, $sformatf("patch %0d round %0d: no segment", key / KeyRounds,
                                              key % KeyRounds));
     end
-    $display("tb: %0d patch rounds offered, %0d sent", rounds_offered, rounds_sent);
+    $display("tb: %0d patch rounds offered, %0d sent, %0d more offered to be discarded",
+             rounds_offered, rounds_sent, rounds_discarded);
     u_deadline.close();
     if (deadline_case) begin
       $display("tb: deadline edge checks: %0d spans with a marker, %0d without, %0d early DROPs",
