@@ -9,6 +9,7 @@ module tb_txlink_rules;
   localparam int unsigned MarkerWords = 4;
   localparam logic [7:0] RegCtrl = 8'h00;
   localparam logic [7:0] RegSendDeadline = 8'h01;
+  localparam logic [7:0] RegRetryHorizon = 8'h02;
   localparam logic [7:0] RegCommit = 8'h04;
   localparam logic [7:0] RegPatchBase = 8'h10;
   // Switch round of the first configuration, far enough back that every later commit keeps the
@@ -335,6 +336,10 @@ module tb_txlink_rules;
   int unsigned acks[int unsigned];  // key tag * 256 + address: acknowledgements with status 0
   bit deadline_case;
   bit drops_allowed;
+  // With proactive copies on, every copy must repeat its original but for the replay flag
+  bit copies_allowed;
+  byte unsigned originals[int unsigned][$];  // key sequence number: header fields and payload
+  int unsigned copies;
   int unsigned edge_checks_marker;
   int unsigned edge_checks_clear;
   int unsigned late_drops;
@@ -538,6 +543,14 @@ module tb_txlink_rules;
     end
   endfunction
 
+  // Header and payload without the header check, which a replay changes with its flag
+  function automatic tb_byte_queue_t header_fields();
+    byte unsigned bytes[$];
+    bytes = reader.bytes[0:reader.total-TB_SEGMENT_CRC_BYTES-1];
+    bytes[4][6:0] = '0;
+    return bytes;
+  endfunction
+
   task automatic segment_done();
     logic [39:0] header;
     byte unsigned payload[$];
@@ -573,7 +586,19 @@ module tb_txlink_rules;
       return;
     end
 
-    tb_check(!segment.replay, $sformatf("unexpected replay %h", header));
+    if (segment.replay) begin
+      byte unsigned bytes[$];
+      tb_check(copies_allowed, $sformatf("unexpected replay %h", header));
+      bytes = header_fields();
+      bytes[0][2] = 1'b0;
+      tb_check(originals.exists(segment.seq) && bytes == originals[segment.seq], $sformatf(
+               "replay of seq %0d in cycles %0d to %0d does not repeat a DATA or ERASURE original",
+               segment.seq, segment.start, segment.finish));
+      copies++;
+      return;
+    end
+    if (segment.kind != SEG_DROP) originals[segment.seq] = header_fields();
+    else originals.delete(segment.seq);
     tb_check(segment.seq == next_seq % 128, $sformatf("sequence %0d, expected %0d", segment.seq,
                                                       next_seq % 128));
     next_seq = segment.seq + 1;
@@ -907,6 +932,10 @@ module tb_txlink_rules;
     configure(patches, codes, 1);
     send_deadline = LaneDeadline;
     write_register(RegSendDeadline, 32'(LaneDeadline));
+    if ($test$plusargs("copies")) begin
+      copies_allowed = 1'b1;
+      write_register(RegRetryHorizon, 32'h0);
+    end
 
     for (int unsigned trial = 0; trial < LaneOffsets * LaneDelays; trial++) begin
       longint unsigned block_start;
@@ -973,6 +1002,8 @@ module tb_txlink_rules;
     last_strobe = 0;
     deadline_case = 1'b0;
     drops_allowed = 1'b0;
+    copies_allowed = 1'b0;
+    copies = 0;
     send_deadline = 965;
     drop_bytes = 0;
     timed_waiting = 1'b0;
@@ -1022,8 +1053,8 @@ module tb_txlink_rules;
       tb_check(expected[key].seen, $sformatf("patch %0d round %0d: no segment", key / KeyRounds,
                                              key % KeyRounds));
     end
-    $display("tb: %0d patch rounds offered, %0d sent, %0d more offered to be discarded",
-             rounds_offered, rounds_sent, rounds_discarded);
+    $display("tb: %0d patch rounds offered, %0d sent, %0d more offered to be discarded, %0d copies",
+             rounds_offered, rounds_sent, rounds_discarded, copies);
     u_deadline.close();
     if (deadline_case) begin
       $display("tb: deadline edge checks: %0d spans with a marker, %0d without, %0d early DROPs",
