@@ -50,6 +50,9 @@ module tb_tx_deadline_check
   int unsigned early_drops;
   longint unsigned worst_slack;
   bit any_slack;
+  // Cycles by which the closest DROP's segment would have missed its deadline
+  longint unsigned closest_drop;
+  bit any_drop_span;
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
@@ -128,6 +131,10 @@ module tb_tx_deadline_check
       span = drop_spans.pop_front();
       drops_checked++;
       if (cycle < span.limit) early_drops++;
+      if (cycle >= span.limit && (!any_drop_span || cycle - span.limit < closest_drop)) begin
+        closest_drop = cycle - span.limit;
+        any_drop_span = 1'b1;
+      end
       tb_check(cycle >= span.limit, $sformatf(
                "deadline: DROP of seq %0d (patch %0d) from cycle %0d, but %0d bytes from there end in cycle %0d, before the deadline cycle %0d",
                span.seq, span.patch, span.start, drop_bytes_i, cycle, span.limit));
@@ -184,6 +191,8 @@ module tb_tx_deadline_check
     early_drops = 0;
     worst_slack = 0;
     any_slack = 1'b0;
+    closest_drop = 0;
+    any_drop_span = 1'b0;
   end
 
   // Spans still open are DROPs whose segment would have run past the end of the test
@@ -193,8 +202,8 @@ module tb_tx_deadline_check
   endfunction
 
   final begin
-    $display("tb: deadline: %0d segments checked, %0d late, least slack %0d cycles, %0d replays, %0d DROP notices (%0d with their span checked, %0d could have ended in time)",
-             checked, late, worst_slack, replays, drops, drops_checked, early_drops);
+    $display("tb: deadline: %0d segments checked, %0d late, least slack %0d cycles, %0d replays, %0d DROP notices (%0d with their span checked, %0d could have ended in time, the closest would have ended %0d cycles after its deadline cycle)",
+             checked, late, worst_slack, replays, drops, drops_checked, early_drops, closest_drop);
   end
 
 endmodule
