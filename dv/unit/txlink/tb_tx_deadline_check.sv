@@ -202,8 +202,12 @@ module tb_tx_deadline_check
   endfunction
 
   final begin
-    $display("tb: deadline: %0d segments checked, %0d late, least slack %0d cycles, %0d replays, %0d DROP notices (%0d with their span checked, %0d could have ended in time, the closest would have ended %0d cycles after its deadline cycle)",
-             checked, late, worst_slack, replays, drops, drops_checked, early_drops, closest_drop);
+    $display("tb: deadline: %0d segments checked, %0d late, least slack %0d cycles, %0d replays, %0d DROP notices (%0d with their span checked, %0d could have ended in time)",
+             checked, late, worst_slack, replays, drops, drops_checked, early_drops);
+    if (any_drop_span) begin
+      $display("tb: deadline: the closest DROP's segment would have ended %0d cycles after its deadline cycle",
+               closest_drop);
+    end
   end
 
 endmodule
