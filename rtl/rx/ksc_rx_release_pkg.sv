@@ -51,6 +51,13 @@ package ksc_rx_release_pkg;
     logic [KSC_WORD_W-1:0]  data;
   } ksc_release_item_t;
 
+  // A round is stale when it lies one to three rounds behind the live round,
+  // or is the live round after its window, by round index modulo 2^16. Every
+  // other distance is a round still to come.
+  function automatic logic ksc_release_stale(input logic [KSC_ROUND_W-1:0] lag, input logic live);
+    return (lag != '0 && lag < KSC_ROUND_W'(KSC_OPEN_ROUNDS)) || (lag == '0 && !live);
+  endfunction
+
   // Data status of a final record
   function automatic logic ksc_release_is_data(input ksc_release_rec_e status);
     return status == REC_DATA || status == REC_DATA_RESET;

@@ -3,7 +3,9 @@
 // after it falls due, and it wins over every other beat. Words that fall due
 // behind a held beat wait in a short queue and go out in round order. Items are sent only
 // while their round is live and its word is out, and items of a round that
-// is no longer live are dropped from the queue head, one per cycle.
+// is no longer live are dropped from the queue head, one per cycle. Items of
+// a round whose word is still to come wait at the head, however far its
+// index lies from the last word's.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_port
@@ -65,14 +67,13 @@ module ksc_rx_release_port
   );
 
   // Head against the live round
-  logic [KSC_ROUND_W-1:0] head_distance;
+  logic [KSC_ROUND_W-1:0] head_lag;
   logic head_current;
   logic head_stale;
 
-  assign head_distance = head.index - live_index_i;
-  assign head_current = head_valid && seen_i && live_i && (head_distance == '0);
-  assign head_stale = head_valid && seen_i &&
-      (head_distance[KSC_ROUND_W-1] || ((head_distance == '0) && !live_i));
+  assign head_lag = live_index_i - head.index;
+  assign head_current = head_valid && seen_i && live_i && (head.index == live_index_i);
+  assign head_stale = head_valid && seen_i && ksc_release_stale(head_lag, live_i);
 
   // Release words waiting for the register, oldest at index 0
   localparam int unsigned WordDepth = KSC_RELEASE_WORD_DEPTH;
@@ -288,5 +289,7 @@ module ksc_rx_release_port
   `KSC_ASSERT(WordPendingOnlyWhenHeld, word_waiting |-> tvalid_q)
   `KSC_ASSERT(WordQueueInRange, word_count_q <= WordCountW'(WordDepth))
   `KSC_ASSERT(WordLostOnlyWhenFull, word_lost |-> (word_count_q == WordCountW'(WordDepth)))
+  `KSC_ASSERT(HeadNearLive, (head_valid && seen_i) |-> (KSC_ROUND_W'(
+              head.index - live_index_i + KSC_ROUND_W'(3)) <= KSC_ROUND_W'(8)))
 
 endmodule

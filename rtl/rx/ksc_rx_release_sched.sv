@@ -7,7 +7,9 @@
 // decoder stalls while the round is live, its unsent lists are dropped from
 // 40 cycles before the window ends, so they are free before the slot reopens.
 // Round slots, ages and the order of open rounds follow the round index, and
-// the round number is used only in the beats and for the version pick.
+// the round number is used only in the beats and for the version pick. A
+// round is stale only within three rounds behind the last word's round, so a
+// port that sends no word for any number of rounds takes the next one as new.
 `include "ksc_assert.svh"
 
 module ksc_rx_release_sched
@@ -70,14 +72,6 @@ module ksc_rx_release_sched
   // later stall. Sixteen drops, sixteen walk frees ahead of them in the pick
   // and the pick pipeline fit in this time.
   localparam logic [KSC_PERIOD_W-1:0] StallCutLead = KSC_PERIOD_W'(KSC_STALL_CUT_LEAD);
-
-  // Round index a before b, by their signed distance
-  function automatic logic round_before(input logic [KSC_ROUND_W-1:0] a,
-                                        input logic [KSC_ROUND_W-1:0] b);
-    logic [KSC_ROUND_W-1:0] diff;
-    diff = a - b;
-    return diff[KSC_ROUND_W-1];
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Cut-off and word events per round slot
@@ -359,9 +353,15 @@ module ksc_rx_release_sched
   logic word_event;
   logic [RsW-1:0] word_rs;
   logic live_q;
+  logic live_d;
   logic seen_q;
+  logic seen_d;
+  logic [1:0] since_word_q;
+  logic [1:0] since_word_d;
   logic [KSC_ROUND_W-1:0] live_index_q;
+  logic [KSC_ROUND_W-1:0] live_index_d;
   logic [KSC_PERIOD_W-1:0] window_q;
+  logic [KSC_PERIOD_W-1:0] window_d;
   logic window_end;
   logic drop_event;
   logic stalled_q;
@@ -400,22 +400,73 @@ module ksc_rx_release_sched
     end
   end
 
+  // The last word's round stays seen until the fourth strobe after its word,
+  // and never while it is live. Until then every stale round lies at most
+  // three rounds behind it and every round to come at most five ahead (the
+  // word falls before the third strobe after its own, as L <= 3P), so the
+  // index distance modulo 2^16 is exact. By the fourth strobe its window and
+  // its queued beats are long gone, and with nothing seen no round is stale.
+  always_comb begin
+    live_d = live_q;
+    seen_d = seen_q;
+    since_word_d = since_word_q;
+    live_index_d = live_index_q;
+    window_d = window_q;
+    if (word_event) begin
+      live_d = 1'b1;
+      seen_d = 1'b1;
+      since_word_d = '0;
+      live_index_d = slot_index_i[word_rs];
+      window_d = period_q[word_rs];
+    end else begin
+      if (live_q) begin
+        window_d = window_q - 1'b1;
+        if (window_end) begin
+          live_d = 1'b0;
+        end
+      end
+      if (strobe_i && seen_q) begin
+        if (since_word_q != '1) begin
+          since_word_d = since_word_q + 1'b1;
+        end else if (!live_q) begin
+          seen_d = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
       seen_q <= 1'b0;
+      since_word_q <= '0;
       live_index_q <= '0;
       window_q <= '0;
-    end else if (word_event) begin
-      live_q <= 1'b1;
-      seen_q <= 1'b1;
-      live_index_q <= slot_index_i[word_rs];
-      window_q <= period_q[word_rs];
-    end else if (live_q) begin
-      window_q <= window_q - 1'b1;
-      if (window_end) begin
-        live_q <= 1'b0;
-      end
+    end else begin
+      live_q <= live_d;
+      seen_q <= seen_d;
+      since_word_q <= since_word_d;
+      live_index_q <= live_index_d;
+      window_q <= window_d;
+    end
+  end
+
+  // Stale round slots, registered from the next cycle's live round and slot
+  // indices to keep the subtraction off the pop
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] slot_index_d;
+  logic [Rounds-1:0] slot_stale_d;
+  logic [Rounds-1:0] slot_stale_q;
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_stale
+    assign slot_index_d[s] = opening[s] ? round_index_i : slot_index_i[s];
+    assign slot_stale_d[s] = seen_d && ksc_release_stale(live_index_d - slot_index_d[s], live_d);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_stale_q <= '0;
+    end else begin
+      slot_stale_q <= slot_stale_d;
     end
   end
 
@@ -471,9 +522,7 @@ module ksc_rx_release_sched
       (sched_index_q == live_index_q);
   assign decided_round = slot_round_i[decided_rs];
   assign decided_index = slot_index_i[decided_rs];
-  assign stale = seen_q && (round_before(
-      decided_index, live_index_q
-  ) || (decided_index == live_index_q && !live_q));
+  assign stale = slot_stale_q[decided_rs];
   assign decided_pop = decided_valid && (state_q == SCHED_IDLE) && !drop_event;
 
   always_comb begin
@@ -660,7 +709,7 @@ module ksc_rx_release_sched
 
   logic unused;
 
-  assign unused = ^{walk_entry, patch_entry, cell_entry, round_index_i, decided_count};
+  assign unused = ^{walk_entry, patch_entry, cell_entry, decided_count};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -680,8 +729,24 @@ module ksc_rx_release_sched
   `KSC_ASSERT(StallCutInWindow, stall_cut_q |-> live_q)
   `KSC_ASSERT(SchedulerNotInOpenedSlot,
               strobe_i |-> !((state_q != SCHED_IDLE) && (sched_rs_q == round_index_i[RsW-1:0])))
+  `KSC_ASSERT(LiveIsSeen, live_q |-> seen_q)
+  // While a word's round is seen, every decided round lies three behind it to
+  // five ahead, and the round being sent is the live one or one to come
+  `KSC_ASSERT(DecidedNearLive, (decided_valid && seen_q) |-> (KSC_ROUND_W'(
+              decided_index - live_index_q + KSC_ROUND_W'(3)) <= KSC_ROUND_W'(8)))
+  `KSC_ASSERT(SentNotStale, (state_q != SCHED_IDLE && seen_q) |-> !ksc_release_stale(
+              live_index_q - sched_index_q, live_q))
 
 `ifndef SYNTHESIS
+  // The registered stale flags are those of the current indices
+  logic [Rounds-1:0] slot_stale_now;
+
+  for (genvar s = 0; s < Rounds; s++) begin : gen_stale_now
+    assign slot_stale_now[s] = seen_q && ksc_release_stale(live_index_q - slot_index_i[s], live_q);
+  end
+
+  `KSC_ASSERT(StaleFlagsCurrent, slot_stale_q == slot_stale_now)
+
   // A round cut for a stall must hold no list once its window is over. The
   // 40-cycle lead is only argued from the pipeline, and a port discard holds
   // a drop back, so we check it in every run.
