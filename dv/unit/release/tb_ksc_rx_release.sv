@@ -88,6 +88,16 @@ module tb_ksc_rx_release;
   int write_value;
   bit stall_allowed;
   int words_lost_expected;
+  // A pause of the port from round pause_first for pause_rounds rounds: CTRL
+  // enable cleared, or with pause_unused every slot of the port unused. The
+  // strobes go on, and the rounds of the pause carry no traffic.
+  bit pause_on;
+  bit pause_unused;
+  int pause_first;
+  int pause_rounds;
+  int resume_items;
+  longint watchdog_cycles;
+  bit configured;
 
   bit slot_on[KSC_SLOTS];
   int slot_link[KSC_SLOTS];
@@ -621,6 +631,10 @@ module tb_ksc_rx_release;
     void'(waiting_counts.pop_front());
   endfunction
 
+  function automatic bit paused(int strobe_index);
+    return pause_on && strobe_index >= pause_first && strobe_index < pause_first + pause_rounds;
+  endfunction
+
   // A word that finds four waiting pushes the oldest out
   function automatic void next_word_due(int strobe_index);
     ksc_release_word_t word;
@@ -671,7 +685,9 @@ module tb_ksc_rx_release;
         for (int r = round_count - 3; r <= round_count; r++) begin
           if (r >= start_round && ts_of.exists(r) && due_of(r) == now && r > checked_round) begin
             checked_round = r;
-            next_word_due(r);
+            if (!paused(r)) begin
+              next_word_due(r);
+            end
           end
         end
       end
@@ -814,7 +830,7 @@ module tb_ksc_rx_release;
     cut = ts + latency - Cutoff;
     release_at = ts + latency;
     index = strobe_index - start_round;
-    if (index < 0 || index >= gen_rounds) begin
+    if (index < 0 || index >= gen_rounds || paused(strobe_index)) begin
       return;
     end
     case (scenario)
@@ -963,6 +979,13 @@ module tb_ksc_rx_release;
           send_data(strobe_index, slot, $urandom_range(40, 10), 1'b0, ts + 4 + 12 * slot, 1);
         end
       end
+      "pause", "pause_unused": begin
+        for (int slot = 0; slot < KSC_SLOTS; slot++) begin
+          if (slot_on[slot]) begin
+            send_data(strobe_index, slot, $urandom_range(30, 1), 1'b0, ts + 4 + 12 * slot, 1);
+          end
+        end
+      end
       default: begin
       end
     endcase
@@ -974,6 +997,15 @@ module tb_ksc_rx_release;
       if (rst_n && strobe) begin
         generate_round(round_count, now);
       end
+    end
+  end
+
+  // Items of the first round after the pause that wait at the port in the
+  // cycle before its word
+  always @(posedge clk) begin
+    if (rst_n && pause_on && ts_of.exists(pause_first + pause_rounds) &&
+        now == due_of(pause_first + pause_rounds) - 1) begin
+      resume_items = int'(dut.u_port.item_count_o);
     end
   end
 
@@ -1034,6 +1066,11 @@ module tb_ksc_rx_release;
     write_on = 1'b0;
     write_index = 0;
     write_value = 0;
+    pause_on = 1'b0;
+    pause_unused = 1'b0;
+    pause_first = 0;
+    pause_rounds = 0;
+    resume_items = -1;
     foreach (slot_on[s]) begin
       slot_on[s] = 1'b0;
       slot_link[s] = 0;
@@ -1132,6 +1169,24 @@ module tb_ksc_rx_release;
           map_slot(s, s, 2 * s, 2 + s, s == 5);
         end
       end
+      "pause", "pause_unused": begin
+        // Rounds 0 to 7 with data, a pause of pause_rounds rounds, then four
+        // rounds with data. The first round after the pause lies 2^15 or more
+        // rounds past the port's last word, and with pause_unused 2^16 - 2, where
+        // the index modulo 2^16 is two behind that word's.
+        period = 360;
+        latency = 300;
+        pause_on = 1'b1;
+        pause_unused = (scenario == "pause_unused");
+        pause_first = start_round + 8;
+        if (!$value$plusargs("pause_rounds=%d", pause_rounds)) begin
+          pause_rounds = pause_unused ? 65534 - 1 : 33069;
+        end
+        gen_rounds = 8 + pause_rounds + 4;
+        map_slot(0, 0, 0, 3, 1'b0);
+        map_slot(2, 1, 0, 5, 1'b0);
+        map_slot(7, 1, 4, 2, 1'b1);
+      end
       "stall", "stall_words": begin
         latency = 250;
         gen_rounds = 14;
@@ -1153,6 +1208,8 @@ module tb_ksc_rx_release;
     version.old_valid = 1'b1;
     version.new_valid = 1'b1;
     version.switch_round = 16'(start_round + 3);
+    version.switch_index = version.switch_round;
+    version.switch_reached = 1'b1;
     version.timing_old.period = KSC_PERIOD_W'(period);
     version.timing_old.latency = KSC_LATENCY_W'(latency);
     version.timing_new = version.timing_old;
@@ -1172,6 +1229,8 @@ module tb_ksc_rx_release;
       counted[i] = 0;
     end
 
+    watchdog_cycles = 64'(gen_rounds + 8) * period + 10_000;
+    configured = 1'b1;
     u_clock.release_reset(5);
 
     // Stalls relative to the release of the first round
@@ -1210,6 +1269,28 @@ module tb_ksc_rx_release;
       default: begin
       end
     endcase
+
+    // Enable, or the used slots, change ten cycles after a release word, well
+    // clear of every cut-off
+    if (pause_on) begin
+      wait (round_count == pause_first);
+      while (now < due_of(pause_first - 1) + 10) begin
+        @(posedge clk);
+      end
+      if (pause_unused) begin
+        slots_used = '0;
+      end else begin
+        enable = 1'b0;
+      end
+      wait (round_count == pause_first + pause_rounds);
+      while (now < due_of(pause_first + pause_rounds - 1) + 10) begin
+        @(posedge clk);
+      end
+      foreach (slot_on[s]) begin
+        slots_used[s] = slot_on[s];
+      end
+      enable = 1'b1;
+    end
 
     // Run until two rounds after the last round with traffic are released
     end_round = start_round + gen_rounds + 2;
@@ -1269,6 +1350,12 @@ module tb_ksc_rx_release;
              ));
     tb_check(stall_allowed || counted[PCNT_STALL_DROPS] == 0, $sformatf(
              "STALL_DROPS %0d without a stall", counted[PCNT_STALL_DROPS]));
+    tb_check(!pause_on || words_exact == end_round - start_round + 1 - pause_rounds, $sformatf(
+             "%0d release words at T(r), %0d rounds outside the pause", words_exact,
+             end_round - start_round + 1 - pause_rounds));
+    tb_check(!pause_on || resume_items > 0, $sformatf(
+             "%0d items queued at the port in the cycle before the first word after the pause",
+             resume_items));
     tb_check(!write_on || words_exact == end_round - start_round + 1, $sformatf(
              "%0d release words at T(r) across the ROUND write, %0d rounds",
              words_exact,
@@ -1280,6 +1367,14 @@ module tb_ksc_rx_release;
     if (write_on) begin
       $display("  ROUND write %0d during round %0d, numbers %0d to %0d after it", write_value,
                number_of[write_index], number_of[write_index+1], number_of[end_round]);
+    end
+    if (pause_on) begin
+      $display("  pause by %s: rounds %0d to %0d, %0d strobes with no release word and no ROUND write",
+               pause_unused ? "unused slots" : "CTRL.enable", pause_first,
+               pause_first + pause_rounds - 1, pause_rounds + 1);
+      $display("  first round after the pause %0d (index %h, last word's %h), %0d items queued before its word",
+               pause_first + pause_rounds, 16'(pause_first + pause_rounds), 16'(pause_first - 1),
+               resume_items);
     end
     $display("  cells sent %0d, most cells held %0d, credits outstanding at end %0d", cells_sent,
              int'(Depth) - min_free, outstanding);
@@ -1307,7 +1402,8 @@ module tb_ksc_rx_release;
 
   // Cycle watchdog
   initial begin
-    repeat (10_000_000) @(posedge clk);
+    wait (configured);
+    repeat (watchdog_cycles) @(posedge clk);
     tb_error("time-out");
     tb_finish();
   end
