@@ -87,7 +87,7 @@ The decoder of reconstruction (``ksc_rx_recon_decode``) turns a payload into asc
 
 The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is asked, from registered free and reserved counts, and gives back the unused part of a bound after the segment's last cell. The **crossbar** (``ksc_rx_xbar``) runs the SBRG scheduler every cycle: output o prefers input (o − t) mod N, an input with a cell for its preferred output asks only for that one, outputs fall back to the oldest requester by an age matrix, and inputs accept their preferred output or round robin. Occupancy drops only for the accepted match. The request logic reads registered empty and two-or-more flags, so the occupancy adders stay out of the request, grant and accept loop. A cell enqueued in cycle t can be matched at t + 1 and leaves the switch at t + 4. Every waiting pair is served within N cycles while its port has credit.
 
-The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed. The scheduler (``ksc_rx_release_sched``) hands the lists that will not be sent, and those of a round whose time has run out, to ``ksc_rx_release_free``, which gives them back to the store one list per cycle. Records travel as 4-bit codes and only DATA and DATA_RESET are told apart, so REFERENCE (11) is stored, combined, counted as an erasure and sent in late beats like every other erasure cause.
+The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed. The scheduler (``ksc_rx_release_sched``) hands the lists that will not be sent, and those of a round whose time has run out, to ``ksc_rx_release_free``, which gives them back to the store one list per cycle. A round's lists and queued beats are dropped as stale only while its index lies one to three behind that of the port's last release word, or equals it after that round's window. The scheduler keeps this as a registered flag per round slot, and it stops judging anything stale at the fourth strobe after the word, by which time every beat of that round is gone. A port that has sent no word for 2^15 rounds or more therefore takes the next round as new. Records travel as 4-bit codes and only DATA and DATA_RESET are told apart, so REFERENCE (11) is stored, combined, counted as an erasure and sent in late beats like every other erasure cause.
 
 **Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 184 counters (16 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. Reconstruction feeds the PAIR and REFERENCE counters of its link, and any REFERENCE count raises ``IRQ_REFERENCE``. With 16 counters the link block is full, so its address decode accepts every index. Both blocks check the index against a table of the indexes in use, which stays correct when a block is full. Forwarded writes are sent by address, so KEY_INTERVAL, NAK_WAIT and the pair mode of PATCH_CFG need nothing new at the receiver, and any WRITE_ACK status other than 0 sets the refused bit. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds. It also flags the strobe whose round number came from a ROUND write, in the cycle the new number shows, and that flag clears every slot of the reference stores.
 

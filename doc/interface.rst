@@ -546,7 +546,7 @@ Under overload a segment can wait in the segment buffer for more than a round, s
 
 Round r of every patch mapped to port o is due at T(r) = ts(r) + L, where L is the latency of the configuration version of round r. The cut-off is T(r) − C with C = 32 cycles. A patch round is delivered only if its final cell reached the port's release store before the cut-off.
 
-The strobes open the four round slots in turn: strobe k after reset, counted from 0, opens slot k mod 4, the low two bits of its round index. A round slot belongs to the round of the strobe that opened it, whatever number a ``ROUND`` write gave that round. A cell carries only its round slot, so the release unit counts it to the round that holds that slot. The release unit also orders open rounds by their strobes and not by their numbers, so a round that a write numbered back is still younger than the rounds before it. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
+The strobes open the four round slots in turn: strobe k after reset, counted from 0, opens slot k mod 4, the low two bits of its round index. A round slot belongs to the round of the strobe that opened it, whatever number a ``ROUND`` write gave that round. A cell carries only its round slot, so the release unit counts it to the round that holds that slot. The release unit also orders open rounds by their strobes and not by their numbers, so a round that a write numbered back is still younger than the rounds before it. At a port, a round has passed only if its index lies one to three rounds before that of the port's last release word, or is that word's round after its time is over. Every other round is still to come, however many rounds the port has gone without a release word (``CTRL.enable`` clear, or no used slot on the port), and is released like any other. Round r holds the slot from the cycle of its own strobe on, and a cell of round r that arrives in that very cycle is checked against r's cut-off like every later cell. The cut-off therefore passes once in the life of a patch round. The cells that arrive before it are kept and those after it are freed, so the release unit either takes a patch round whole or announces it with an erasure record and frees every one of its cells (LATE when its cells started to arrive before the cut-off but its final cell did not).
 
 Receive path delay
 ~~~~~~~~~~~~~~~~~~
