@@ -35,6 +35,7 @@ module ksc_rx_control
     // Timebase
     input  logic            [   KSC_CYCLE_W-1:0]                        cycle_i,
     input  logic            [   KSC_ROUND_W-1:0]                        round_i,
+    input  logic            [   KSC_ROUND_W-1:0]                        round_index_i,
     input  logic                                                        round_set_pending_i,
     output logic                                                        round_set_valid_o,
     output logic            [   KSC_ROUND_W-1:0]                        round_set_o,
@@ -497,6 +498,7 @@ module ksc_rx_control
       .commit_round_i (pwdata_i[KSC_COMMIT_ROUND_LSB+:KSC_ROUND_W]),
       .commit_timing_i({period_q, latency_q}),
       .round_i        (round_i),
+      .round_index_i  (round_index_i),
       .pending_o      (commit_pending),
       .refused_o      (commit_refused),
       .active_o       (commit_active),

@@ -2,9 +2,10 @@
 // copies the staged map and timing into a pending version and scans its
 // entries, one per cycle, into a port-by-slot occupancy bitmap that finds slot
 // clashes and becomes the used-slot mask of the version. The pending version
-// is decided once the scan is done and the previous switch round is four
-// rounds in the past: it is refused, or the new version moves to old and the
-// pending one becomes new.
+// is decided once the scan is done and the previous switch is four strobes in
+// the past: it is refused, or the new version moves to old and the pending one
+// becomes new. We turn R into a strobe index when the commit applies, so a
+// later ROUND write moves the numbers but not the switch.
 `include "ksc_assert.svh"
 
 module ksc_rx_map
@@ -30,6 +31,7 @@ module ksc_rx_map
     input  logic            [KSC_ROUND_W-1:0]                commit_round_i,
     input  ksc_rx_timing_t                                   commit_timing_i,
     input  logic            [KSC_ROUND_W-1:0]                round_i,
+    input  logic            [KSC_ROUND_W-1:0]                round_index_i,
     output logic                                             pending_o,
     output logic                                             refused_o,
     output logic                                             active_o,
@@ -46,7 +48,7 @@ module ksc_rx_map
   localparam int unsigned PortLimit = 2 ** KSC_PORT_W;
   localparam logic [LinkW-1:0] LastLink = LinkW'(NUM_LINKS - 1);
   localparam logic [KSC_PATCH_W-1:0] LastPatch = KSC_PATCH_W'(KSC_MAX_PATCHES - 1);
-  // A switch round this many rounds in the past has no open round before it
+  // A switch this many strobes in the past has no open round before it
   localparam logic [KSC_ROUND_W-1:0] SettleRounds = KSC_ROUND_W'(KSC_OPEN_ROUNDS);
   localparam int unsigned ThreeW = KSC_PERIOD_W + 2;
 
@@ -151,27 +153,33 @@ module ksc_rx_map
   // Decision
   ksc_rx_version_t version_q;
   logic promoted_q;
-  logic [KSC_ROUND_W-1:0] since_switch;
+  logic settled_q;
   logic [KSC_ROUND_W-1:0] until_switch;
-  logic settled;
+  logic [KSC_ROUND_W-1:0] switch_index;
   logic switch_ahead;
+  logic at_switch;
+  logic at_settle;
   logic decide;
   logic refuse;
   logic apply;
   logic promote;
 
-  assign since_switch = round_i - version_q.switch_round;
-  assign settled = !since_switch[KSC_ROUND_W-1] && (since_switch >= SettleRounds);
+  // R must lie 1 to 2^15 - 1 rounds ahead by number when the commit applies
   assign until_switch = pend_round_q - round_i;
   assign switch_ahead = !until_switch[KSC_ROUND_W-1] && (until_switch != '0);
+  assign switch_index = round_index_i + until_switch;
 
-  assign decide = pending_q && !scan_busy_q && (!version_q.new_valid || settled);
+  assign at_switch = version_q.new_valid && (round_index_i == version_q.switch_index);
+  assign at_settle = version_q.switch_reached &&
+      (round_index_i == version_q.switch_index + SettleRounds);
+
+  assign decide = pending_q && !scan_busy_q && (!version_q.new_valid || settled_q);
   assign refuse = decide && (pend_timing_bad_q || scan_clash_q || !switch_ahead);
   assign apply = decide && !refuse;
 
-  // Once the switch round has settled the old version is a copy of the new
-  // one, so the choice by round can wrap after 2^15 rounds without harm.
-  assign promote = apply || (version_q.new_valid && settled && !promoted_q);
+  // Once the switch has settled the old version is a copy of the new one, so
+  // the pick may wrap after 2^15 strobes without harm
+  assign promote = apply || (settled_q && !promoted_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,6 +214,7 @@ module ksc_rx_map
     if (!rst_ni) begin
       version_q   <= '0;
       promoted_q  <= 1'b0;
+      settled_q   <= 1'b0;
       map_old_q   <= '0;
       map_new_q   <= '0;
       slots_old_q <= '0;
@@ -221,10 +230,20 @@ module ksc_rx_map
       if (apply) begin
         version_q.new_valid <= 1'b1;
         version_q.switch_round <= pend_round_q;
+        version_q.switch_index <= switch_index;
+        version_q.switch_reached <= 1'b0;
         version_q.timing_new <= pend_timing_q;
         map_new_q <= pend_map_q;
         slots_new_q <= occupied_q;
         promoted_q <= 1'b0;
+        settled_q <= 1'b0;
+      end else begin
+        if (at_switch) begin
+          version_q.switch_reached <= 1'b1;
+        end
+        if (at_settle) begin
+          settled_q <= 1'b1;
+        end
       end
     end
   end
@@ -241,13 +260,35 @@ module ksc_rx_map
   assign slots_new_o = slots_new_q;
 
   // Assertions
+  logic [KSC_ROUND_W-1:0] since_switch;
+  logic [KSC_ROUND_W-1:0] before_switch;
+  logic old_is_new;
+
+  assign since_switch = round_index_i - version_q.switch_index;
+  assign before_switch = version_q.switch_index - round_index_i;
+  assign old_is_new = version_q.old_valid && (version_q.timing_old == version_q.timing_new) &&
+      (map_old_q == map_new_q) && (slots_old_q == slots_new_q);
+
   `KSC_ASSERT_KNOWN(ControlKnown, {stage_we_i, commit_we_i})
   `KSC_ASSERT(CommitNotPending, commit_we_i |-> !pending_q)
   `KSC_ASSERT(ScanOnlyWhilePending, scan_busy_q |-> pending_q)
   `KSC_ASSERT(NewTimingLegal, version_q.new_valid |-> !timing_bad(version_q.timing_new))
   `KSC_ASSERT(OldNeedsNew, version_q.old_valid |-> version_q.new_valid)
+  `KSC_ASSERT(IndexKnown, version_q.new_valid |-> !$isunknown(round_index_i))
+  `KSC_ASSERT(IndexSteps, $stable(round_index_i) || round_index_i == $past(round_index_i) + 1'b1)
+  `KSC_ASSERT(SwitchAhead,
+              version_q.new_valid && !version_q.switch_reached |-> !before_switch[KSC_ROUND_W-1])
+  `KSC_ASSERT(SwitchAppliedAhead, apply |-> switch_index != round_index_i)
+  `KSC_ASSERT(ReachedNeedsNew, version_q.switch_reached |-> version_q.new_valid)
+  `KSC_ASSERT(ReachedAtOrAfter,
+              version_q.switch_reached && !settled_q |-> since_switch <= SettleRounds)
+  `KSC_ASSERT(SettledNeedsReached, settled_q |-> version_q.switch_reached)
+  `KSC_ASSERT(SettledDecides, pending_q && !scan_busy_q && settled_q |-> decide)
+  `KSC_ASSERT(DecidedLeavesNothing, decide && !commit_we_i |=> !pending_q)
+  `KSC_ASSERT(SettledCopiesNew, settled_q && promoted_q |-> old_is_new)
   `KSC_COVER(CommitApplied, apply)
   `KSC_COVER(CommitRefusedClash, refuse && scan_clash_q)
-  `KSC_COVER(CommitHeld, pending_q && !scan_busy_q && version_q.new_valid && !settled)
+  `KSC_COVER(CommitHeld, pending_q && !scan_busy_q && version_q.new_valid && !settled_q)
+  `KSC_COVER(SettledLongAfter, settled_q && since_switch[KSC_ROUND_W-1])
 
 endmodule

@@ -65,8 +65,8 @@ module ksc_rx_recon
   logic head_pair;
 
   assign head = seg_i.desc;
-  assign head_new = version_i.new_valid && ksc_round_at_or_after(
-      head.round, version_i.switch_round
+  assign head_new = ksc_rx_use_new(
+      version_i.new_valid, version_i.switch_reached, version_i.switch_index, head.round_index
   );
   assign head_entry = head_new ? map_new_i[head.patch] : map_old_i[head.patch];
   assign head_enabled = (head_new || version_i.old_valid) && head_entry.enable;
@@ -708,8 +708,8 @@ module ksc_rx_recon
 
   logic unused;
 
-  assign unused = ^{version_i.timing_old, version_i.timing_new, desc_q, entry_q.enable,
-                    entry_q.bitmap};
+  assign unused = ^{version_i.timing_old, version_i.timing_new, version_i.switch_round, desc_q,
+                    entry_q.enable, entry_q.bitmap};
 
   // Assertions
   `KSC_ASSERT_KNOWN(ControlKnown, {seg_valid_i, reserve_ok_i})

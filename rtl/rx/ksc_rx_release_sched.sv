@@ -166,8 +166,8 @@ module ksc_rx_release_sched
   end
 
   // Version of the round whose walk starts
-  assign use_new = version_i.new_valid && ksc_round_at_or_after(
-      slot_round_i[start_rs], version_i.switch_round
+  assign use_new = ksc_rx_use_new(
+      version_i.new_valid, version_i.switch_reached, version_i.switch_index, slot_index_i[start_rs]
   );
 
   always_comb begin

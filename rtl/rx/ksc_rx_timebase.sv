@@ -5,8 +5,8 @@
 // strobe loads the slot of its new index, and strobe_o follows one cycle
 // later, when round_o, round_index_o, ts_o and due_o all show that round. round_set_taken_o
 // marks the strobe_o of a round whose number came from a ROUND write. The due cycle and
-// slot validity are refreshed every cycle from the version, so they follow a
-// commit one cycle after it applies.
+// slot validity are refreshed every cycle from the version of the slot's index,
+// so they follow a commit one cycle after it applies.
 `include "ksc_assert.svh"
 
 module ksc_rx_timebase
@@ -103,12 +103,14 @@ module ksc_rx_timebase
   logic [KSC_CYCLE_W-1:0] load_due;
   logic load_valid;
 
-  assign load_use_new = version_i.new_valid && ksc_round_at_or_after(
-      round_next, version_i.switch_round
+  assign load_use_new = ksc_rx_use_new(
+      version_i.new_valid, version_i.switch_reached, version_i.switch_index, index_next
   );
   assign load_latency = load_use_new ? version_i.timing_new.latency : version_i.timing_old.latency;
   assign load_due = cycle_q + KSC_CYCLE_W'(load_latency);
   assign load_valid = load_use_new || version_i.old_valid;
+
+  logic [Rounds-1:0][KSC_ROUND_W-1:0] slot_index;
 
   for (genvar s = 0; s < Rounds; s++) begin : gen_slots
     logic load;
@@ -116,15 +118,20 @@ module ksc_rx_timebase
     logic [KSC_LATENCY_W-1:0] hold_latency;
     logic [KSC_CYCLE_W-1:0] hold_due;
     logic hold_valid;
+    logic [RsW-1:0] slot_back;
 
     assign load = round_strobe_i && (index_next[RsW-1:0] == RsW'(s));
     assign ts_d[s] = load ? cycle_q : ts_q[s];
     assign slot_round_d[s] = load ? round_next : slot_round_q[s];
     assign filled_d[s] = load || filled_q[s];
 
+    // Index of the slot's round, 0 to 3 strobes back
+    assign slot_back = index_q[RsW-1:0] - RsW'(s);
+    assign slot_index[s] = index_q - KSC_ROUND_W'(slot_back);
+
     // Version of the slot's round while it is not loaded
-    assign hold_use_new = version_i.new_valid && ksc_round_at_or_after(
-        slot_round_q[s], version_i.switch_round
+    assign hold_use_new = ksc_rx_use_new(
+        version_i.new_valid, version_i.switch_reached, version_i.switch_index, slot_index[s]
     );
     assign hold_latency = hold_use_new ? version_i.timing_new.latency :
         version_i.timing_old.latency;
@@ -161,6 +168,11 @@ module ksc_rx_timebase
   assign slot_round_o = slot_round_q;
   assign slot_filled_o = filled_q;
 
+  // Versions are picked by index
+  logic unused_version;
+
+  assign unused_version = ^version_i.switch_round;
+
   // Assertions
   logic [RsW-1:0] current_slot;
   logic current_filled;
@@ -176,6 +188,7 @@ module ksc_rx_timebase
   `KSC_ASSERT_KNOWN(SetValidKnown, round_set_valid_i)
   `KSC_ASSERT(SetKnown, round_set_valid_i |-> !$isunknown(round_set_i))
   `KSC_ASSERT(StrobeSlotLoaded, strobe_q |-> current_filled && current_slot_round == round_q)
+  `KSC_ASSERT(CurrentSlotIndex, slot_index[current_slot] == index_q)
   `KSC_ASSERT(StrobeCycle, strobe_q |-> current_ts == cycle_q - 1'b1)
   `KSC_ASSERT(RoundValidAfterStrobe, strobe_q |-> round_valid_q)
   `KSC_ASSERT(IndexSteps, strobe_q |-> index_q == $past(index_q) + 1'b1)

@@ -106,6 +106,7 @@ module tb_rx_control;
       .irq_o              (irq),
       .cycle_i            (cycle),
       .round_i            (round),
+      .round_index_i      (round_index),
       .round_set_pending_i(round_set_pending),
       .round_set_valid_o  (round_set_valid),
       .round_set_o        (round_set),

@@ -244,6 +244,11 @@ module tb_ksc_rx_recon;
   // Data segments of 5 to 8 defects on record patches only, so that most close with two cells
   bit two_cell;
   bit renumber;
+  // The new map version applies from the strobe of round index 600. We
+  // count strobes from the run's first round, so a run that starts past
+  // index 600 reaches the switch only after the index wraps.
+  int first_round;
+  int switch_after;
 
   always_comb begin
     reserve_ok = 1'b0;
@@ -370,6 +375,7 @@ module tb_ksc_rx_recon;
       if (w == 0) begin
         current_index <= KSC_ROUND_W'(now);
         current_round <= KSC_ROUND_W'(now_number);
+        if ((now - first_round + 65536) % 65536 >= switch_after) version.switch_reached <= 1'b1;
       end
       @(posedge clk);
       while (!seg_ready) @(posedge clk);
@@ -377,8 +383,8 @@ module tb_ksc_rx_recon;
   endtask
 
   // One segment with its expected reservation and cells. The round's index
-  // gives its age and slot, and its number the map version. With renumber
-  // set, as after ROUND writes, the number is unrelated to the index.
+  // gives its age, slot and map version. With renumber set, as after ROUND
+  // writes, the number is unrelated to the index.
   task automatic run_segment(int patch, int round_number);
     ksc_rx_seg_desc_t desc;
     ksc_map_entry_t entry;
@@ -400,7 +406,7 @@ module tb_ksc_rx_recon;
 
     number = round_number;
     if (renumber) number = $urandom_range(65535, 0);
-    use_new = ksc_round_at_or_after(16'(number), version.switch_round);
+    use_new = (round_number - first_round + 65536) % 65536 >= switch_after;
     entry = use_new ? map_new[patch] : map_old[patch];
     code = $urandom_range(12, 1);
     n = stabilizers(code);
@@ -602,6 +608,9 @@ module tb_ksc_rx_recon;
     version.old_valid = 1'b1;
     version.new_valid = 1'b1;
     version.switch_round = 16'd600;
+    version.switch_index = 16'd600;
+    first_round = round_base % 65536;
+    switch_after = (600 - first_round + 65536) % 65536;
 
     u_clock.release_reset(4);
     @(posedge clk);
