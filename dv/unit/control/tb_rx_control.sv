@@ -249,7 +249,8 @@ module tb_rx_control;
     clear = -1;
     if (apb.request.sel && apb.request.enable && apb.request.write && apb.request.strb == 4'hF)
       clear = counter_of_address(apb.request.addr);
-    for (int k = 0; k < NumCounters; k++) begin
+    // Idle cycles change no count, which keeps the long round runs quick
+    if (inc != '0 || clear >= 0) for (int k = 0; k < NumCounters; k++) begin
       if (k == clear) begin
         model_count[k] = 0;
       end else if (inc[k] && model_count[k] < 64'hFFFF_FFFF) begin
@@ -931,7 +932,263 @@ module tb_rx_control;
     for (int k = 0; k < NumCounters; k++) check_counter(k);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Commit hold and switch by strobe count
+  // ---------------------------------------------------------------------------
+
+  // Our own count of cycles, strobes and round numbers. The index counts
+  // strobes from reset, the first one giving 0, and a ROUND write changes
+  // only the numbers.
+  longint unsigned tb_cycle;
+  longint unsigned tb_last_strobe;
+  int unsigned tb_index;
+  logic [15:0] tb_number;
+  bit tb_set_pending;
+  logic [15:0] tb_set_number;
+  longint unsigned commit_access_cycle;
+  longint unsigned version_change_cycle;
+  ksc_rx_version_t version_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_cycle = 0;
+      tb_index = 32'hFFFF_FFFF;
+      tb_number = 16'hFFFF;
+      tb_set_pending = 0;
+      version_seen = '0;
+    end else begin
+      if (round_strobe) begin
+        tb_index++;
+        tb_number = tb_set_pending ? tb_set_number : tb_number + 16'd1;
+        tb_set_pending = 0;
+      end
+      if (apb.request.sel && apb.request.enable && apb.request.write &&
+          apb.request.strb == 4'hF) begin
+        if (apb.request.addr == KSC_REG_ROUND) begin
+          tb_set_pending = 1;
+          tb_set_number  = apb.request.wdata[15:0];
+        end
+        if (apb.request.addr == KSC_REG_COMMIT) commit_access_cycle = tb_cycle;
+      end
+      // First change of the version outputs. They are registers, so a
+      // change seen at this edge was decided in the cycle before it.
+      if (version !== version_seen && version_change_cycle == 0) version_change_cycle = tb_cycle;
+      version_seen = version;
+      tb_cycle++;
+    end
+  end
+
+  // Strobe in the given cycle of our count, from a falling edge before it
+  task automatic strobe_in(input longint unsigned target);
+    tb_check(tb_cycle < target, $sformatf("strobe for cycle %0d asked in cycle %0d", target,
+                                          tb_cycle));
+    while (tb_cycle < target) @(negedge clk);
+    round_strobe = 1'b1;
+    tb_last_strobe = tb_cycle;
+    last_strobe_cycle = cycle;
+    @(negedge clk);
+    round_strobe = 1'b0;
+  endtask
+
+  task automatic next_round(input int unsigned gap);
+    strobe_in(tb_last_strobe + gap);
+  endtask
+
+  // Strobes in consecutive cycles
+  task automatic strobe_burst(input int unsigned count);
+    @(negedge clk);
+    round_strobe = 1'b1;
+    repeat (count) begin
+      tb_last_strobe = tb_cycle;
+      @(negedge clk);
+    end
+    round_strobe = 1'b0;
+  endtask
+
+  // A commit written now must be decided 16 x NUM_LINKS + 1 cycles after
+  // its access phase and applied: the version outputs change in the cycle
+  // after that.
+  task automatic commit_applied_at_once(input logic [15:0] switch_round, input string what);
+    logic [31:0] value;
+    version_change_cycle = 0;
+    write_reg(KSC_REG_COMMIT, 32'(switch_round), 1'b0);
+    idle(16 * NUM_LINKS + 8);
+    if (version_change_cycle == 0) begin
+      tb_error($sformatf("%s: commit for round %0d not applied %0d cycles after its access phase",
+                         what, switch_round, 16 * NUM_LINKS + 8));
+    end else begin
+      tb_check(version_change_cycle == commit_access_cycle + 16 * NUM_LINKS + 2, $sformatf(
+               "%s: commit for round %0d decided %0d cycles after its access phase, expected %0d",
+               what, switch_round, version_change_cycle - commit_access_cycle - 1,
+               16 * NUM_LINKS + 1));
+    end
+    read_reg(KSC_REG_COMMIT, value, 1'b0);
+    tb_check(value == (32'h0004_0000 | 32'(switch_round)), $sformatf(
+             "%s: COMMIT reads 0x%08h, expected 0x%08h", what, value,
+             32'h0004_0000 | 32'(switch_round)));
+  endtask
+
+  // Patch 0 of every link in slot 0 of its own port
+  task automatic program_own_ports();
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      staged[16*l] = {3'(l % NUM_PORTS), 4'd0, 1'b0, 1'b1};
+      write_reg(map_address(l, 0), 32'(staged[16*l]), 1'b0);
+    end
+  endtask
+
+  // Latency of the round just opened, by the rule of the specification: the
+  // new version from the strobe that the apply counted to R on
+  task automatic check_open_round(input int unsigned switch_index, input int unsigned old_latency,
+                                  input bit old_valid, input int unsigned new_latency,
+                                  input string what);
+    bit use_new;
+    logic [1:0] slot;
+    idle(3);
+    slot = 2'(tb_index);
+    use_new = (tb_index >= switch_index);
+    tb_check(round_index == 16'(tb_index) && round == tb_number, $sformatf(
+             "%s: round %0d index %0d, expected %0d index %0d", what, round, round_index,
+             tb_number, 16'(tb_index)));
+    tb_check(slot_valid[slot] == (use_new || old_valid), $sformatf(
+             "%s: round %0d (index %0d) valid %b, expected %b", what, tb_number, tb_index,
+             slot_valid[slot], use_new || old_valid));
+    if (use_new || old_valid) begin
+      tb_check(due[slot] == ts[slot] + 24'(use_new ? new_latency : old_latency), $sformatf(
+               "%s: round %0d (index %0d) due %0d cycles after its strobe, expected %0d", what,
+               tb_number, tb_index, due[slot] - ts[slot], use_new ? new_latency : old_latency));
+    end
+  endtask
+
+  // Input A of the hold: P = 400, L = 600, first commit for round 1, rounds
+  // 0 to 7, ROUND written with 32,776 in round 7, rounds 32,776 to 32,779,
+  // then L = 700 and a commit for round 32,781 in round 32,779
+  task automatic test_hold_after_round_write();
+    int unsigned switch_index;
+    write_reg(KSC_REG_PERIOD, 32'd400, 1'b0);
+    write_reg(KSC_REG_LATENCY, 32'd600, 1'b0);
+    program_own_ports();
+    commit_applied_at_once(16'd1, "first commit");
+    switch_index = 1;
+    tb_last_strobe = tb_cycle;
+    for (int r = 0; r <= 7; r++) begin
+      next_round(400);
+      check_open_round(switch_index, 600, 1'b0, 600, "rounds 0 to 7");
+    end
+    write_reg(KSC_REG_ROUND, 32'd32776, 1'b0);
+    for (int r = 32776; r <= 32779; r++) begin
+      next_round(400);
+      check_open_round(switch_index, 600, 1'b0, 600, "rounds 32,776 to 32,779");
+    end
+    tb_check(tb_number == 16'd32779, "round 32,779 open");
+    write_reg(KSC_REG_LATENCY, 32'd700, 1'b0);
+    commit_applied_at_once(16'd32781, "commit after the ROUND write");
+    tb_check(version.timing_new.latency == 14'd700, "new latency applied");
+    switch_index = tb_index + 2;
+    for (int r = 32780; r <= 32786; r++) begin
+      next_round(400);
+      check_open_round(switch_index, 600, 1'b1, 700, "rounds after the second commit");
+    end
+  endtask
+
+  // Input B: a commit for round 6 that uses no slot, then strobes up to
+  // round 33,079 with no ROUND write, and a commit for round 33,081 written
+  // in round 33,079. The strobes of rounds 8 to 33,078 come gap cycles
+  // apart, one cycle apart unless +strobe_gap= says otherwise.
+  task automatic test_hold_long_run();
+    int unsigned gap;
+    int unsigned switch_index;
+    if (!$value$plusargs("strobe_gap=%d", gap)) gap = 1;
+    write_reg(KSC_REG_PERIOD, 32'd360, 1'b0);
+    write_reg(KSC_REG_LATENCY, 32'd1000, 1'b0);
+    commit_applied_at_once(16'd6, "commit with no slot used");
+    tb_check(slots_new == '0, "first commit uses no slot");
+    tb_last_strobe = tb_cycle;
+    for (int r = 0; r <= 7; r++) begin
+      next_round(360);
+      check_open_round(6, 1000, 1'b0, 1000, "rounds 0 to 7");
+    end
+    if (gap == 1) begin
+      strobe_burst(33078 - 7);
+    end else begin
+      for (int r = 8; r <= 33078; r++) next_round(gap);
+    end
+    tb_check(tb_number == 16'd33078 && round == 16'd33078, $sformatf(
+             "round %0d after the run, expected 33,078", round));
+    next_round(360);
+    check_open_round(6, 1000, 1'b0, 1000, "round 33,079");
+    program_own_ports();
+    write_reg(KSC_REG_LATENCY, 32'd700, 1'b0);
+    commit_applied_at_once(16'd33081, "commit after 2^15 rounds");
+    tb_check(slots_new != '0 && version.timing_new.latency == 14'd700, "second version applied");
+    switch_index = tb_index + 2;
+    for (int r = 33080; r <= 33086; r++) begin
+      next_round(360);
+      check_open_round(switch_index, 1000, 1'b1, 700, "rounds after the second commit");
+    end
+  endtask
+
+  // A ROUND write between the apply and the switch strobe, back or forward
+  // by distance, moves the numbers but not the switch: the new version
+  // applies from the strobe the apply counted to R, and the next commit,
+  // pending from the switch strobe on, is decided four strobes after it
+  task automatic test_switch_after_round_write(input int signed distance);
+    int unsigned switch_index;
+    logic [15:0] switch_number;
+    logic [31:0] value;
+    write_reg(KSC_REG_PERIOD, 32'd400, 1'b0);
+    write_reg(KSC_REG_LATENCY, 32'd600, 1'b0);
+    program_own_ports();
+    commit_applied_at_once(16'd1, "first commit");
+    tb_last_strobe = tb_cycle;
+    repeat (21) next_round(400);
+    tb_check(tb_number == 16'd20, "round 20 open");
+
+    // Commit for round 23, then the ROUND write
+    write_reg(KSC_REG_LATENCY, 32'd700, 1'b0);
+    commit_applied_at_once(16'd23, "commit for round 23");
+    switch_index = tb_index + 3;
+    tb_check(version.switch_index == 16'(switch_index), $sformatf(
+             "switch index %0d, expected %0d", version.switch_index, 16'(switch_index)));
+    write_reg(KSC_REG_ROUND, 32'(16'(21 + distance)), 1'b0);
+    for (int k = 1; k <= 3; k++) begin
+      next_round(400);
+      check_open_round(switch_index, 600, 1'b1, 700, "strobes up to the switch");
+    end
+    switch_number = tb_number;
+    tb_check(switch_number == 16'(23 + distance), $sformatf(
+             "switch strobe carries round %0d, expected %0d", switch_number, 16'(23 + distance)));
+
+    // Next commit, written in the switch round, for two rounds past the
+    // strobe that ends its hold
+    write_reg(KSC_REG_LATENCY, 32'd800, 1'b0);
+    write_reg(KSC_REG_COMMIT, 32'(switch_number + 16'd6), 1'b0);
+    for (int k = 1; k <= 3; k++) begin
+      next_round(400);
+      check_open_round(switch_index, 600, 1'b1, 700, "strobes after the switch");
+      idle(200);
+      read_reg(KSC_REG_COMMIT, value, 1'b0);
+      tb_check(value == (32'h0005_0000 | 32'(switch_number + 16'd6)), $sformatf(
+               "COMMIT reads 0x%08h %0d strobes after the switch, expected it held", value, k));
+    end
+    version_change_cycle = 0;
+    next_round(400);
+    idle(8);
+    if (version_change_cycle == 0) begin
+      tb_error("held commit not applied after the strobe that ends its hold");
+    end else begin
+      tb_check(version_change_cycle == tb_last_strobe + 3, $sformatf(
+               "held commit decided %0d cycles after the strobe that ends its hold, expected 2",
+               version_change_cycle - tb_last_strobe - 1));
+    end
+    read_reg(KSC_REG_COMMIT, value, 1'b0);
+    tb_check(value == (32'h0004_0000 | 32'(switch_number + 16'd6)), $sformatf(
+             "COMMIT reads 0x%08h four strobes after the switch, expected it applied", value));
+    tb_check(version.timing_new.latency == 14'd800 && version.timing_old.latency == 14'd700,
+             "versions after the next commit");
+  endtask
+
   initial begin
+    string scenario;
     tb_seed_process(0);
     round_strobe = 0;
     ack_valid = '0;
@@ -955,22 +1212,33 @@ module tb_rx_control;
     tb_check(apb.response.ready === 1'b0, "pready high in reset");
     u_clock.release_reset(1);
 
-    test_reset_values();
-    test_access_rules();
-    test_cycle_and_round();
-    test_commits();
-    test_forwarding();
-    if ($test$plusargs("ack_during_resend")) test_ack_during_resend();
-    test_pair_forwarding();
-    test_interrupts();
-    test_pair_counters();
-    test_counters();
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    case (scenario)
+      "": begin
+        test_reset_values();
+        test_access_rules();
+        test_cycle_and_round();
+        test_commits();
+        test_forwarding();
+        if ($test$plusargs("ack_during_resend")) test_ack_during_resend();
+        test_pair_forwarding();
+        test_interrupts();
+        test_pair_counters();
+        test_counters();
+      end
+      "hold_round_write": test_hold_after_round_write();
+      "hold_long_run": test_hold_long_run();
+      "switch_round_back": test_switch_after_round_write(-100);
+      "switch_round_forward": test_switch_after_round_write(40000);
+      default: tb_error($sformatf("unknown scenario %s", scenario));
+    endcase
 
     tb_finish();
   end
 
+  // The long run at 360 cycles a round takes about 33 ms
   initial begin
-    #20ms;
+    #60ms;
     tb_error("time-out");
     tb_finish();
   end
