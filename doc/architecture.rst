@@ -63,7 +63,7 @@ The **lane receiver** (``ksc_rx_lane``) runs two aligners, deskews the lanes by 
 
 The **segment checker** (``ksc_rx_segment``) parses headers at two bytes per cycle, checks the CRC-7 and the field rules, and stores each segment in a 512-byte flop buffer with 32 descriptors while it computes the CRC-32 and counts the set bits of a RAW payload. The parser (``ksc_rx_segment_parse``) gets its headers from ``ksc_rx_segment_candidate``, which treats the five bytes ending at every byte position as a header, checks them and registers the result, so a header can be taken wherever it ends. Only a segment whose CRC-32 passed leaves the buffer. The buffer is sized for the backlog behind a dense round: a RAW round at 50% density decodes at four defects per cycle, half the lane rate, and the small segments of the next rounds queue behind it. A round of 12 patches of distance 3 to 25 left at most 39 words and 25 descriptors in use (``top_auto_2lane``), where the earlier 256 bytes and 8 descriptors dropped 9 clean segments. The sequence window (``ksc_rx_segment_window``) applies the replay rules in the cycle a segment ends, so it needs no bypass when ends come in consecutive cycles. That happens when a header with a false length fails its CRC-32 one byte before the real segment beside it passes. If both bytes fall in one cycle, the parser holds the second end for a cycle, because the window takes one end per cycle. After a header-check failure, and beside every header it takes at its place, the parser searches byte by byte for a header just ahead of E or for the retransmission of a number the window still waits for (the window's missing and pending entries), following two candidates at once by the rule of the replay protocol's header search, and falls back to the next marker's pointer. When the lane receiver drops bytes, the parser ends a cut segment as a CRC-32 failure and waits for the next marker's pointer. Each tracker writes its payload into its own 10-word region past the buffer's reservation pointer and reserves its words only when its segment ends with a good CRC-32, so a failed segment or candidate leaves nothing to free. A segment taken from the second region carries a flag that makes the buffer skip the first, so a second candidate needs room for 10 words more than its own payload. A segment's last byte at the PHY reaches reconstruction 7 cycles later on one lane, with its sequence number in the descriptor so that reconstruction can ask for a NAK_REPORT of it.
 
-The **timebase** (``ksc_rx_timebase``) counts strobes in a round index that a ``ROUND`` write never touches, and loads slot index mod 4 at each strobe with the strobe cycle, the due cycle and the round number. The window extends a header's 4 round bits by comparing them with the low bits of the four slots' numbers and picking the youngest match, which gives the descriptor both the full number and the index. The compare depends only on registers and the header, so it adds four 4-bit comparators and a 2-bit priority pick to the end cycle. Reconstruction ages segments and tags cells by index. The number still picks the configuration version and keys the reference store, so that a PAIR lookup compares full numbers.
+The **timebase** (``ksc_rx_timebase``) counts strobes in a round index that a ``ROUND`` write never touches, and loads slot index mod 4 at each strobe with the strobe cycle, the due cycle and the round number. The window extends a header's 4 round bits by comparing them with the low bits of the four slots' numbers and picking the youngest match, which gives the descriptor both the full number and the index. The compare depends only on registers and the header, so it adds four 4-bit comparators and a 2-bit priority pick to the end cycle. Reconstruction ages segments and tags cells by index, and every unit picks the configuration version by index. The number keys the reference store, so that a PAIR lookup compares full numbers.
 
 The window keeps a second request bit per entry beside the NAK request. When a gap covers the hint of a CRC-32 failure whose retry no longer fits the budget, the entry becomes pending and its report bit is set instead of its NAK bit. One picker serves both, NAK bits first and report bits only when no NAK is waiting, oldest number first, so the NAK handshake to the return lane carries a flag that marks the NAK as a NAK_REPORT. Report bits are withdrawn and cleared by the same events as NAK bits, and with one bit per entry no report is lost for lack of room.
 
@@ -89,7 +89,7 @@ The **VOQ store** (``ksc_rx_voq``) answers a reservation in the cycle it is aske
 
 The **release unit** (``ksc_rx_release``) keeps a 512-cell store with one list per (round slot, patch slot), so each patch round's cells are contiguous and are drained in slot order, and a status table of 4 rounds by 16 slots. At the cut-off T(r) − 32 it decides every slot's record and adds up the beats in slot order against the P − 1 cycles before the next release word. The release word is presented from a registered compare, exactly at T(r). The port holds one beat during a decoder stall and drops the patch rounds whose turn has passed. The scheduler (``ksc_rx_release_sched``) hands the lists that will not be sent, and those of a round whose time has run out, to ``ksc_rx_release_free``, which gives them back to the store one list per cycle. Records travel as 4-bit codes and only DATA and DATA_RESET are told apart, so REFERENCE (11) is stored, combined, counted as an erasure and sent in late beats like every other erasure cause.
 
-**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch round is four rounds old. The 184 counters (16 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. Reconstruction feeds the PAIR and REFERENCE counters of its link, and any REFERENCE count raises ``IRQ_REFERENCE``. With 16 counters the link block is full, so its address decode accepts every index. Both blocks check the index against a table of the indexes in use, which stays correct when a block is full. Forwarded writes are sent by address, so KEY_INTERVAL, NAK_WAIT and the pair mode of PATCH_CFG need nothing new at the receiver, and any WRITE_ACK status other than 0 sets the refused bit. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds. It also flags the strobe whose round number came from a ROUND write, in the cycle the new number shows, and that flag clears every slot of the reference stores.
+**Control** (``ksc_rx_control`` with ``ksc_rx_map``, ``ksc_rx_forward`` and ``ksc_rx_counters``) is the APB4 register file. A commit copies the staged map, period and latency, scans the 128 map entries one per cycle into an 8 x 16 occupancy bitmap to catch slot clashes, and is applied once the previous switch is four strobes old. At the apply the map turns R into the strobe index of the switch, the current index plus (R − round) mod 2^16, so a later ROUND write moves the numbers but not the switch. Two registered flags follow the switch: ``switch_reached`` rises once the timebase's index has been the switch index, and ``settled`` four strobes later, when the map releases a held commit and copies the new version over the old one. Before ``switch_reached`` only the round of the switch index itself takes the new version (the flag rises one cycle after that round's strobe shows). After it the units order a round's index against the switch index by signed distance, which is exact while it matters, because every open round lies within four strobes of the switch until ``settled`` makes the two versions equal. The timebase picks at a strobe with the index it loads and afterwards with each slot's own index, reconstruction with the segment's index and the release scheduler with the index of the round it walks. The 184 counters (16 per link and 7 per port at 8 x 8) live in a RAM with a 9-bit accumulator per counter that is written back round robin, and a read adds the two. Reconstruction feeds the PAIR and REFERENCE counters of its link, and any REFERENCE count raises ``IRQ_REFERENCE``. With 16 counters the link block is full, so its address decode accepts every index. Both blocks check the index against a table of the indexes in use, which stays correct when a block is full. Forwarded writes are sent by address, so KEY_INTERVAL, NAK_WAIT and the pair mode of PATCH_CFG need nothing new at the receiver, and any WRITE_ACK status other than 0 sets the refused bit. The **timebase** (``ksc_rx_timebase``) keeps the round counter, the cycle counter, and the strobe cycle and release time of the four open rounds. It also flags the strobe whose round number came from a ROUND write, in the cycle the new number shows, and that flag clears every slot of the reference stores.
 
 Verification
 ------------

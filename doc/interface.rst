@@ -805,7 +805,11 @@ A read returns the staged value. Every entry is 0 after reset.
 Commits
 ~~~~~~~
 
-A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the switch round, and every unit picks the version by the round of the data it handles, so a change at a round boundary never disturbs another patch. A commit is held, with the pending bit set, until the previous switch round is four rounds in the past. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. The check reads one map entry a cycle, so it is decided at the earliest 16 x ``NUM_LINKS`` + 1 cycles after the access phase of the write, the cycle in which ``pready_o`` completes it (16 x ``NUM_LINKS`` + 2 cycles after its setup phase). It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round when it is applied. A ``COMMIT`` for the next round is therefore applied only if the strobe of that round comes at least 16 x ``NUM_LINKS`` + 1 cycles after the access phase of the write. At two links, a strobe 33 cycles after the access phase (34 after the setup phase) is accepted, and one 32 cycles after it is refused. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
+A write to ``COMMIT`` asks for the staged map, PERIOD and LATENCY to apply from round R. The receiver keeps two versions and the strobe from which the newer one applies, the switch strobe. Every unit picks the version by the round index of the data it handles, so a change at a round boundary never disturbs another patch.
+
+When a commit is applied in round q, the switch strobe is the strobe (R − q) mod 2^16 strobes after the strobe of round q. Without a ``ROUND`` write in between it carries round number R. A ``ROUND`` write, whether it is pending at the apply or written later, changes the numbers of the rounds but not the switch strobe. For example, a commit for round 23 applied in round 20 switches at the third strobe after round 20's. If ``ROUND`` is written with 5 during round 20, that strobe carries round 7, and rounds 5 and 6 still use the older version.
+
+A commit is held, with the pending bit set, until the fourth strobe after the previous switch strobe, when no open round uses the older version any more. It is then checked and applied, or refused with the refused bit and ``IRQ_CONFIG_ERROR``. A commit written after that strobe is not held, however many strobes or ``ROUND`` writes have come since. The check reads one map entry a cycle, so it is decided at the earliest 16 x ``NUM_LINKS`` + 1 cycles after the access phase of the write, the cycle in which ``pready_o`` completes it (16 x ``NUM_LINKS`` + 2 cycles after its setup phase). A held commit is decided two cycles after the ``round_strobe_i`` pulse that ends its hold, or at that earliest cycle if it is later. It is refused if two enabled patches share a slot on one port, if an enabled patch names a port at or above ``NUM_PORTS``, if L > 3P, if L < 64, if P is outside 360 to 4,096, or if R is not after the current round q when it is decided, that is, if (R − q) mod 2^16 is 0 or at least 2^15. A ``COMMIT`` for the next round is therefore applied only if the strobe of that round comes at least 16 x ``NUM_LINKS`` + 1 cycles after the access phase of the write. At two links, a strobe 33 cycles after the access phase (34 after the setup phase) is accepted, and one 32 cycles after it is refused. A ``ROUND`` write while a commit is held changes the values of R that it accepts. A refused commit leaves the active versions as they were. Until the first commit is applied, no slot is used on any port.
 
 Forwarding to the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
