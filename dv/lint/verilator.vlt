@@ -10,7 +10,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/ksc_*pkg.sv"
 
 // The flop limit is only read on the macro path, which lint does not take
 lint_off -rule UNUSEDPARAM -file "*rtl/common/ksc_ram_1r1w.sv" -match "*FlopLimitBits*"
-
-// The release scheduler picks the version of a round by its strobe index and
-// never reads the switch round's number
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/ksc_rx_release_sched.sv" -match "*'version_i'[86:71]*"

@@ -709,7 +709,7 @@ module ksc_rx_release_sched
 
   logic unused;
 
-  assign unused = ^{walk_entry, patch_entry, cell_entry, decided_count};
+  assign unused = ^{walk_entry, patch_entry, cell_entry, decided_count, version_i.switch_round};
 
   // ---------------------------------------------------------------------------
   // Assertions
