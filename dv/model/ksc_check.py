@@ -515,19 +515,25 @@ class Checker:
 
     # Receive timebase and versions
     def run_rx_timeline(self):
+        # A commit is decided 16 x NUM_LINKS + 1 cycles after the access phase of its write, ahead of
+        # a strobe in that same cycle
+        decide = 16 * self.cfg[("num_links", 0)] + 1
         events = []
         for cycle in self.strobes:
-            events.append((cycle, 0, "strobe", None))
+            events.append((cycle, 1, "strobe", None))
         for start, end in self.rx_resets:
             events.append((start, -1, "reset", end))
         for cycle, op, addr, wdata, _rdata, err in self.apb:
             if op == "W" and not err:
-                events.append((cycle, 1, "write", (addr, wdata)))
+                events.append((cycle, 2, "write", (addr, wdata)))
+                if addr == ks.REG_COMMIT:
+                    events.append((cycle + decide, 0, "decide", None))
         events.sort(key=lambda e: (e[0], e[1]))
 
         def fresh():
-            return {"cur": 0xFFFF, "pending_round": None, "map": {}, "period": 360, "latency": 1024,
-                    "old": None, "new": None, "switch": None, "commit": None, "ctrl": 0}
+            return {"cur": 0xFFFF, "index": -1, "pending_round": None, "map": {}, "period": 360,
+                    "latency": 1024, "old": None, "new": None, "switch": None, "commit": None,
+                    "decide_at": None, "ctrl": 0}
 
         state = fresh()
         in_reset_until = -1
@@ -535,14 +541,17 @@ class Checker:
         self.round_tags = []
         self.shifted = any(e["type"] == "round_write" for e in self.sc["events"])
         self.ctrl_changes = []
+        self.commit_notes = []
         self.rx_reset_cycles = [a for a, _ in self.rx_resets]
         strobe_index = {}
         for index, cycle in enumerate(self.strobes):
             strobe_index.setdefault(cycle, index)
 
-        def apply_commit():
+        # The switch is kept as a strobe index, R - current round strobes after the apply, so a
+        # later ROUND write moves the numbers but not the strobe. The hold counts strobes too.
+        def apply_commit(cycle):
             R = state["commit"]
-            if state["switch"] is not None and not kf.round_after(state["cur"], (state["switch"] + 4) & 0xFFFF):
+            if state["switch"] is not None and state["index"] < state["switch"] + 4:
                 return
             state["commit"] = None
             P, L = state["period"], state["latency"]
@@ -553,13 +562,16 @@ class Checker:
                     key = ((value >> 6) & 7, (value >> 2) & 0xF)
                     clash = clash or key in slots
                     slots.add(key)
-            after = 1 <= ((R - state["cur"]) & 0xFFFF) < 0x8000
+            distance = (R - state["cur"]) & 0xFFFF
+            after = 1 <= distance < 0x8000
             if clash or L > 3 * P or L < 64 or not 360 <= P <= 4096 or not after:
                 self.notes.append(f"commit of round {R} is refused by the rules")
+                self.commit_notes.append((cycle, R, "refused"))
                 return
             state["old"] = state["new"]
             state["new"] = (dict(state["map"]), P, L)
-            state["switch"] = R
+            state["switch"] = state["index"] + distance
+            self.commit_notes.append((cycle, R, "applied"))
 
         for cycle, _order, what, arg in events:
             if what == "reset":
@@ -569,18 +581,23 @@ class Checker:
                 continue
             if cycle < in_reset_until:
                 continue
+            if what == "decide":
+                if state["commit"] is not None and state["decide_at"] == cycle:
+                    apply_commit(cycle)
+                continue
             if what == "strobe":
                 if state["pending_round"] is not None:
                     state["cur"] = state["pending_round"]
                     state["pending_round"] = None
                 else:
                     state["cur"] = (state["cur"] + 1) & 0xFFFF
-                if state["commit"] is not None:
-                    apply_commit()
+                state["index"] += 1
+                if state["commit"] is not None and cycle >= state["decide_at"]:
+                    apply_commit(cycle)
                 r = state["cur"]
                 self.round_tags.append(ks.tag_of(self.sc, strobe_index[cycle]) if self.shifted else r)
                 version = None
-                if state["new"] is not None and kf.round_after(r, state["switch"]):
+                if state["new"] is not None and state["index"] >= state["switch"]:
                     version = state["new"]
                 elif state["old"] is not None:
                     version = state["old"]
@@ -601,7 +618,7 @@ class Checker:
                 state["map"][(index // 16, index % 16)] = data & 0x1FF
             elif addr == ks.REG_COMMIT:
                 state["commit"] = data & 0xFFFF
-                apply_commit()
+                state["decide_at"] = cycle + decide
 
     def versions_by_tag(self):
         """Map version of each round, keyed by the transmitter's round tag. After a ROUND write that
