@@ -1,6 +1,7 @@
 // Release timing: every release word must come out at ts(r) + L on the testbench's own cycle count.
 // We keep our own copy of the receive timebase (round counter, ROUND set, strobe cycles) and of the
 // committed LATENCY versions, built from the strobe schedule, the reset events and the APB writes.
+// A version starts at a strobe index, so a ROUND write after the commit leaves its strobe in place.
 module tb_ksc_release_check
   import tb_ksc_pkg::*;
 #(
@@ -27,7 +28,7 @@ module tb_ksc_release_check
 
   typedef struct {
     bit          valid;
-    logic [15:0] switch_round;
+    longint      switch_index;
     longint      period;
     longint      latency;
   } version_t;
@@ -40,9 +41,12 @@ module tb_ksc_release_check
   longint      staged_latency_q;
   bit          commit_pending_q;
   logic [15:0] commit_round_q;
+  longint      decide_at_q;
+  longint      index_q;
   version_t    old_q;
   version_t    new_q;
   longint      strobe_at[logic [15:0]];
+  longint      index_at[logic [15:0]];
   bit          held_q[NUM_PORTS];
   int          checked;
   int          relaxed;
@@ -65,36 +69,41 @@ module tb_ksc_release_check
     staged_latency_q = 1024;
     commit_pending_q = 0;
     commit_round_q = '0;
-    old_q = '{valid: 0, switch_round: '0, period: 0, latency: 0};
-    new_q = '{valid: 0, switch_round: '0, period: 0, latency: 0};
+    decide_at_q = 0;
+    index_q = -1;
+    old_q = '{valid: 0, switch_index: 0, period: 0, latency: 0};
+    new_q = '{valid: 0, switch_index: 0, period: 0, latency: 0};
     strobe_at.delete();
+    index_at.delete();
   endfunction
 
-  // A held commit waits until the previous switch round is four rounds in the past
-  function automatic void try_commit();
-    logic [15:0] settled;
+  // Decided 16 x NUM_LINKS + 1 cycles after the access phase at the earliest, and held until the
+  // fourth strobe after the previous switch strobe. R becomes a count of strobes when applied.
+  function automatic void try_commit(longint cycle);
+    logic [15:0] distance;
     bit refused;
-    if (!commit_pending_q) begin
+    if (!commit_pending_q || cycle < decide_at_q) begin
       return;
     end
-    settled = new_q.switch_round + SWITCH_SETTLE;
-    if (new_q.valid && !round_after(round_q, settled)) begin
+    if (new_q.valid && index_q < new_q.switch_index + SWITCH_SETTLE) begin
       return;
     end
     commit_pending_q = 0;
+    distance = commit_round_q - round_q;
     refused = staged_latency_q > 3 * staged_period_q || staged_latency_q < LATENCY_MIN
            || staged_period_q < PERIOD_MIN || staged_period_q > PERIOD_MAX
-           || commit_round_q == round_q || !round_after(commit_round_q, round_q);
+           || distance == 16'd0 || distance[15];
     if (refused) begin
-      $display("tb: cycle %0d: commit of round %0d is refused by the rules", cycle_i, commit_round_q);
+      $display("tb: cycle %0d: commit of round %0d is refused by the rules", cycle, commit_round_q);
       return;
     end
     old_q = new_q;
-    new_q = '{valid: 1, switch_round: commit_round_q, period: staged_period_q, latency: staged_latency_q};
+    new_q = '{valid: 1, switch_index: index_q + longint'(distance), period: staged_period_q,
+              latency: staged_latency_q};
   endfunction
 
   function automatic bit version_of(logic [15:0] round, output version_t version);
-    if (new_q.valid && round_after(round, new_q.switch_round)) begin
+    if (new_q.valid && index_at[round] >= new_q.switch_index) begin
       version = new_q;
       return 1;
     end
@@ -147,20 +156,25 @@ module tb_ksc_release_check
             round_set_q = 1;
             round_next_q = write_data_i[15:0];
           end
+          // The write's access phase was the cycle before
           REG_COMMIT: begin
             commit_pending_q = 1;
             commit_round_q = write_data_i[15:0];
-            try_commit();
+            decide_at_q = cycle - 1 + 16 * scenario.num_links + 1;
           end
           default: ;
         endcase
       end
 
+      // The decision comes ahead of a strobe in the same cycle
+      try_commit(cycle);
       if (scenario.is_strobe(cycle)) begin
         round_q = round_set_q ? round_next_q : round_q + 16'd1;
         round_set_q = 0;
+        index_q++;
         strobe_at[round_q] = cycle;
-        try_commit();
+        index_at[round_q] = index_q;
+        try_commit(cycle);
       end
     end
 
