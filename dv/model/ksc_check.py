@@ -620,6 +620,38 @@ class Checker:
                 state["commit"] = data & 0xFFFF
                 state["decide_at"] = cycle + decide
 
+    def check_commit_polls(self):
+        """A poll of COMMIT's pending bit right after a COMMIT write reads every 8 cycles. It may not
+        end before the decision, 16 x NUM_LINKS + 1 cycles after the write's access phase at the
+        earliest, and must end on one of the next two reads, unless a receiver reset falls between.
+        The specification gives no latest cycle for the pending bit to clear, so we allow the second
+        read for the few cycles that the register may take after the decision."""
+        decide = 16 * self.cfg[("num_links", 0)] + 1
+        self.commit_polls = []
+        written = None
+        for cycle, op, addr, wdata, rdata, err in self.apb:
+            if addr != ks.REG_COMMIT:
+                continue
+            if op == "W" and not err:
+                written = (cycle, wdata & 0xFFFF)
+                continue
+            if op != "P" or written is None:
+                written = None
+                continue
+            start, R = written
+            written = None
+            if any(start <= a <= cycle for a in self.rx_reset_cycles):
+                continue
+            lag = cycle - start
+            self.commit_polls.append((R, start, lag))
+            if rdata & (1 << 16):
+                self.error(f"COMMIT for round {R} written at cycle {start}: still pending {lag} cycles after "
+                           f"the access phase")
+            elif not decide <= lag < decide + 16:
+                self.error(f"COMMIT for round {R} written at cycle {start}: its pending bit cleared on a read "
+                           f"{lag} cycles after the access phase, expected on one of the two reads from "
+                           f"{decide} cycles on")
+
     def versions_by_tag(self):
         """Map version of each round, keyed by the transmitter's round tag. After a ROUND write that
         moves the counter, the receiver's round numbers differ from the tags by the shift."""
@@ -1189,6 +1221,8 @@ class Checker:
     def summary(self):
         s = self.stats
         lines = [f"rounds checked        {len(self.rounds)}",
+                 *(f"commit of round {R} written at cycle {start}: pending clear {lag} cycles after "
+                   f"the access phase" for R, start, lag in self.commit_polls),
                  f"release words         {s['releases']} of {s['releases_expected']} expected",
                  f"DATA delivered        {s['data_delivered']}"]
         for name in kf.REC_NAMES[3:]:
@@ -1306,6 +1340,7 @@ class Checker:
         self.run_tx()
         self.check_lanes()
         self.run_rx_timeline()
+        self.check_commit_polls()
         self.queue_waits()
         self.classify_aged()
         self.references = ksc_pair.References(self)

@@ -59,7 +59,7 @@ LANE_CFG_DEFAULTS = {"bad": 3, "good": 2, "invalid": 64}
 CHECK_DEFAULTS.update({"all_delivered": False, "coding": None, "voq_full_ports": [], "rx_delay_bound": False})
 CHECK_DEFAULTS.update({"aged_segments": False})
 CHECK_DEFAULTS.update({"raw_reservation": None})
-TOP_DEFAULTS.update({"write_cycles": None})
+TOP_DEFAULTS.update({"write_cycles": None, "idle": None})
 TOP_DEFAULTS.update({"pair": "off", "key_interval": None, "nak_wait": None, "measurement_share": 0.0,
                      "data_share": 0.0, "aim_nak": None})
 PATCH_DEFAULTS.update({"pair": None})
@@ -80,7 +80,8 @@ EVENT_KEYS = {
     "missing": {"link", "patch"},
     "readout": {"link", "patch"},
     "incomplete": {"link", "patch", "shape"},
-    "config": {"switch_after", "patches", "period", "latency"},
+    "config": {"switch_after", "patches", "period", "latency", "side", "apply_poll"},
+    "rx_ctrl": {"enable", "offset"},
     "round_write": {"shift", "readout"},
     "message_flip": {"link", "patch", "message", "byte", "after"},
 }
@@ -246,6 +247,14 @@ def normalize(raw):
     for event in events:
         if event["type"] == "round_write" and event.get("shift", 16) % 16 and not event.get("readout"):
             raise ScenarioError("round_write: the shift must be a multiple of 16 unless the readout follows")
+        if event["type"] == "config" and event.get("side", "both") not in ("both", "receive", "transmit"):
+            raise ScenarioError("config event: side must be both, receive or transmit")
+    idle = []
+    for span in sc["idle"] or []:
+        if len(span) != 2 or not 0 <= span[0] <= span[1] < sc["rounds"]:
+            raise ScenarioError(f"idle: {span} is not a range of rounds inside the run")
+        idle.append((span[0], span[1]))
+    sc["idle"] = idle
     return sc
 
 
@@ -264,6 +273,20 @@ def tag_of(sc, k):
         if event["type"] == "round_write" and event.get("readout") and event["round"] < k:
             tag += event.get("shift", 16)
     return tag & 0xFFFF
+
+
+def rx_round_of(sc, k):
+    # Number that the receiver gives strobe k, which a ROUND write without the readout moves away
+    # from the tag
+    number = tag_of(sc, k)
+    for event in sc["events"]:
+        if event["type"] == "round_write" and not event.get("readout") and event["round"] < k:
+            number += event.get("shift", 16)
+    return number & 0xFFFF
+
+
+def idle_round(sc, k):
+    return any(first <= k <= last for first, last in sc["idle"])
 
 
 def tag_of_round(checker, k):
@@ -476,7 +499,9 @@ def generate(sc, outdir):
 
     # Switch rounds of configuration events need room for the forwarded writes
     for event in sc["events"]:
-        if event["type"] == "config":
+        if event["type"] == "config" and event.get("side", "both") == "receive":
+            event["_switch_after"] = event.get("switch_after", 8)
+        elif event["type"] == "config":
             cycles = sum((1 + sum(1 for c in event.get("patches", []) if c["link"] == link))
                          * write_cycles(sc, link) for link in range(links))
             need = -(-cycles // P) + 4
@@ -564,19 +589,33 @@ def generate(sc, outdir):
             previous = config_at(steps, switch - 1)[1]
             changed = {(c["link"], c["patch"]) for c in event.get("patches", [])}
             changed |= {key for key, entry in previous.items() if entry.get("history_reset")}
-            for key in sorted(changed):
-                apb.add(k, "W", reg_map(*key), map_value(table[key]))
-            if period != config_at(steps, switch - 1)[2]:
-                apb.add(k, "W", REG_PERIOD, period)
-            if latency != config_at(steps, switch - 1)[3]:
-                apb.add(k, "W", REG_LATENCY, latency)
-            for link in range(links):
+            side = event.get("side", "both")
+            if side != "transmit":
                 for key in sorted(changed):
-                    if key[0] == link:
-                        apb.tx_write(k, link, TX_PATCH_BASE + key[1], tx_patch_value(table[key]))
-                apb.tx_write(k, link, TX_COMMIT, tag_of(sc, switch))
-            apb.add(k, "W", REG_COMMIT, tag_of(sc, switch))
-            apb.add(k, "R", REG_COMMIT, 0, 1 << 17)
+                    apb.add(k, "W", reg_map(*key), map_value(table[key]))
+                if period != config_at(steps, switch - 1)[2]:
+                    apb.add(k, "W", REG_PERIOD, period)
+                if latency != config_at(steps, switch - 1)[3]:
+                    apb.add(k, "W", REG_LATENCY, latency)
+            if side != "receive":
+                for link in range(links):
+                    for key in sorted(changed):
+                        if key[0] == link:
+                            apb.tx_write(k, link, TX_PATCH_BASE + key[1], tx_patch_value(table[key]))
+                    apb.tx_write(k, link, TX_COMMIT, tag_of(sc, switch))
+            if side != "transmit":
+                number = rx_round_of(sc, switch)
+                apb.add(k, "W", REG_COMMIT, number)
+                # The poll must end on the first read at or after the decision (see ksc_check)
+                if event.get("apply_poll"):
+                    apb.add(k, "P", REG_COMMIT, 0, 1 << 16)
+                    apb.add(k, "R", REG_COMMIT, (1 << 18) | number, 0x7FFFF)
+                else:
+                    apb.add(k, "R", REG_COMMIT, 0, 1 << 17)
+        elif kind == "rx_ctrl":
+            # Placed inside round k by a wait from its strobe
+            apb.add(k + 1, "D", 0, event.get("offset", 0))
+            apb.add(k + 1, "W", REG_CTRL, 1 if event.get("enable", True) else 0)
 
     # Targeted events wait for a probe run (see ksc_target.py)
     unresolved = any(e["type"] in ("segment_flip", "segment_lane_loss", "message_flip") for e in sc["events"]) \
@@ -612,6 +651,9 @@ def generate(sc, outdir):
     bursts = sc["bursts"]
     carried = {}
     for k in range(rounds):
+        # No readout and no draws in an idle round
+        if idle_round(sc, k):
+            continue
         tag = tag_of(sc, k)
         _, table, _, _ = config_at(steps, k)
         for link in range(links):

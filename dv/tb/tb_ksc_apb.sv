@@ -44,7 +44,8 @@ module tb_ksc_apb
     IDLE,
     SETUP,
     ACCESS,
-    POLL_GAP
+    POLL_GAP,
+    WAIT
   } phase_e;
 
   tb_ksc_case scenario;
@@ -129,7 +130,7 @@ module tb_ksc_apb
       entry.addr = addr[11:0];
       entry.data = data[31:0];
       entry.mask = mask[31:0];
-      if (op.len() != 1 || !(op[0] inside {"W", "R", "P", "C"}) || entry.at < 0 || !(err inside {0, 1})) begin
+      if (op.len() != 1 || !(op[0] inside {"W", "R", "P", "C", "D"}) || entry.at < 0 || !(err inside {0, 1})) begin
         $fatal(1, "tb: apb.txt:%0d has an unknown operation: '%s'", number, line);
       end
       entry.op = op[0];
@@ -185,7 +186,12 @@ module tb_ksc_apb
       next_op++;
       probing = 0;
       started = cycle + 1;
-      begin_transfer(cycle);
+      if (current.op == "D") begin
+        resume_at = cycle + 1 + longint'(current.data);
+        phase = WAIT;
+      end else begin
+        begin_transfer(cycle);
+      end
     end else if (!FORWARD_ONLY && scenario.rx_first(cycle + 1)) begin
       // Nothing is due in the first cycle after a receive reset, so a read of ID goes there
       current = '{at: 0, op: "R", addr: REG_ID, data: TB_ID_VALUE, mask: '1, err: 1'b0};
@@ -311,6 +317,16 @@ module tb_ksc_apb
       end
       default: ;
     endcase
+
+    // A wait leaves the bus idle, which the first cycle after a receive reset does not allow
+    if (phase == WAIT && !FORWARD_ONLY && scenario.rx_first(cycle + 1)) begin
+      fail($sformatf("cycle %0d: a wait of the APB list spans a receive reset", cycle));
+    end
+    if (phase == WAIT && cycle + 1 >= resume_at) begin
+      $fwrite(apb_fd, "%0d D 000 %08h 00000000 0\n", cycle, current.data);
+      executed++;
+      phase = IDLE;
+    end
 
     // A poll that waits across a receive reset reads again in its first cycle
     if (phase == POLL_GAP && (cycle + 1 >= resume_at || (!FORWARD_ONLY && scenario.rx_first(cycle + 1)))) begin
