@@ -604,7 +604,9 @@ def generate(sc, outdir):
                             apb.tx_write(k, link, TX_PATCH_BASE + key[1], tx_patch_value(table[key]))
                     apb.tx_write(k, link, TX_COMMIT, tag_of(sc, switch))
             if side != "transmit":
-                number = rx_round_of(sc, switch)
+                # R is counted from the round in which COMMIT is written, so a ROUND write between
+                # the commit and its switch does not enter it
+                number = (rx_round_of(sc, k - 1) + switch - (k - 1)) & 0xFFFF
                 apb.add(k, "W", REG_COMMIT, number)
                 # The poll must end on the first read at or after the decision (see ksc_check)
                 if event.get("apply_poll"):
