@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Rows T1 to T6 are faults found after the release by cases with legal input at the ports. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Rows T1 to T10 are faults found after the release by cases with legal input at the ports. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +172,26 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - low
      - The assertion asks only for the words that hold bits of the stream.
      - ``recon_pair_none_padded``, ``recon_ref_padded``
+   * - T7
+     - After reset, patch 0 is enabled by a COMMIT for round 0 and rounds follow with tags 0, 1, 2 and so on. The ingest picked the version by the signed 16-bit distance of the tag to the switch round, so from tag 32,768 on every beat took the version from before the commit, in which every patch is disabled, and nothing was sent for 2^15 rounds. A tag jump from 5 to 32,765 did the same from 32,768.
+     - high
+     - Once the ingest has taken a round whose tag lies 4 to 2^15 - 1 after the switch round, every later round takes the new version until the next COMMIT.
+     - ``txlink_long_run``, ``txlink_long_run_wrap``, ``txlink_tag_jump``, ``txlink_tag_jump_edge``, ``txlink_ingest_long_run``, ``txlink_ingest_tag_jump``, ``txlink_ingest_silent_pending``
+   * - T8
+     - P = 400, a COMMIT for round 1, ROUND written with 32,776 in round 7, then a COMMIT for round 32,781 in round 32,779. The receiver measured the hold by the signed distance of the round number to the old switch round, so the commit stayed pending until the number came round again and was then refused. 33,073 rounds without a ROUND write did the same, and every unit picked the version by the same distance.
+     - high
+     - A commit's switch is counted in strobes when it is applied, and the hold ends four strobes after the switch strobe. Every unit picks the version by the strobe index of its round.
+     - ``control_2x2_hold_round_write``, ``control_8x8_hold_round_write``, ``control_2x2_hold_long_run``, ``control_8x8_hold_long_run``, ``control_2x2_switch_round_back``, ``control_8x8_switch_round_forward``, ``top_commit_far_switch_2x2``, ``top_commit_far_switch``, ``top_commit_long_run``, ``top_commit_round_write_between``, ``top_commit_held``
+   * - T9
+     - CTRL.enable cleared after T(7) while the strobes go on to round 33,076, then set, and round 33,077 sent with data. The port's last release word was 33,070 strobes back, and the scheduler and the port ordered rounds by the signed distance of their indices to it, so the new round was taken as stale: its word said DATA and its group never came.
+     - high
+     - A round is stale only while it lies one to three rounds behind the last release word's round, or is that round after its window, and only until the fourth strobe after that word. Every other round is new.
+     - ``release_pause``, ``release_pause_unused``, ``top_port_pause``, ``top_commit_long_run``
+   * - T10
+     - Two lanes, eight RAW segments of 87 bytes, SEND_DEADLINE = 255 and a LANE message for lane 0 alone that takes effect at the next block start. The scheduler counted every lane cycle up to the deadline at the current block's width, so a segment started before the block start ended on one lane 14 cycles after its deadline. From one lane to two it dropped segments that could have ended in time.
+     - medium
+     - The deadline checks count the rest of the current block at its width and every later block at the width of the next block's mask.
+     - ``txlink_deadline_lane_cases``, ``txlink_deadline_lane_burst``, ``txlink_deadline_lane_random``, ``txlink_lane_narrow``, ``txlink_lane_widen``, ``txlink_lane_narrow_copies``, ``txlink_lane_widen_copies``
 
 Later changes
 -------------

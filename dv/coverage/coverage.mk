@@ -46,6 +46,14 @@ COVERAGE_LEAVE_OUT += \
   top_pair_nak_after_next top_pair_retx_then_pair top_pair_report_lost top_pair_long_delay \
   top_pair_round_write top_pair_failover_040
 
+# Runs of 2^15 rounds or more, left out for their time in the coverage simulator, not because
+# they were measured to add nothing (release_pause took 679 s and release_pause_unused 1,355 s
+# there without coverage, and txlink_long_run over 10 minutes); make test runs every one of
+# them. What they alone reach in coverage was not measured
+COVERAGE_LEAVE_OUT += \
+  release_pause release_pause_unused top_commit_long_run top_port_pause txlink_long_run \
+  txlink_long_run_wrap
+
 .PHONY: coverage
 
 coverage: VERILATOR_EXTRA = --coverage-line --coverage-user
