@@ -531,7 +531,7 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS, 3 read as OFF). Staged.
      - 0
 
-Each transmitter keeps two configuration versions, the old and the new, and the switch round R of the last COMMIT. A beat takes the new version if its round tag lies 0 to 2^15 − 1 rounds after R (modulo 2^16), or if a beat with a tag 4 to 2^15 − 1 rounds after R has been accepted on the measurement stream since the COMMIT was applied. Otherwise it takes the old version. Once such a beat has been accepted, every round takes the new version, whatever its tag, until a later COMMIT changes the versions. A committed configuration therefore stays in force past R + 2^15 and across a jump of the tags. For example, after a COMMIT for round 0 and rounds 0 to 4, round 32,768 takes the new version although its tag lies 2^15 rounds after R. Until the first COMMIT every round takes the old version, in which every patch is disabled. A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the previous switch round is four rounds in the past, which the receiver's commit rule already ensures for its own map.
+Each transmitter keeps two configuration versions, the old and the new, and the switch round R of the last COMMIT. A beat takes the new version if its round tag lies 0 to 2^15 − 1 rounds after R (modulo 2^16), or if a beat with a tag 4 to 2^15 − 1 rounds after R has been accepted on the measurement stream since the COMMIT was applied. Otherwise it takes the old version. Once such a beat has been accepted, every round takes the new version, whatever its tag, until a later COMMIT changes the versions. A committed configuration therefore stays in force past R + 2^15 and across a jump of the tags. For example, after a COMMIT for round 0 and rounds 0 to 4, round 32,768 takes the new version although its tag lies 2^15 rounds after R. Until the first COMMIT every round takes the old version, in which every patch is disabled. A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the rounds up to four past the previous switch round have been taken. The receiver's own commit rule, which holds a commit until four strobes after the previous switch strobe, gives the same spacing for its map.
 
 Timebase and release
 --------------------
