@@ -45,7 +45,8 @@ FORMAL_CHECKS := \
   pack.reservation \
   pack.records \
   pack.final \
-  ref.store
+  ref.store \
+  commit.bounded
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
@@ -87,7 +88,11 @@ FORMAL_OPEN_CHECKS := \
   front.fit_d5_rice \
   pair.d3 \
   pair.spec_d3 \
-  pair.spec_d3_fair
+  pair.spec_d3_fair \
+  commit.switch \
+  commit.due \
+  commit.hold \
+  commit.pick
 
 .PHONY: formal formal-open formal-mutants
 
