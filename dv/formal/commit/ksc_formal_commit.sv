@@ -213,16 +213,18 @@ module ksc_formal_commit
   end
 
   // Decision: the scan is done, and the previous switch strobe is four
-  // strobes back or there is no version
+  // strobes back or there is no version. The fourth strobe shows in the
+  // cycle after its pulse, and the commit is decided in the cycle after that.
   logic scan_done;
   logic waited_q;
+  logic four_after_q;
   logic hold_over;
   logic decide;
   logic [KSC_ROUND_W-1:0] distance;
   logic rules_ok;
 
   assign scan_done = (scan_q >= ScanW'(ScanCycles));
-  assign hold_over = !have || after[4];
+  assign hold_over = !have || four_after_q;
   assign decide = pend_q && scan_done && hold_over;
   assign distance = pend_round_q - round_q;
   assign rules_ok = (distance != '0) && !distance[KSC_ROUND_W-1] &&
@@ -246,6 +248,7 @@ module ksc_formal_commit
       pend_round_q <= '0;
       pend_timing_q <= '0;
       waited_q <= 1'b0;
+      four_after_q <= 1'b0;
       decided_q <= 1'b0;
       rules_q <= 1'b0;
       decided_index_q <= '0;
@@ -260,6 +263,7 @@ module ksc_formal_commit
       timing_old_q <= timing_old;
 
       waited_q <= pending && scan_done;
+      four_after_q <= after[4];
       decided_q <= decide;
       rules_q <= rules_ok;
       decided_index_q <= index_q + distance;
