@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 66a0eb8 with an empty HOME, while the receive layout, synthesis at 8 x 8 and two equivalence proofs of mutants ran beside it, at a load average of 30 to 47) it took 227 s for lint and elab, 1,388 s for test, 451 s for formal, 1,139 s for coverage and 361 s for mutants, 3,566 s (59 minutes) in all, with 661 passed, 2 failed and 1 known (`top_uc4_short_4pct`). The two failures were `release.timing_short` and `release.timing_dense`, whose induction failed on an invariant of the release proof harness that did not yet tie the timebase's new round index to the harness's own. Commit 8d2edd0 adds that, and on it `make formal` of the five release checks passes (the three others among them), unbounded. A second `.ci/run` on a clean clone of commit f5fa628, whose files differ from the current ones only in documents, on an otherwise quiet machine, took 184 s for lint and elab (all pass), 1,219 s for test (321 passed, 0 failed, 1 known) and 275 s for formal (36 of 36 pass). It was stopped during coverage, so its coverage and mutants steps have no figures. The commits after 66a0eb8 change only that harness, the mutant proof notes and documents. The run on 66a0eb8 is the first that reads the proof harness of the coder's pass two as commit 0d0dc42 left it (`formal_emit_*` in `make test` and `make coverage`, `coder.emit_d3` in `make formal`), and all of those passed in it. `coder.emit_pair_d3`, `coder.emit_d5` and `coder.emit_pair_d5` in `make formal-open` were not run on it. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit af08925, which holds the current RTL and tests, with an empty HOME, while the receive layout's equivalence check ran beside it for its first 13 minutes) it took 110 s for lint and elab, 667 s for test, 119 s for formal, 606 s for coverage and 232 s for mutants, 1,734 s (29 minutes) in all, with 721 passed, 0 failed and 1 known (`top_uc4_short_4pct`). The commits after af08925 change only documents. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
@@ -94,11 +94,11 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
 | relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
 | segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). All 36 checks of `make formal` pass in the test command's run on commit f5fa628. On commit 66a0eb8, before the release harness tied the timebase's round index to its own, `release.timing_short` and `release.timing_dense` failed (Running the checks). All 36 passed on commit d37c46f, the reference store's `ref.store` (68 s) among them, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). The commit check `commit.bounded` (the map and the timebase with ROUND writes and commits at any time, bounded to depth 44) joined them, and all 37 checks of `make formal` pass in the test command's run on commit af08925. All 36 passed on commit d37c46f, the reference store's `ref.store` (68 s) among them, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 51 one-line faults | 47 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 51 run in the eight-core run of the test command on commit 66a0eb8, where M04 and M18 were proved equivalent again on the repaired ingest (`dv/mutants/proofs.rst`). Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 66a0eb8 | lines 99.3% (5,007 of 5,042), branches 99.0% (1,997 of 2,018) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 119 of 119 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 226 of 226 coverage runs pass | `make coverage` |
+| mutation table, 50 one-line faults | 46 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 50 run in the eight-core run of the test command on commit af08925. M30 left the table with its line, when the release scheduler's signed order went. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit af08925 | lines 99.3% (5,056 of 5,092), branches 98.9% (2,031 of 2,053) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 122 of 122 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 252 of 252 coverage runs pass | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | on the current RTL: receive build at 8 x 8 1,514,296 cells, 264,269 registers, 211 macros, area 267,388.3 um2, +4.9 ps (ideal clock -261.4 ps), 8 minutes on a loaded machine, commit c2e095e; transmit build 92,166 cells, 19,420 registers, 12 macros, 16,098.6 um2, +8.6 ps (ideal clock -60.8 ps), commit c658b0a. At 2 x 2 the layout's synthesis gives 380,314 cells and +0.6 ps (ideal clock -275.4 ps) on commit c2e095e. After the repairs of rows T1 to T6: receive at 8 x 8 +15.4 ps and -446.0 ps ideal (commit 66a0eb8), transmit +7.4 ps and +4.9 ps ideal (commit d504913). Before those repairs: receive at 8 x 8 +3.9 ps and -461.2 ps ideal (commit 0d21bda), transmit +61.4 ps and +188.9 ps ideal (commit 4d9ab20). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
