@@ -97,7 +97,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). The commit check `commit.bounded` (the map and the timebase with ROUND writes and commits at any time, bounded to depth 44) joined them, and all 37 checks of `make formal` pass in the test command's run on commit af08925. All 36 passed on commit d37c46f, the reference store's `ref.store` (68 s) among them, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 50 one-line faults | 46 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 50 run in the eight-core run of the test command on commit af08925. M30 left the table with its line, when the release scheduler's signed order went. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
+| mutation table, 50 one-line faults | 46 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 50 run in the eight-core run of the test command on commit af08925. M04 and M18 were proved equivalent again on the current ingest (`dv/mutants/proofs.rst`). M30 left the table with its line, when the release scheduler's signed order went. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit af08925 | lines 99.3% (5,056 of 5,092), branches 98.9% (2,031 of 2,053) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 122 of 122 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 252 of 252 coverage runs pass | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | on the current RTL: receive build at 8 x 8 1,514,296 cells, 264,269 registers, 211 macros, area 267,388.3 um2, +4.9 ps (ideal clock -261.4 ps), 8 minutes on a loaded machine, commit c2e095e; transmit build 92,166 cells, 19,420 registers, 12 macros, 16,098.6 um2, +8.6 ps (ideal clock -60.8 ps), commit c658b0a. At 2 x 2 the layout's synthesis gives 380,314 cells and +0.6 ps (ideal clock -275.4 ps) on commit c2e095e. After the repairs of rows T1 to T6: receive at 8 x 8 +15.4 ps and -446.0 ps ideal (commit 66a0eb8), transmit +7.4 ps and +4.9 ps ideal (commit d504913). Before those repairs: receive at 8 x 8 +3.9 ps and -461.2 ps ideal (commit 0d21bda), transmit +61.4 ps and +188.9 ps ideal (commit 4d9ab20). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
