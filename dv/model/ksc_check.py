@@ -513,11 +513,15 @@ class Checker:
                 copy.positions = None
                 copy.raw = None
 
+    def commit_decide_cycles(self):
+        # A commit is decided at the earliest 16 x NUM_LINKS + 1 cycles after the access phase of
+        # its write
+        return 16 * self.cfg[("num_links", 0)] + 1
+
     # Receive timebase and versions
     def run_rx_timeline(self):
-        # A commit is decided 16 x NUM_LINKS + 1 cycles after the access phase of its write, ahead of
-        # a strobe in that same cycle
-        decide = 16 * self.cfg[("num_links", 0)] + 1
+        # A commit is decided ahead of a strobe in the cycle of its decision
+        decide = self.commit_decide_cycles()
         events = []
         for cycle in self.strobes:
             events.append((cycle, 1, "strobe", None))
@@ -626,7 +630,7 @@ class Checker:
         earliest, and must end on one of the next two reads, unless a receiver reset falls between.
         The specification gives no latest cycle for the pending bit to clear, so we allow the second
         read for the few cycles that the register may take after the decision."""
-        decide = 16 * self.cfg[("num_links", 0)] + 1
+        decide = self.commit_decide_cycles()
         self.commit_polls = []
         written = None
         for cycle, op, addr, wdata, rdata, err in self.apb:

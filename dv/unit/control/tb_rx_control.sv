@@ -190,12 +190,17 @@ module tb_rx_control;
     end
   end
 
-  task automatic strobe_round();
-    @(negedge clk);
+  // One strobe cycle from this falling edge
+  task automatic pulse_strobe();
     round_strobe = 1'b1;
     last_strobe_cycle = cycle;
     @(negedge clk);
     round_strobe = 1'b0;
+  endtask
+
+  task automatic strobe_round();
+    @(negedge clk);
+    pulse_strobe();
   endtask
 
   task automatic idle(input int unsigned cycles);
@@ -983,11 +988,8 @@ module tb_rx_control;
     tb_check(tb_cycle < target, $sformatf("strobe for cycle %0d asked in cycle %0d", target,
                                           tb_cycle));
     while (tb_cycle < target) @(negedge clk);
-    round_strobe = 1'b1;
     tb_last_strobe = tb_cycle;
-    last_strobe_cycle = cycle;
-    @(negedge clk);
-    round_strobe = 1'b0;
+    pulse_strobe();
   endtask
 
   task automatic next_round(input int unsigned gap);

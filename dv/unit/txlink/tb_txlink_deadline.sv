@@ -346,12 +346,8 @@ module tb_txlink_deadline;
     int finish;
   } result_t;
 
-  // One trial from reset. The target is the segment whose reference is
-  // chosen: its original for KIND_NEW, its replay otherwise.
-  task automatic trial(input kind_e kind, input bit two_lane, input bit behind, input int start,
-                       input int reference, output result_t result);
-    int unsigned target;
-
+  // Reset the build and forget every segment seen before
+  task automatic restart();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     clear_monitor();
@@ -360,6 +356,15 @@ module tb_txlink_deadline;
     built_count = 0;
     rst_n <= 1'b1;
     @(posedge clk);
+  endtask
+
+  // One trial from reset. The target is the segment whose reference is
+  // chosen: its original for KIND_NEW, its replay otherwise.
+  task automatic trial(input kind_e kind, input bit two_lane, input bit behind, input int start,
+                       input int reference, output result_t result);
+    int unsigned target;
+
+    restart();
 
     write_register(KSC_TX_REG_SEND_DEADLINE, deadline);
     write_register(KSC_TX_REG_RETRY_HORIZON, kind == KIND_COPY ? 32'd0 : 32'hFFFF);
@@ -444,14 +449,7 @@ module tb_txlink_deadline;
     int unsigned horizon;
     int last_build;
     bit two_now;
-    rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
-    clear_monitor();
-    built_total.delete();
-    built_reference.delete();
-    built_count = 0;
-    rst_n <= 1'b1;
-    @(posedge clk);
+    restart();
 
     horizon = $urandom_range(0, 3) == 0 ? 32'hFFFF : $urandom_range(0, 250);
     write_register(KSC_TX_REG_SEND_DEADLINE, deadline);
@@ -622,14 +620,7 @@ module tb_txlink_deadline;
                              inout int crossing, inout int crossing_near);
     int previous_start;
     int reference;
-    rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
-    clear_monitor();
-    built_total.delete();
-    built_reference.delete();
-    built_count = 0;
-    rst_n <= 1'b1;
-    @(posedge clk);
+    restart();
 
     write_register(KSC_TX_REG_SEND_DEADLINE, deadline);
     write_register(KSC_TX_REG_RETRY_HORIZON, 32'hFFFF);
