@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit af08925, which holds the current RTL and tests, with an empty HOME, while the receive layout's equivalence check ran beside it for its first 13 minutes) it took 110 s for lint and elab, 667 s for test, 119 s for formal, 606 s for coverage and 232 s for mutants, 1,734 s (29 minutes) in all, with 721 passed, 0 failed and 1 known (`top_uc4_short_4pct`). The commits after af08925 change only documents. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit af08925, which holds the current RTL and tests, with an empty HOME, while the receive layout's equivalence check ran beside it for its first 13 minutes) it took 110 s for lint and elab, 667 s for test, 119 s for formal, 606 s for coverage and 232 s for mutants, 1,734 s (29 minutes) in all, with 721 passed, 0 failed and 1 known (`top_uc4_short_4pct`). The commits after af08925 change documents and, in commit 5fc9cdb, the deadline and control testbenches and the model's checker without changing a check; the deadline, control and affected top-level tests (`make test TESTS='txlink_deadline_* control_* top_commit_far_switch_2x2 top_commit_held top_commit_round_write_between top_config_change top_round_write_forward'`, 21 of 21) and the model's timeline and checker self-tests pass on it, and four of those tests in Verilator. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
