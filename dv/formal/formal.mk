@@ -46,7 +46,10 @@ FORMAL_CHECKS := \
   pack.records \
   pack.final \
   ref.store \
-  commit.bounded
+  commit.bounded \
+  ingest.queue \
+  ingest.words \
+  ingest.version
 
 # Checks that are open: undecided within hours, or decided only in a run
 # longer than the CI budget. README.rst says why for each one. They run with
