@@ -30,9 +30,11 @@ module ksc_tx_ingest
 );
 
   localparam int unsigned HistAddrWidth = $clog2(KSC_HISTORY_DEPTH);
-  localparam int unsigned QueueDepth = 8;
+  // Two words more than the room check needs at its tightest, so that
+  // counting the decision stage never drops TREADY earlier than before
+  localparam int unsigned QueueDepth = 10;
   localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
-  localparam int unsigned QueueCountWidth = QueuePtrWidth + 1;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   // Words one pipeline slot can push: a closing word and a beat word
   localparam int unsigned WordsPerSlot = 2;
   // Room kept for a strobe that closes a round while the stream is stalled
@@ -99,7 +101,9 @@ module ksc_tx_ingest
 
   logic                                from_switch;
   logic                                near_switch;
-  logic              [KSC_ROUND_W-3:0] switch_next_group;
+  logic                                strobe_past_window;
+  logic              [KSC_ROUND_W-1:0] begun_next_q;
+  logic                                begun_valid_q;
   logic                                settled_q;
   logic                                settled_d;
   logic                                settled;
@@ -110,26 +114,49 @@ module ksc_tx_ingest
   ksc_tx_patch_cfg_t                   cfg_round;
   ksc_pair_mode_e                      cfg_pair_mode;
 
-  // Once we take a round 4 to 2^15 - 1 past the switch round, every later
-  // round takes the new version until the next commit, whatever its tag, so
-  // the old version never comes back when the tags wrap. The commit pulse
+  // Rounds R to R + 3, by equality on the upper 14 bits, because taking them
+  // from the low bits of the full difference made synthesis build a ripple
+  // subtractor for the pick's sign as well.
+  function automatic logic switch_window(input logic [KSC_ROUND_W-1:0] round,
+                                         input logic [KSC_ROUND_W-1:0] switch_round);
+    logic [KSC_ROUND_W-3:0] next_group;
+    next_group = switch_round[KSC_ROUND_W-1:2] + 1'b1;
+    return ((round[KSC_ROUND_W-1:2] == switch_round[KSC_ROUND_W-1:2]) &&
+            (round[1:0] >= switch_round[1:0])) ||
+           ((round[KSC_ROUND_W-1:2] == next_group) && (round[1:0] < switch_round[1:0]));
+  endfunction
+
+  // Round that the next strobe begins: one past the last tag taken, and one
+  // more for every strobe since. A strobe in the cycle of a beat begins the
+  // round after the one known before that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      begun_next_q  <= '0;
+      begun_valid_q <= 1'b0;
+    end else if (in_beat_q) begin
+      begun_next_q  <= in_user_q.round + 1'b1;
+      begun_valid_q <= 1'b1;
+    end else if (in_strobe_q) begin
+      begun_next_q <= begun_next_q + 1'b1;
+    end
+  end
+
+  // Once a round 4 to 2^15 - 1 past the switch round has begun, by a beat
+  // of it or by the strobes after an earlier tag, every later round takes
+  // the new version until the next commit, whatever its tag. So silent
+  // rounds and tag jumps never bring the old version back. The commit pulse
   // comes with the new versions, so in that cycle the settled state of the
   // version before is masked.
-  //
-  // We find rounds R to R + 3 by equality on the upper 14 bits, because
-  // taking them from the low bits of the full difference made synthesis build
-  // a ripple subtractor for the pick's sign as well.
   assign from_switch = ksc_round_at_or_after(in_user_q.round, cfg_i.switch_round);
-  assign switch_next_group = cfg_i.switch_round[KSC_ROUND_W-1:2] + 1'b1;
-  assign near_switch =
-      ((in_user_q.round[KSC_ROUND_W-1:2] == cfg_i.switch_round[KSC_ROUND_W-1:2]) &&
-       (in_user_q.round[1:0] >= cfg_i.switch_round[1:0])) ||
-      ((in_user_q.round[KSC_ROUND_W-1:2] == switch_next_group) &&
-       (in_user_q.round[1:0] < cfg_i.switch_round[1:0]));
+  assign near_switch = switch_window(in_user_q.round, cfg_i.switch_round);
+  assign strobe_past_window = in_strobe_q && begun_valid_q &&
+      ksc_round_at_or_after(begun_next_q, cfg_i.switch_round) &&
+      !switch_window(begun_next_q, cfg_i.switch_round);
   assign settled = settled_q && !cfg_i.commit;
-  assign settles = in_beat_q && cfg_i.switch_valid && from_switch && !near_switch;
+  assign settles = cfg_i.switch_valid &&
+      ((in_beat_q && from_switch && !near_switch) || strobe_past_window);
   assign settled_d = settled || settles;
-  assign use_new = cfg_i.switch_valid && (settled || from_switch);
+  assign use_new = cfg_i.switch_valid && (settled || from_switch || strobe_past_window);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -629,6 +656,9 @@ module ksc_tx_ingest
   logic                                  pop;
   logic            [QueueCountWidth+1:0] queue_need;
   logic            [                1:0] slots_pending;
+  logic            [  QueuePtrWidth-1:0] queue_wptr_next;
+  logic            [  QueuePtrWidth-1:0] queue_wptr_d;
+  logic            [  QueuePtrWidth-1:0] queue_rptr_d;
 
   logic                                  queue_empty;
 
@@ -638,11 +668,27 @@ module ksc_tx_ingest
   assign queue_count_d = queue_count_q + QueueCountWidth'(push_count) - QueueCountWidth'(pop);
 
   // Keep TREADY high only while every slot in flight, one more beat and a
-  // closing strobe still fit.
-  assign slots_pending = {1'b0, in_beat_q || in_strobe_q} + {1'b0, accept || round_strobe_i};
+  // closing strobe still fit. The decision stage pushes its words a cycle
+  // after queue_count_d, so it is in flight too.
+  assign slots_pending = {1'b0, dec_beat_q || dec_strobe_q} +
+                         {1'b0, in_beat_q || in_strobe_q} +
+                         {1'b0, accept || round_strobe_i};
   assign queue_need = (QueueCountWidth + 2)'(queue_count_d) +
                       (QueueCountWidth + 2)'(WordsPerSlot * slots_pending) +
                       (QueueCountWidth + 2)'(WordsPerSlot + StrobeReserve);
+
+  // Pointers wrap at the queue depth
+  function automatic logic [QueuePtrWidth-1:0] queue_step(input logic [QueuePtrWidth-1:0] pointer,
+                                                          input logic [1:0] count);
+    logic [QueuePtrWidth:0] sum;
+    sum = {1'b0, pointer} + (QueuePtrWidth + 1)'(count);
+    return (sum >= (QueuePtrWidth + 1)'(QueueDepth)) ?
+        QueuePtrWidth'(sum - (QueuePtrWidth + 1)'(QueueDepth)) : QueuePtrWidth'(sum);
+  endfunction
+
+  assign queue_wptr_next = queue_step(queue_wptr_q, 2'd1);
+  assign queue_wptr_d = queue_step(queue_wptr_q, push_count);
+  assign queue_rptr_d = queue_step(queue_rptr_q, {1'b0, pop});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -651,8 +697,8 @@ module ksc_tx_ingest
       queue_count_q <= '0;
       stall_q       <= 1'b0;
     end else begin
-      queue_wptr_q  <= queue_wptr_q + QueuePtrWidth'(push_count);
-      queue_rptr_q  <= queue_rptr_q + QueuePtrWidth'(pop);
+      queue_wptr_q  <= queue_wptr_d;
+      queue_rptr_q  <= queue_rptr_d;
       queue_count_q <= queue_count_d;
       stall_q       <= queue_need > (QueueCountWidth + 2)'(QueueDepth);
     end
@@ -663,7 +709,7 @@ module ksc_tx_ingest
       queue_q[queue_wptr_q] <= out_close_word_q;
     end
     if (out_word_q) begin
-      queue_q[queue_wptr_q+QueuePtrWidth'(out_close_q)] <= out_word;
+      queue_q[out_close_q ? queue_wptr_next : queue_wptr_q] <= out_word;
     end
   end
 
@@ -702,7 +748,12 @@ module ksc_tx_ingest
   `KSC_ASSERT(NewFromSwitchRound, in_beat_q && cfg_i.switch_valid && from_switch |-> use_new)
   `KSC_ASSERT(NearSwitchRange,
               in_beat_q |-> near_switch == (KSC_ROUND_W'(in_user_q.round - cfg_i.switch_round) < 4))
+  `KSC_ASSERT(QueuePointersInRange,
+              (queue_wptr_q < QueuePtrWidth'(QueueDepth)) && (queue_rptr_q < QueuePtrWidth'(QueueDepth)))
+  `KSC_ASSERT(QueueNoUnderflow, pop |-> !queue_empty || push_count != '0)
   `KSC_COVER(SettledPastHalfRange, in_beat_q && settled && !from_switch)
+  `KSC_COVER(SettledByStrobeAlone, strobe_past_window && !in_beat_q && !settled_q)
+  `KSC_COVER(QueueNearFull, queue_count_q >= QueueCountWidth'(QueueDepth - 1))
   `KSC_COVER(StrobeOnLastBeat, dec_strobe_q && last_in_open)
   `KSC_COVER(PrevDataRound, word_valid && word_meta.first && word_meta.prev_data)
   `KSC_COVER(PrevDataEnableCleared, word_valid && enable_pending && data_held_q[dec_user_q.patch])
