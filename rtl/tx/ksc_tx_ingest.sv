@@ -30,8 +30,9 @@ module ksc_tx_ingest
 );
 
   localparam int unsigned HistAddrWidth = $clog2(KSC_HISTORY_DEPTH);
-  // Two words more than the room check needs at its tightest, so that
-  // counting the decision stage never drops TREADY earlier than before
+  // Ten words keep a beat a cycle flowing while one word waits for the
+  // coder: three slots in flight, the next beat and the strobe reserve
+  // hold back nine.
   localparam int unsigned QueueDepth = 10;
   localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
