@@ -78,7 +78,12 @@ class TxState:
         self.old = [PatchConfig() for _ in range(16)]
         self.new = [PatchConfig() for _ in range(16)]
         self.switch = None
+        # Versions are numbered by the COMMITs applied, the new one being number commits
+        self.commits = 0
         self.pending_reset = [None] * 16
+        # Last round known to have begun, and whether a round 4 to 2^15 - 1 after R has begun
+        self.begun = None
+        self.settled = False
         self.history = [HISTORY_RESET] * 16
         self.previous_tag = [None] * 16
         # Measurement results as integers, bit i for stabilizer i
@@ -88,10 +93,22 @@ class TxState:
         self.seq = 0
         self.last_built = [None] * 16
 
+    def begin(self, round_number):
+        self.begun = round_number
+        if self.switch is not None and 4 <= ((round_number - self.switch) & 0xFFFF) < 0x8000:
+            self.settled = True
+
+    def strobe(self):
+        if self.begun is not None:
+            self.begin((self.begun + 1) & 0xFFFF)
+
+    def version(self, tag):
+        if self.switch is not None and (self.settled or kf.round_after(tag, self.switch)):
+            return self.commits
+        return self.commits - 1
+
     def config(self, tag, patch):
-        if self.switch is not None and kf.round_after(tag, self.switch):
-            return self.new[patch]
-        return self.old[patch]
+        return self.new[patch] if self.version(tag) == self.commits else self.old[patch]
 
     def write(self, addr, data):
         if addr == 0x00:
@@ -103,12 +120,14 @@ class TxState:
             staged = [PatchConfig(v) for v in self.staged]
             if any(c.enable and not 1 <= c.code <= 12 for c in staged):
                 return
+            self.commits += 1
             for patch in range(16):
                 if staged[patch].history_reset or staged[patch].code != self.new[patch].code:
-                    self.pending_reset[patch] = switch
+                    self.pending_reset[patch] = self.commits
             self.old = self.new
             self.new = staged
             self.switch = switch
+            self.settled = False
 
 
 def pair_alternative(seg, previous, pair_mode):
@@ -140,11 +159,13 @@ class Epoch:
 
 
 class OpenRound:
-    def __init__(self, patch, tag, code, cycle, strobe):
+    def __init__(self, patch, tag, version, config, cycle, strobe):
         self.patch = patch
         self.tag = tag
-        self.code = code
-        self.beats = kf.beats(code)
+        self.version = version
+        self.config = config
+        self.code = config.code
+        self.beats = kf.beats(self.code)
         self.words = []
         self.flag = False
         self.first_cycle = cycle
@@ -197,7 +218,7 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
     def build(rnd, cycle, incomplete):
         patch = rnd.patch
         pending = state.pending_reset[patch]
-        if pending is not None and kf.round_after(rnd.tag, pending):
+        if pending is not None and rnd.version >= pending:
             state.history[patch] = HISTORY_RESET
             state.pending_reset[patch] = None
         n = kf.stabilizers(rnd.code)
@@ -220,7 +241,7 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
                 base = state.results[patch] if history == HISTORY_VALID else 0
                 defects = set_bits((results ^ base) & ((1 << n) - 1))
                 reset = 1 if history == HISTORY_RESET else 0
-                mode = state.config(rnd.tag, patch).mode
+                mode = rnd.config.mode
                 coding = kf.choose_coding(rnd.code, defects, mode)
                 kind = kf.KIND_DATA
                 state.history[patch] = HISTORY_VALID
@@ -229,7 +250,7 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
         payload = kf.encode_payload(rnd.code, coding, defects) if kind == kf.KIND_DATA else []
         seg = Segment(link, state.seq, kind, coding, reset, patch, rnd.code, rnd.tag, defects, payload)
         if kind == kf.KIND_DATA:
-            pair_alternative(seg, state.last_built[patch], state.config(rnd.tag, patch).pair_mode)
+            pair_alternative(seg, state.last_built[patch], rnd.config.pair_mode)
         state.last_built[patch] = seg
         seg.first_cycle = rnd.first_cycle
         seg.last_cycle = rnd.last_cycle
@@ -249,17 +270,22 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
             state.write(*arg)
             continue
         if what == "strobe":
+            state.strobe()
             if state.open is not None:
                 build(state.open, cycle, True)
                 state.open = None
             continue
 
+        # Strobes sort ahead of beats, so a strobe in this cycle has already begun the round after
+        # the one known before the cycle, and its round counts for this beat's version
         _cycle, patch, tag, erasure, last, data = arg
+        state.begin(tag)
         if not state.ctrl:
             stats["discarded_ctrl"] += 1
             continue
         # A beat of a disabled patch is dropped before the completeness rules, so we let it
         # leave an open round of another patch untouched (the specification does not say).
+        version = state.version(tag)
         cfg = state.config(tag, patch)
         if not cfg.enable:
             stats["discarded_disabled"] += 1
@@ -275,8 +301,10 @@ def run_link(link, beats, strobes, resets, writes, stats=None):
         if state.open is not None and (state.open.patch, state.open.tag) != (patch, tag):
             build(state.open, cycle, True)
             state.open = None
+        # The round keeps the version of its first beat for its mode, pair mode and pending
+        # reset (a reading, which matters only for a COMMIT applied inside a round)
         if state.open is None:
-            state.open = OpenRound(patch, tag, cfg.code, cycle, last_strobe(cycle))
+            state.open = OpenRound(patch, tag, version, cfg, cycle, last_strobe(cycle))
         rnd = state.open
         rnd.words.append(data)
         rnd.flag = rnd.flag or bool(erasure)
