@@ -38,7 +38,9 @@ The RAM wrapper ``ksc_ram_1r1w`` has one write and one registered read port. Up 
 Transmit build
 --------------
 
-The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word. Each beat's configuration version is picked in the input stage from its tag's distance to the switch round and a registered settled bit, which records that a beat 4 to 2^15 − 1 rounds past the switch round has been accepted and is cleared by the registers' commit pulse.
+The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word. A round cut short by a beat or a strobe gets a closing word of its own, which is pushed in the same cycle as the word of a beat taken with it. The words wait in a 10-word queue in front of the coder, which an empty queue passes straight through. The room check that drives TREADY counts two words for every beat between its decision and the queue (in the input stage, in the decode stage and accepted in the cycle of the check), and keeps room for one more beat and for a strobe that closes a round.
+
+Each beat's configuration version is picked in the input stage from its tag's distance to the switch round and a registered settled bit. The ingest follows the round known to have begun, which takes the tag of every accepted beat and steps by one at each strobe after it, with a strobe in the cycle of a beat counted ahead of that beat's tag. The settled bit is set once that round lies 4 to 2^15 − 1 rounds past the switch round, and the registers' commit pulse clears it. After a transmit reset no round is known until the first beat, so the strobes before it settle nothing.
 
 For pair coding the ingest also hands the coder the previous round's events of the same beat. They come from a second 160 x 64 RAM, the event history, which is read at the beat's address in the same cycle as the measurement history. It can only be written one cycle later, once the XOR has produced the new events. A read that meets that write at the same address, which happens only when a one-beat round of a patch follows its previous round in the next cycle, takes the written word from a bypass register. A per-patch bit records that the event history holds the patch's last round as DATA. With the tag check and the reset and enable of the round it gives ``prev_data``, which is fixed at a round's first beat, and ``prev_events`` is zero whenever ``prev_data`` is clear, so unwritten RAM words never reach the coder. The pair mode of the round's configuration version goes along, with the unused value 3 read as OFF. Both history RAMs and the event stage sit in ``ksc_tx_ingest_history``.
 

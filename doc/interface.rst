@@ -531,7 +531,11 @@ The transmitter has no host bus. Its registers are written by WRITE messages tha
      - [0] enable, [4:1] distance code, [6:5] compression mode (0 AUTO, 1 RAW, 2 SPARSE, 3 RICE), [7] history reset, [9:8] pair mode (0 OFF, 1 AUTO, 2 ALWAYS, 3 read as OFF). Staged.
      - 0
 
-Each transmitter keeps two configuration versions, the old and the new, and the switch round R of the last COMMIT. A beat takes the new version if its round tag lies 0 to 2^15 − 1 rounds after R (modulo 2^16), or if a beat with a tag 4 to 2^15 − 1 rounds after R has been accepted on the measurement stream since the COMMIT was applied. Otherwise it takes the old version. Once such a beat has been accepted, every round takes the new version, whatever its tag, until a later COMMIT changes the versions. A committed configuration therefore stays in force past R + 2^15 and across a jump of the tags. For example, after a COMMIT for round 0 and rounds 0 to 4, round 32,768 takes the new version although its tag lies 2^15 rounds after R. Until the first COMMIT every round takes the old version, in which every patch is disabled. A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until the rounds up to four past the previous switch round have been taken. The receiver's own commit rule, which holds a commit until four strobes after the previous switch strobe, gives the same spacing for its map.
+Each transmitter keeps two configuration versions, the old and the new, and the switch round R of the last COMMIT. Which one a beat takes depends on the rounds that the transmitter knows to have begun. The transmitter takes round t to have begun when it accepts a beat with round tag t. Each ``round_strobe_i`` pulse begins the round after the last one known to have begun before the pulse's cycle, so after a beat with tag t the k-th strobe begins round t + k, until a later beat gives a new tag. A strobe in the same cycle as an accepted beat begins the round after the one known before that cycle, and the beat then sets the round to its own tag. Until the first beat after a transmit reset, strobes begin no known round. Beats are accepted, and their tags count, also for disabled patches and while CTRL is clear.
+
+A beat takes the new version if its round tag lies 0 to 2^15 − 1 rounds after R (modulo 2^16), or if a round 4 to 2^15 − 1 rounds after R (modulo 2^16) has begun since the COMMIT was applied, including by a strobe in the cycle in which the beat is accepted. Otherwise it takes the old version. Once such a round has begun, every round takes the new version, whatever its tag, until a later COMMIT changes the versions. A committed configuration thus stays in force however many rounds pass without a beat, past R + 2^15 and across a jump of the tags. Until the first COMMIT every round takes the old version, in which every patch is disabled. For example, one patch is enabled by a COMMIT with R = 0, rounds 0 to 3 bring one beat each, 32,768 strobes follow with no beat, and then come rounds with tags 32,772, 32,773 and so on. The fifth strobe begins round 4, so round 32,772 takes the new version. It is sent as an ERASURE with cause HISTORY, because its tag is not 3 + 1, and the rounds after it are sent as DATA.
+
+A COMMIT with the tag and switch round of the COMMIT applied just before it, with no other write between them, is taken as that write sent again. It is acknowledged and leaves both versions, the switch round and every pending history reset as they were, and the rounds begun since the first of the two still count for the version pick. A COMMIT whose staged configuration enables a patch with an invalid distance code is refused (status 2). Software must not commit again until round R + 4 of the previous COMMIT has begun at the transmitter and every beat of the rounds before it has been accepted. The receiver's own commit rule, which holds a commit until four strobes after the previous switch strobe, gives the same spacing for its map.
 
 Timebase and release
 --------------------
