@@ -38,7 +38,7 @@ The RAM wrapper ``ksc_ram_1r1w`` has one write and one registered read port. Up 
 Transmit build
 --------------
 
-The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word. A round cut short by a beat or a strobe gets a closing word of its own, which is pushed in the same cycle as the word of a beat taken with it. The words wait in a 10-word queue in front of the coder, which an empty queue passes straight through. The room check that drives TREADY counts two words for every beat between its decision and the queue (in the input stage, in the decode stage and accepted in the cycle of the check), and keeps room for one more beat and for a strobe that closes a round.
+The **ingest** (``ksc_tx_ingest``) takes one 64-bit beat per cycle. It reads the previous round's word of the patch from the 160 x 64 history RAM and writes the new one in the same cycle, so the XOR needs no bypass. The per-patch history state (reset, valid, invalid) and last round tag decide each round's outcome in the order the specification gives. The ingest passes one event word per beat to the coder, with the round's status on the last word. A round cut short by a beat or a strobe gets a closing word of its own, which is pushed in the same cycle as the word of a beat taken with it. The words wait in a 10-word queue in front of the coder, which an empty queue passes straight through. The room check that drives TREADY counts two words for every beat or strobe between its decision and the queue (in the input stage, in the decode stage and taken in the cycle of the check), and keeps room for one more beat and for a strobe that closes a round.
 
 Each beat's configuration version is picked in the input stage from its tag's distance to the switch round and a registered settled bit. The ingest follows the round known to have begun, which takes the tag of every accepted beat and steps by one at each strobe after it, with a strobe in the cycle of a beat counted ahead of that beat's tag. The settled bit is set once that round lies 4 to 2^15 − 1 rounds past the switch round, and the registers' commit pulse clears it. After a transmit reset no round is known until the first beat, so the strobes before it settle nothing.
 
