@@ -7,4 +7,5 @@ rtl/tx/ksc_tx_ingest_history.sv
 rtl/tx/ksc_tx_ingest.sv
 dv/tb/tb_ksc_common_pkg.sv
 dv/tb/tb_ksc_clock.sv
+dv/unit/txlink/tb_tx_stream_pkg.sv
 dv/unit/txlink/tb_tx_ingest.sv

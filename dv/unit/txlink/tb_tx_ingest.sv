@@ -4,12 +4,14 @@
 // used, +commit_repeat applies one COMMIT twice before its switch round, and
 // +long_run, +tag_jump and +silent_pending keep a commit in force 2^15 rounds
 // and more past its switch round. +commit_settled commits again in the cycle
-// a beat's version is picked.
+// a beat's version is picked. +queue_cut and +queue_random hold off the coder
+// side and take the expected rounds from the beats and strobes that were taken.
 `timescale 1ns / 1ps
 
 module tb_tx_ingest;
   import ksc_pkg::*;
   import tb_ksc_common_pkg::*;
+  import tb_tx_stream_pkg::*;
 
   localparam int unsigned Patches = KSC_MAX_PATCHES;
   localparam int unsigned MaxBits = KSC_MAX_BEATS * KSC_WORD_W;
@@ -17,6 +19,7 @@ module tb_tx_ingest;
   logic clk;
   logic rst_n;
   logic [KSC_TX_TIME_W-1:0] time_count;
+  longint unsigned cycle = 0;
 
   tb_ksc_clock u_clock (
       .clk_o (clk),
@@ -27,6 +30,8 @@ module tb_tx_ingest;
     if (!rst_n) time_count <= '0;
     else time_count <= time_count + 1'b1;
   end
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
   // Design
@@ -49,6 +54,7 @@ module tb_tx_ingest;
   logic s_last;
   ksc_ingest_user_t s_user;
   logic evt_valid;
+  logic evt_ready;
   ksc_event_beat_t evt;
   logic discard;
 
@@ -79,7 +85,7 @@ module tb_tx_ingest;
       .cfg_i          (cfg),
       .time_i         (time_count),
       .evt_valid_o    (evt_valid),
-      .evt_ready_i    (1'b1),
+      .evt_ready_i    (evt_ready),
       .evt_o          (evt),
       .discard_o      (discard)
   );
@@ -118,7 +124,7 @@ module tb_tx_ingest;
   bit in_round;
 
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && evt_valid) begin
+    if (rst_n === 1'b1 && evt_valid && evt_ready) begin
       if (evt.first) begin
         if (in_round) tb_error($sformatf("patch %0d round %0d opened inside patch %0d round %0d",
                                          evt.patch, evt.round, current.patch, current.round));
@@ -137,6 +143,24 @@ module tb_tx_ingest;
         in_round = 1'b0;
         check_round(current);
       end
+    end
+  end
+
+  // A word that is not taken stays as it is
+  logic held_valid = 1'b0;
+  ksc_event_beat_t held;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (held_valid) begin
+        tb_check(evt_valid === 1'b1 && evt === held, $sformatf(
+                 "word of patch %0d round %0d beat %0d withdrawn or changed while the coder held off",
+                 held.patch, held.round, held.beat));
+      end
+      held_valid = evt_valid === 1'b1 && evt_ready !== 1'b1;
+      held = evt;
+    end else begin
+      held_valid = 1'b0;
     end
   end
 
@@ -172,6 +196,74 @@ module tb_tx_ingest;
                "patch %0d round %0d: events %h, expected %h", seen.patch, seen.round,
                seen.events & stabilizer_mask(seen.code), want.events));
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected rounds by the rules, from the beats and strobes taken
+  // ---------------------------------------------------------------------------
+
+  tb_stream_model model = new();
+  bit by_rules = 1'b0;
+  int unsigned stall_cycles = 0;
+  int unsigned held_beats = 0;
+  int unsigned held_beats_most = 0;
+  // First beat of another patch after a strobe cut with a beat in its cycle, by cycles after it
+  int unsigned after_cut[int unsigned];
+  longint unsigned cut_cycle;
+  int unsigned cut_patch;
+  bit cut_watch = 1'b0;
+
+  function automatic round_t expected_round(input tb_stream_round_t round);
+    round_t want;
+    want = '0;
+    want.patch = KSC_PATCH_W'(round.patch);
+    want.round = KSC_ROUND_W'(round.tag);
+    want.code = KSC_DIST_W'(round.code);
+    want.status = round.status;
+    want.reset = round.reset;
+    want.events = round.events;
+    return want;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && by_rules) begin
+      bit taken;
+      int unsigned cuts;
+      taken = s_valid === 1'b1 && s_ready === 1'b1;
+      if (s_valid === 1'b1 && s_ready !== 1'b1) stall_cycles++;
+      if (evt_ready !== 1'b1) begin
+        if (taken) held_beats++;
+        if (held_beats > held_beats_most) held_beats_most = held_beats;
+      end else begin
+        held_beats = 0;
+      end
+      if (cut_watch && taken && s_user.patch != cut_patch) begin
+        int unsigned after;
+        after = int'(cycle - cut_cycle);
+        after_cut[after] = after_cut.exists(after) ? after_cut[after] + 1 : 1;
+        cut_watch = 1'b0;
+      end
+
+      cuts = model.cut_with_beat;
+      model.step(cycle, round_strobe === 1'b1, taken, s_data, s_last, s_user);
+      if (model.cut_with_beat != cuts) begin
+        cut_cycle = cycle;
+        cut_patch = s_user.patch;
+        cut_watch = 1'b1;
+      end
+      while (model.rounds.size() != 0) expected.push_back(expected_round(model.rounds.pop_front()));
+    end
+  end
+
+  function automatic string cut_summary();
+    string text;
+    text = "";
+    foreach (after_cut[after]) text = {text, $sformatf(" %0d:%0d", after, after_cut[after])};
+    return text;
+  endfunction
+
+  function automatic int unsigned cuts_after(input int unsigned after);
+    return after_cut.exists(after) ? after_cut[after] : 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -246,6 +338,60 @@ module tb_tx_ingest;
     end
     idle(1);
     previous[patch] = results[patch];
+  endtask
+
+  // A beat held valid until it is taken, with the strobe raised only in the cycle it is taken.
+  // TREADY is read just after the falling edge, where the coder side has changed.
+  task automatic take_beat(input logic [KSC_WORD_W-1:0] data, input bit last,
+                           input ksc_ingest_user_t user, input bit strobe);
+    @(negedge clk);
+    round_strobe = 1'b0;
+    s_valid = 1'b1;
+    s_data = data;
+    s_last = last;
+    s_user = user;
+    forever begin
+      #0.1ns;
+      if (s_ready === 1'b1) break;
+      @(negedge clk);
+    end
+    round_strobe = strobe;
+    @(posedge clk);
+  endtask
+
+  // Random beats `first` up to `first` + `count` - 1 of a round, TLAST on beat `last_beat`.
+  // The strobe goes with beat `strobe_beat`.
+  task automatic send_beats(input int unsigned patch, input int unsigned round,
+                            input int unsigned first, input int unsigned count,
+                            input int unsigned last_beat, input int unsigned strobe_beat = 99);
+    for (int b = first; b < first + count; b++) begin
+      take_beat({$urandom(), $urandom()}, b == last_beat,
+                '{erasure: 1'b0, patch: 4'(patch), round: 16'(round)}, b == strobe_beat);
+    end
+  endtask
+
+  // A beat held valid until it is taken, AXI4-Stream style. TREADY is read just after the
+  // falling edge, once the strobe process has driven its side of the cycle.
+  task automatic offer(input logic [KSC_WORD_W-1:0] data, input bit last,
+                       input ksc_ingest_user_t user);
+    @(negedge clk);
+    s_valid = 1'b1;
+    s_data = data;
+    s_last = last;
+    s_user = user;
+    forever begin
+      #0.1ns;
+      if (s_ready === 1'b1) break;
+      @(negedge clk);
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic pause(input int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      s_valid = 1'b0;
+    end
   endtask
 
   task automatic drain();
@@ -495,8 +641,234 @@ module tb_tx_ingest;
     expect_no_discards();
   endtask
 
+  localparam int unsigned CutStarts = 40;
+  localparam int unsigned CutStall = 60;
+  localparam int unsigned RandomRounds = 3000;
+
+  bit random_running = 1'b0;
+  bit stimulus_done;
+  bit strobes_stopped = 1'b0;
+  bit coder_stopped = 1'b0;
+
+  // The coder side takes no word for `stall` cycles from cycle `start` on
+  task automatic hold_coder(input int unsigned start, input int unsigned stall);
+    repeat (start) @(negedge clk);
+    evt_ready = 1'b0;
+    repeat (stall) @(negedge clk);
+    evt_ready = 1'b1;
+  endtask
+
+  // Patches 4 and 9 at d = 25. In each trial the coder side stops taking words in a set cycle
+  // and holds off for 60 cycles. Patch 4 sends round r and patch 9 beats 0 to k - 1 of round r,
+  // and the strobe of round r + 1 comes in the cycle patch 9's beat k is taken. Patch 4's round
+  // r + 1 is offered from the third cycle after that, then patch 9's round r + 1. By the rules
+  // the strobe ends patch 9's round r INCOMPLETE, beat k opens a round that patch 4's first
+  // beat ends INCOMPLETE, and patch 9's round r + 1 is a HISTORY erasure. The trials run k
+  // from 1 to 8 against stop cycles 0 to 39, so the cut meets the queue at every fill.
+  task automatic queue_cut();
+    int unsigned round;
+    int unsigned trials;
+    int unsigned paired;
+    write(8'h70, KSC_TX_REG_PATCH_BASE + 8'd4, patch_cfg(12, 1'b0));
+    write(8'h71, KSC_TX_REG_PATCH_BASE + 8'd9, patch_cfg(12, 1'b0));
+    write(8'h72, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h73, KSC_TX_REG_CTRL, 32'd1);
+    model.set_patch(4, 1'b1, 12);
+    model.set_patch(9, 1'b1, 12);
+    model.stream_enable = 1'b1;
+    by_rules = 1'b1;
+
+    strobe();
+    send_beats(4, 0, 0, 10, 9);
+    send_beats(9, 0, 0, 10, 9);
+    idle(4);
+    round = 1;
+    trials = 0;
+    paired = 0;
+    for (int start = 0; start < CutStarts; start++) begin
+      for (int k = 1; k < 9; k++) begin
+        int unsigned cuts;
+        cuts = model.cut_with_beat;
+        fork
+          hold_coder(start, CutStall);
+          begin
+            strobe();
+            send_beats(4, round, 0, 10, 9);
+            send_beats(9, round, 0, k, 9);
+            send_beats(9, round, k, 1, 9, k);
+            idle(2);
+            send_beats(4, round + 1, 0, 10, 9);
+            send_beats(9, round + 1, 0, 10, 9);
+            idle(1);
+          end
+        join
+        idle(4);
+        trials++;
+        if (model.cut_with_beat == cuts + 1) paired++;
+        round += 2;
+      end
+    end
+    drain();
+    expect_no_discards();
+
+    $display("rules: %s", model.summary());
+    $display("%0d trials, %0d with patch 9's beat taken with the strobe; first beat of another patch after the cut, cycles:count%s",
+             trials, paired, cut_summary());
+    $display("%0d cycles with a beat refused, at most %0d beats taken in one stretch with the coder side held off",
+             stall_cycles, held_beats_most);
+    tb_check(model.closed[ROUND_OK] == 2 * trials + 2 && model.closed[ROUND_INCOMPLETE] == 2 * trials
+             && model.closed[ROUND_HISTORY] == trials, "the trials did not give two DATA rounds, two INCOMPLETE rounds and one HISTORY round each");
+    tb_check(paired == trials, $sformatf(
+             "patch 9's beat was taken with the strobe in %0d of %0d trials", paired, trials));
+    tb_check(cuts_after(3) != 0, "patch 4's first beat was never taken three cycles after the cut");
+    tb_check(stall_cycles != 0, "TREADY never went low while the coder side held off");
+  endtask
+
+  task automatic random_strobes();
+    while (!stimulus_done) begin
+      int unsigned pick;
+      int unsigned gap;
+      pick = $urandom_range(0, 99);
+      if (pick < 30) gap = $urandom_range(2, 8);
+      else if (pick < 80) gap = $urandom_range(9, 40);
+      else gap = $urandom_range(41, 150);
+      @(negedge clk);
+      round_strobe = 1'b1;
+      @(negedge clk);
+      round_strobe = 1'b0;
+      repeat (gap - 2) @(negedge clk);
+    end
+  endtask
+
+  // Stretches with the coder side held off, taking about one word in three, or taking every word
+  task automatic random_coder();
+    while (!stimulus_done) begin
+      int unsigned pick;
+      pick = $urandom_range(0, 99);
+      if (pick < 35) begin
+        repeat ($urandom_range(1, 50)) begin
+          @(negedge clk);
+          evt_ready = 1'b0;
+        end
+      end else if (pick < 75) begin
+        repeat ($urandom_range(10, 60)) begin
+          @(negedge clk);
+          evt_ready = $urandom_range(0, 2) == 0;
+        end
+      end else begin
+        repeat ($urandom_range(1, 20)) begin
+          @(negedge clk);
+          evt_ready = 1'b1;
+        end
+      end
+    end
+    @(negedge clk);
+    evt_ready = 1'b1;
+  endtask
+
+  // Patch rounds in random order. Tags mostly follow on, and sometimes repeat, jump or go
+  // back. A round may end with an early TLAST, miss its TLAST and run on, stop half-way for
+  // the next one, or carry the readout erasure flag, and a few go to disabled patches.
+  task automatic random_source(input int unsigned rounds, input int unsigned patches[$],
+                               input int unsigned disabled[$]);
+    int unsigned next_tag[Patches];
+    foreach (next_tag[p]) next_tag[p] = 0;
+    for (int i = 0; i < rounds; i++) begin
+      int unsigned patch;
+      int unsigned tag;
+      int unsigned beats;
+      int unsigned count;
+      int unsigned last_beat;
+      int unsigned flag_beat;
+      int unsigned pick;
+      if ($urandom_range(0, 99) < 30) pause($urandom_range(1, 4));
+      if ($urandom_range(0, 99) < 5) patch = disabled[$urandom_range(0, disabled.size() - 1)];
+      else patch = patches[$urandom_range(0, patches.size() - 1)];
+
+      tag = next_tag[patch];
+      pick = $urandom_range(0, 99);
+      if (pick < 6 && tag > 0) tag = tag - 1;
+      else if (pick < 12) tag = tag + $urandom_range(1, 3);
+      else if (pick < 15 && tag > 1) tag = tag - 2;
+      next_tag[patch] = tag + 1;
+
+      if (model.patch_enable[patch]) beats = tb_beats_of(model.patch_code[patch]);
+      else beats = $urandom_range(1, KSC_MAX_BEATS);
+      count = beats;
+      last_beat = beats - 1;
+      pick = $urandom_range(0, 99);
+      if (pick < 8 && beats > 1) begin
+        count = $urandom_range(1, beats - 1);
+        last_beat = count - 1;
+      end else if (pick < 13) begin
+        count = beats + $urandom_range(1, 2);
+        last_beat = count - 1;
+      end else if (pick < 25 && beats > 1) begin
+        count = $urandom_range(1, beats - 1);
+        last_beat = KSC_MAX_BEATS + 2;
+      end
+      flag_beat = ($urandom_range(0, 99) < 5) ? $urandom_range(0, count - 1) : KSC_MAX_BEATS + 2;
+
+      for (int b = 0; b < count; b++) begin
+        offer({$urandom(), $urandom()}, b == last_beat,
+              '{erasure: b == flag_beat, patch: 4'(patch), round: 16'(tag)});
+      end
+    end
+    pause(1);
+  endtask
+
+  // Eight patches from d = 3 to d = 25, random strobes and a randomly throttled coder side
+  task automatic queue_random();
+    int unsigned patches[$] = '{0, 1, 2, 3, 4, 5, 9, 12};
+    int unsigned codes[$] = '{12, 1, 4, 11, 12, 6, 12, 2};
+    int unsigned disabled[$] = '{7, 15};
+    foreach (patches[i]) begin
+      write(8'(8'h80 + i), KSC_TX_REG_PATCH_BASE + 8'(patches[i]), patch_cfg(codes[i], 1'b0));
+      model.set_patch(patches[i], 1'b1, codes[i]);
+    end
+    write(8'h8E, KSC_TX_REG_COMMIT, 32'd0);
+    write(8'h8F, KSC_TX_REG_CTRL, 32'd1);
+    model.stream_enable = 1'b1;
+    by_rules = 1'b1;
+
+    stimulus_done = 1'b0;
+    random_running = 1'b1;
+    random_source(RandomRounds, patches, disabled);
+    stimulus_done = 1'b1;
+    wait (strobes_stopped && coder_stopped);
+
+    // A strobe closes the round left open at the end
+    strobe();
+    drain();
+
+    $display("rules: %s", model.summary());
+    $display("first beat of another patch after a strobe cut with a beat, cycles:count%s",
+             cut_summary());
+    $display("%0d cycles with a beat refused, at most %0d beats taken in one stretch with the coder side held off, %0d discard pulses",
+             stall_cycles, held_beats_most, discards);
+    tb_check(model.cut_with_beat != 0, "no strobe cut a round in the cycle of a beat");
+    tb_check(stall_cycles != 0, "TREADY never went low");
+  endtask
+
+  // The strobes and the coder side of the random test draw from generators of their own
+  initial begin
+    tb_seed_process(2);
+    wait (random_running);
+    random_strobes();
+    strobes_stopped = 1'b1;
+  end
+
+  initial begin
+    tb_seed_process(3);
+    wait (random_running);
+    random_coder();
+    coder_stopped = 1'b1;
+  end
+
   initial begin
     wr_valid = 1'b0;
+    evt_ready = 1'b1;
+    stimulus_done = 1'b0;
     wr_tag = '0;
     wr_addr = '0;
     wr_data = '0;
@@ -522,6 +894,8 @@ module tb_tx_ingest;
     else if ($test$plusargs("tag_jump")) tag_jump();
     else if ($test$plusargs("silent_pending")) silent_pending();
     else if ($test$plusargs("commit_settled")) commit_settled();
+    else if ($test$plusargs("queue_cut")) queue_cut();
+    else if ($test$plusargs("queue_random")) queue_random();
     else tb_error("no test named");
     $display("%0d rounds checked", rounds_checked);
     tb_finish();
