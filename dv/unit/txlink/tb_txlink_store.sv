@@ -1,5 +1,6 @@
 // Transmit store against the send deadline: SEND_DEADLINE writes above the
-// cap, and a NAK just inside the deadline while both lanes run full
+// cap, a NAK just inside the deadline while both lanes run full, and a store
+// filled by back-to-back segments of odd lengths
 `timescale 1ns / 1ps
 
 module tb_txlink_store;
@@ -160,6 +161,10 @@ module tb_txlink_store;
   endtask
 
   task automatic build(output int unsigned index);
+    build_sized(PayloadBytes, index);
+  endtask
+
+  task automatic build_sized(input int unsigned length, output int unsigned index);
     segment_t s;
     s.desc = '0;
     s.desc.kind = SEG_DATA;
@@ -168,8 +173,8 @@ module tb_txlink_store;
     s.desc.distance = 4'($urandom_range(1, 12));
     s.desc.round = 16'($urandom());
     s.desc.strobe_time = now;
-    s.desc.length = 7'(PayloadBytes);
-    for (int i = 0; i < PayloadBytes; i++) s.payload.push_back(8'($urandom()));
+    s.desc.length = 7'(length);
+    for (int i = 0; i < length; i++) s.payload.push_back(8'($urandom()));
     index = built.size();
     built.push_back(s);
     built_cycle.push_back(cycle);
@@ -189,11 +194,25 @@ module tb_txlink_store;
   int unsigned started;
   int unsigned originals;
   int unsigned replays;
+  int unsigned drops;
+  bit drops_allowed;
 
   function automatic bit payload_matches(input segment_t s, input tb_byte_queue_t payload);
     if (payload.size() != s.payload.size()) return 0;
     foreach (s.payload[i]) if (s.payload[i] != payload[i]) return 0;
     return 1;
+  endfunction
+
+  function automatic string payload_difference(input segment_t s, input tb_byte_queue_t payload);
+    if (payload.size() != s.payload.size()) begin
+      return $sformatf("%0d bytes, built with %0d", payload.size(), s.payload.size());
+    end
+    foreach (s.payload[i]) begin
+      if (s.payload[i] != payload[i]) begin
+        return $sformatf("byte %0d is %h, built as %h", i, payload[i], s.payload[i]);
+      end
+    end
+    return "header";
   endfunction
 
   task automatic parse_byte(input byte unsigned value);
@@ -223,25 +242,40 @@ module tb_txlink_store;
             ack.status = payload[2];
             acks.push_back(ack);
           end
-        end else if (fields.kind == SEG_DROP) begin
-          tb_error($sformatf("segment %0d was dropped", fields.seq));
-        end else begin
+        end else if (fields.replay) begin
           int unsigned index;
-          // Numbers stay below 128 in this test
+          // Replays come only in the NAK case, whose numbers stay below 128
           index = fields.seq;
           if (index >= built.size()) begin
-            tb_error($sformatf("segment %0d was never built", index));
+            tb_error($sformatf("replay of %0d, which was never built", index));
           end else begin
             tb_check(payload_matches(built[index], segments.payload()
                      ) && fields.patch == built[index].desc.patch, $sformatf(
-                     "segment %0d differs from the one built (replay %0d)", index, fields.replay));
-            if (fields.replay) begin
-              tb_check(!replay_start.exists(index), $sformatf("second replay of %0d", index));
-              replay_start[index] = start_cycle;
-              replays++;
-            end else begin
-              originals++;
-            end
+                     "replay of %0d differs from the one built", index));
+            tb_check(!replay_start.exists(index), $sformatf("second replay of %0d", index));
+            replay_start[index] = start_cycle;
+            replays++;
+          end
+        end else begin
+          int unsigned index;
+          // Originals and DROP notices keep their number order
+          index = originals + drops;
+          if (index >= built.size()) begin
+            tb_error($sformatf("segment %0d was never built", index));
+          end else if (fields.seq != 7'(index)) begin
+            tb_error($sformatf("number %0d, expected %0d", fields.seq, index % 128));
+            originals++;
+          end else if (fields.kind == SEG_DROP) begin
+            if (!drops_allowed) tb_error($sformatf("segment %0d was dropped", index));
+            drops++;
+          end else begin
+            tb_check(payload_matches(built[index], segments.payload()
+                     ) && fields.patch == built[index].desc.patch, $sformatf(
+                     "segment %0d differs from the one built: %s",
+                     index,
+                     payload_difference(built[index], segments.payload())
+                     ));
+            originals++;
           end
         end
       end
@@ -381,6 +415,50 @@ module tb_txlink_store;
     $display("full lanes: %0d originals, %0d replays, deadline %0d", originals, replays, deadline);
   endtask
 
+  // The writer runs into the oldest byte still needed, with segment starts
+  // at every offset in a RAM word. Every original must arrive as it was
+  // built, and a DROP notice is allowed for a segment that waited too long.
+  localparam int unsigned FillBursts = 10;
+  localparam int unsigned FillSegments = 40;
+  localparam int unsigned FillShortest = 57;
+  // A store with less than four words free counts as full
+  localparam int unsigned FullBytes = 4 * KSC_BYTES_PER_WORD;
+
+  int unsigned least_space;
+  bit filling;
+
+  always @(posedge clk) begin
+    if (filling && u_link.u_framer.space_q < least_space) begin
+      least_space = u_link.u_framer.space_q;
+    end
+  end
+
+  task automatic store_fill();
+    int unsigned index;
+    int unsigned guard;
+    tb_seed_process(1);
+    drops_allowed = 1'b1;
+    filling = 1'b1;
+    for (int burst = 0; burst < FillBursts; burst++) begin
+      for (int i = 0; i < FillSegments; i++) begin
+        build_sized($urandom_range(FillShortest, PayloadBytes), index);
+      end
+      guard = 0;
+      while (originals + drops < built.size() && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      repeat (200) @(posedge clk);
+    end
+    filling = 1'b0;
+    tb_check(originals + drops == built.size(), $sformatf(
+             "%0d originals and %0d DROP notices for %0d segments", originals, drops, built.size()));
+    tb_check(least_space < FullBytes, $sformatf(
+             "the store never filled: at least %0d bytes free", least_space));
+    $display("store fill: %0d originals, %0d DROP notices, %0d bytes free at the least",
+             originals, drops, least_space);
+  endtask
+
   initial begin
     int unsigned deadline;
     nak_valid = 1'b0;
@@ -393,6 +471,10 @@ module tb_txlink_store;
     started = 0;
     originals = 0;
     replays = 0;
+    drops = 0;
+    drops_allowed = 1'b0;
+    least_space = '1;
+    filling = 1'b0;
     // The reset falls before the first edge, so two-state flops see it too
     rst_n = 1'b1;
     #0.5ns rst_n = 1'b0;
@@ -402,9 +484,13 @@ module tb_txlink_store;
 
     check_registers();
 
-    if (!$value$plusargs("deadline=%d", deadline)) deadline = DeadlineCap;
-    if (deadline != DeadlineCap) write_register(KSC_TX_REG_SEND_DEADLINE, deadline, StatusDone);
-    nak_inside_deadline(deadline);
+    if ($test$plusargs("fill")) begin
+      store_fill();
+    end else begin
+      if (!$value$plusargs("deadline=%d", deadline)) deadline = DeadlineCap;
+      if (deadline != DeadlineCap) write_register(KSC_TX_REG_SEND_DEADLINE, deadline, StatusDone);
+      nak_inside_deadline(deadline);
+    end
 
     tb_finish();
   end
