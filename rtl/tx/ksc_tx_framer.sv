@@ -57,8 +57,10 @@ module ksc_tx_framer
   localparam int unsigned AheadW = 8;
   localparam logic [PtrW-1:0] StoreLimit = PtrW'(StoreBytes);
   // The free space takes two cycles to compute, so two more words may have
-  // been written since
-  localparam logic [PtrW-1:0] ReadySpace = PtrW'(3 * KSC_BYTES_PER_WORD);
+  // been written since. One word more is kept free because the tail word is
+  // written whole, with zeros above the write pointer, and would otherwise
+  // reach into the oldest unsent word.
+  localparam logic [PtrW-1:0] ReadySpace = PtrW'(4 * KSC_BYTES_PER_WORD);
   // The scheduler's send number counts originals that have started on the
   // lanes, so number n is assigned only after n - 62 has started. That keeps
   // the rule that n - 64 has started before n is assigned, with two spare.
@@ -412,6 +414,31 @@ module ksc_tx_framer
   `KSC_ASSERT(SegBytesBound, seg_valid_i |-> seg_i.bytes <= 4'(KSC_BYTES_PER_WORD))
   `KSC_ASSERT(SegLengthBound, seg_valid_i |-> seg_i.desc.length <= KSC_LEN_W'(KSC_MAX_PAYLOAD))
   `KSC_ASSERT(StoreNotOverrun, used <= StoreLimit)
+
+  // A RAM write covers its whole word, which must hold no byte still needed
+`ifndef SYNTHESIS
+  logic [PtrW-1:0] needed_new;
+  logic [PtrW-1:0] needed_job;
+  logic [PtrW-1:0] needed_read;
+  logic [PtrW-1:0] needed;
+  logic [PtrW-1:0] word_reach;
+
+  always_comb begin
+    needed_new = used_new_raw[PtrW-1] ? '0 : used_new_raw;
+    needed_job = (job_valid && job_from_ram) ? write_ptr_q - job_start : '0;
+    needed_read = read_active ? write_ptr_q - read_ptr : '0;
+    needed = needed_new;
+    if (needed_job > needed) begin
+      needed = needed_job;
+    end
+    if (needed_read > needed) begin
+      needed = needed_read;
+    end
+    word_reach = needed + PtrW'(KSC_BYTES_PER_WORD - 1) - PtrW'(fill);
+  end
+`endif
+
+  `KSC_ASSERT(StoreWordFree, ram_we |-> word_reach < StoreLimit)
   `KSC_ASSERT(CommitBehindWrite, write_ptr_q - commit_ptr_q < PtrW'(KSC_BYTES_PER_WORD))
   `KSC_ASSERT(UnsentBound, unsent <= UnsentLimit)
   `KSC_ASSERT(NakPatchKnown, nak_known_q |-> !$isunknown(nak_patch_q))
