@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Rows T1 to T12 are faults found after the release by cases with legal input at the ports. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
+The architecture plan was given, with the requirements, to reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second reading of the plan later added six cases (R1 to R6), and the protocol models found four more (M1 to M4). Rows T1 to T13 are faults found after the release by cases with legal input at the ports. Each row below gives the failing case, its severity, the fix now in the design and the test or run that covers it. "Planned" means the test is named but does not yet exist or does not yet reach that case, and the README's known-issues list names every planned row. A test named here that fails on the design is in that list too. Two later changes to the architecture were reviewed the same way, and their rows, some with the fix still open, are under *Later changes*. The review of pair coding across rounds, the first later-work feature, is in the last section.
 
 .. list-table::
    :header-rows: 1
@@ -202,6 +202,11 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - high
      - The room check counts every stage between its decision and the queue (the input stage, the decode stage and the beat accepted in the cycle of the check), and the queue holds 10 words, so TREADY goes low no earlier than it did with 8. The rules at the ports are unchanged.
      - ``txlink_ingest_queue_cut``, ``txlink_ingest_queue_random``, ``txlink_top_overrun``, formal check ``ingest.queue``
+   * - T13
+     - Ten bursts of 40 back-to-back segments of 57 to 78 bytes on two lanes fill the framer's 2,048-byte transmit store. The store took a new segment while three words were free, which covers the two words written while the free count catches up, but every RAM write covers its whole word, zeros above the write pointer included. When the oldest byte still needed lay in that word, up to 7 of its bytes were cleared. The first bytes of the next unsent segment went out as zeros under a good CRC-32. The case was found at the framer's own ports, in its store testbench, and was not shown at the transmit build's ports.
+     - high
+     - The store takes a new segment only while four words are free, so no RAM write reaches a byte still needed. ``StoreWordFree`` checks every write in simulation.
+     - ``txlink_store_fill``, ``txlink_store_fill_seed26``
 
 Later changes
 -------------
