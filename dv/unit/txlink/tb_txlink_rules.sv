@@ -1,4 +1,4 @@
-// Transmit build at its ports: strobe and TLAST, commits, long runs, tag jumps and the send deadline
+// Transmit build at its ports: strobe and TLAST, commits, long runs, tag jumps, silent stretches and the send deadline
 `timescale 1ns / 1ps
 
 module tb_txlink_rules;
@@ -160,6 +160,8 @@ module tb_txlink_rules;
     HISTORY_INVALID
   } history_state_e;
 
+  typedef int unsigned tag_list_t[$];
+
   typedef struct {
     ksc_seg_kind_e kind;
     ksc_erase_cause_e cause;
@@ -181,8 +183,6 @@ module tb_txlink_rules;
   logic [15:0] previous_tag[16];
   int unsigned rounds_offered;
   int unsigned rounds_sent;
-  // Rounds driven while this is set are expected to be discarded
-  bit discarding;
   int unsigned rounds_discarded;
   // Long runs print only the segments of the rounds named here
   bit quiet;
@@ -211,6 +211,65 @@ module tb_txlink_rules;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Version pick, followed from the strobes and beats driven here
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned HalfRange = 1 << 15;
+  localparam int unsigned SettleRounds = 4;
+
+  // Cases that set follow_versions expect a round to be discarded when it takes the old version.
+  // They make one commit, so the old version is the one with every patch disabled.
+  bit follow_versions;
+  bit version_committed;
+  logic [15:0] version_switch;
+  bit round_known;
+  logic [15:0] round_begun;
+  bit version_settled;
+
+  function automatic int unsigned rounds_after_switch(input logic [15:0] round);
+    return int'(16'(round - version_switch));
+  endfunction
+
+  function automatic bit settles(input logic [15:0] round);
+    int unsigned after;
+    after = rounds_after_switch(round);
+    return version_committed && after >= SettleRounds && after < HalfRange;
+  endfunction
+
+  // Tags of the beats accepted in the cycle of a strobe, seen at the ports
+  int unsigned strobe_beat_tags[$];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && round_strobe === 1'b1 && s_valid === 1'b1 && s_ready === 1'b1) begin
+      strobe_beat_tags.push_back(s_user.round);
+    end
+  end
+
+  function automatic void note_commit(input logic [15:0] round);
+    version_committed = 1'b1;
+    version_switch = round;
+    version_settled = 1'b0;
+  endfunction
+
+  function automatic void note_round(input logic [15:0] round);
+    round_known = 1'b1;
+    round_begun = round;
+    if (settles(round)) version_settled = 1'b1;
+  endfunction
+
+  // No round is known until the first beat after reset
+  function automatic void note_strobe();
+    if (round_known) note_round(round_begun + 16'd1);
+  endfunction
+
+  // A strobe in the beat's own cycle begins its round before the beat's tag is taken
+  function automatic bit takes_new_version(input logic [15:0] tag, input bit strobe_with_beat);
+    if (!version_committed) return 1'b0;
+    if (version_settled || rounds_after_switch(tag) < HalfRange) return 1'b1;
+    return strobe_with_beat && round_known && settles(round_begun + 16'd1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Measurement source
   // ---------------------------------------------------------------------------
 
@@ -219,6 +278,7 @@ module tb_txlink_rules;
     @(posedge clk);
     last_strobe = cycle;
     round_strobe <= 1'b0;
+    note_strobe();
   endtask
 
   // One patch round with random results. With strobe_on_last the next round's strobe is driven
@@ -234,7 +294,7 @@ module tb_txlink_rules;
     beats = (count + 63) / 64;
     results = '0;
     for (int i = 0; i < count; i++) results[i] = ($urandom_range(0, 99) < 8);
-    if (discarding) begin
+    if (follow_versions && !takes_new_version(16'(tag), strobe_on_last && beats == 1)) begin
       rounds_discarded++;
     end else begin
       expect_round(patch, tag, code, results);
@@ -294,7 +354,9 @@ module tb_txlink_rules;
       if (strobe_on_last && b == beats - 1) begin
         last_strobe = cycle;
         round_strobe <= 1'b0;
+        note_strobe();
       end
+      note_round(16'(tag));
     end
   endtask
 
@@ -699,6 +761,7 @@ module tb_txlink_rules;
       pending_reset[patches[i]] = 1'b1;
     end
     write_register(RegCommit, 32'(switch_round));
+    note_commit(switch_round);
     write_register(RegCtrl, 32'h1);
   endtask
 
@@ -837,6 +900,9 @@ module tb_txlink_rules;
   localparam int unsigned LongRounds = 32768 + 20;
   localparam int unsigned JumpTag = 32765;
   localparam int unsigned JumpRounds = 26;
+  localparam int unsigned SilentStrobes = 32768;
+  localparam int unsigned ResumeTag = 32772;
+  localparam int unsigned ResumeRounds = 20;
   // LANE cases: eight 87-byte RAW segments a round, the LANE message's last byte 3 cycles after a
   // block start, and the round's strobe and first beat swept across that block
   localparam int unsigned LanePatches = 8;
@@ -885,21 +951,114 @@ module tb_txlink_rules;
     end
   endtask
 
-  // The new version is kept only once a tag 4 or more after the switch round is taken. Tags 0 to 3
-  // and then 32,768 take the old version, in which the patches are disabled, and tag 4 after them
-  // follows tag 3 in the history. From then on the jump to 32,770 is kept.
+  // Tags 0 to 3, then 32,768 and 32,769, back to 4 and on from 32,770. The strobe of the fifth
+  // round begins round 4, so 32,768 already takes the new version, and every jump of the tag after
+  // it is a HISTORY erasure.
   task automatic case_tag_jump_edge();
-    int unsigned tags[$];
+    follow_versions = 1'b1;
     configure('{0, 1}, '{1, 4}, 0, 16'd0);
-    tags = '{0, 1, 2, 3, 32768, 32769, 4, 32770, 32771, 32772};
+    send_rounds('{0, 1, 2, 3, 32768, 32769, 4, 32770, 32771, 32772}, '{0, 1});
+    check_rounds(20, 0);
+  endtask
+
+  // Rounds of the listed patches, one a strobe
+  task automatic send_rounds(input int unsigned tags[$], input int unsigned patches[$]);
     foreach (tags[i]) begin
       longint unsigned start;
       start = cycle;
-      discarding = tags[i] inside {32768, 32769};
-      send_round(tags[i], '{0, 1}, 1'b1, 1'b0);
+      send_round(tags[i], patches, 1'b1, 1'b0);
       wait_until(start + LongPeriod);
     end
-    discarding = 1'b0;
+  endtask
+
+  function automatic tag_list_t tag_range(input int unsigned first, input int unsigned count);
+    tag_list_t tags;
+    for (int unsigned tag = first; tag < first + count; tag++) tags.push_back(tag);
+    return tags;
+  endfunction
+
+  // Strobes with no beat
+  task automatic silent_strobes(input int unsigned count);
+    longint unsigned first;
+    for (int unsigned k = 0; k < count; k++) begin
+      longint unsigned start;
+      start = cycle;
+      pulse_strobe();
+      if (k == 0) first = last_strobe;
+      wait_until(start + LongPeriod);
+    end
+    tb_check(last_strobe == first + longint'(count - 1) * LongPeriod, $sformatf(
+             "testbench: %0d silent strobes from cycle %0d to %0d", count, first, last_strobe));
+  endtask
+
+  // Guards the version model against a slip that would expect the old version's discards
+  task automatic check_rounds(input int unsigned offered, input int unsigned discarded);
+    tb_check(rounds_offered == offered && rounds_discarded == discarded, $sformatf(
+             "testbench: %0d patch rounds expected and %0d discarded, but the version rule gave %0d and %0d",
+             offered, discarded, rounds_offered, rounds_discarded));
+  endtask
+
+  // One patch at d = 3 from switch round 0. Rounds 0 to 3, then 2^15 strobes with no beat, then
+  // rounds from 32,772 on, one a strobe. The first silent strobe begins round 4, so every later
+  // round takes the new version, and 32,772 is a HISTORY erasure behind round 3.
+  task automatic case_silent_after_switch();
+    follow_versions = 1'b1;
+    configure('{0}, '{1}, 0, 16'd0);
+    send_rounds(tag_range(0, 4), '{0});
+    silent_strobes(SilentStrobes);
+    send_rounds(tag_range(ResumeTag, ResumeRounds), '{0});
+    check_rounds(4 + ResumeRounds, 0);
+  endtask
+
+  // The same tags as the silent case, but at once: 32,772 comes at the fifth strobe, which begins
+  // round 4
+  task automatic case_jump_at_switch();
+    follow_versions = 1'b1;
+    configure('{0}, '{1}, 0, 16'd0);
+    send_rounds(tag_range(0, 4), '{0});
+    send_rounds(tag_range(ResumeTag, ResumeRounds), '{0});
+    check_rounds(4 + ResumeRounds, 0);
+  endtask
+
+  // Two patches, d = 3 and d = 9, and 12 rounds
+  task automatic case_jump_at_switch_2p();
+    follow_versions = 1'b1;
+    configure('{0, 1}, '{1, 4}, 0, 16'd0);
+    send_rounds(tag_range(0, 4), '{0, 1});
+    send_rounds(tag_range(ResumeTag, 8), '{0, 1});
+    check_rounds(24, 0);
+  endtask
+
+  // The fifth strobe in the cycle of the beat of 32,772. That strobe begins round 4, and the beat
+  // takes the new version only because the strobe counts for its own pick.
+  task automatic case_jump_at_switch_same_cycle();
+    longint unsigned start;
+    follow_versions = 1'b1;
+    configure('{0}, '{1}, 0, 16'd0);
+    send_rounds(tag_range(0, 4), '{0});
+    start = cycle;
+    send_round(ResumeTag, '{0}, 1'b0, 1'b1);
+    s_valid <= 1'b0;
+    wait_until(start + LongPeriod);
+    tb_check(strobe_beat_tags.size() == 1 && strobe_beat_tags[0] == ResumeTag, $sformatf(
+             "testbench: beats accepted with a strobe %p, expected only the one of %0d",
+             strobe_beat_tags, ResumeTag));
+    send_rounds(tag_range(ResumeTag + 1, ResumeRounds - 1), '{0});
+    check_rounds(4 + ResumeRounds, 0);
+  endtask
+
+  // A first commit for round 5, so the beats of rounds 0 to 4 take the old version and are
+  // discarded, but their tags still give the round. Then 2^15 strobes with no beat begin rounds 5
+  // to 32,772, and round 9 among them settles the new version. The rounds from 32,773 (R + 2^15)
+  // on take it by that alone, and the first one is DATA with the reset flag, since no round of the
+  // patch was sent before.
+  task automatic case_silent_before_switch();
+    follow_versions = 1'b1;
+    configure('{0}, '{1}, 0, 16'd5);
+    send_rounds(tag_range(0, 5), '{0});
+    silent_strobes(SilentStrobes);
+    send_rounds(tag_range(5 + SilentStrobes, ResumeRounds), '{0});
+    check_rounds(ResumeRounds, 5);
   endtask
 
   // First cycle of the next block start at least the given number of cycles from now
@@ -1009,7 +1168,12 @@ module tb_txlink_rules;
     timed_waiting = 1'b0;
     rounds_offered = 0;
     rounds_sent = 0;
-    discarding = 1'b0;
+    follow_versions = 1'b0;
+    version_committed = 1'b0;
+    version_switch = '0;
+    round_known = 1'b0;
+    round_begun = '0;
+    version_settled = 1'b0;
     rounds_discarded = 0;
     quiet = 1'b0;
     edge_checks_marker = 0;
@@ -1043,6 +1207,11 @@ module tb_txlink_rules;
       "long_run": case_long_run();
       "tag_jump": case_tag_jump();
       "tag_jump_edge": case_tag_jump_edge();
+      "silent_after_switch": case_silent_after_switch();
+      "silent_before_switch": case_silent_before_switch();
+      "jump_at_switch": case_jump_at_switch();
+      "jump_at_switch_2p": case_jump_at_switch_2p();
+      "jump_at_switch_same_cycle": case_jump_at_switch_same_cycle();
       "lane_narrow": case_lane_narrow();
       "lane_widen": case_lane_widen();
       default: $fatal(1, "tb: unknown case %s", name);
@@ -1074,6 +1243,9 @@ module tb_txlink_rules;
     if ($value$plusargs("case=%s", name) && name == "long_run") begin
       if (!$value$plusargs("rounds=%d", rounds)) rounds = LongRounds;
       limit += rounds * LongPeriod * ClockPeriodNs * 1ns;
+    end
+    if (name == "silent_after_switch" || name == "silent_before_switch") begin
+      limit += (SilentStrobes + 2 * ResumeRounds) * LongPeriod * ClockPeriodNs * 1ns;
     end
     #(limit);
     tb_error("time-out");
