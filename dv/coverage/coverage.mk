@@ -48,11 +48,12 @@ COVERAGE_LEAVE_OUT += \
 
 # Runs of 2^15 rounds or more, left out for their time in the coverage simulator, not because
 # they were measured to add nothing (release_pause took 679 s and release_pause_unused 1,355 s
-# there without coverage, and txlink_long_run over 10 minutes); make test runs every one of
-# them. What they alone reach in coverage was not measured
+# there without coverage, txlink_long_run over 10 minutes, and txlink_silent_after_switch and
+# txlink_silent_before_switch past their 900 s limit); make test runs every one of them. What
+# they alone reach in coverage was not measured
 COVERAGE_LEAVE_OUT += \
   release_pause release_pause_unused top_commit_long_run top_port_pause txlink_long_run \
-  txlink_long_run_wrap
+  txlink_long_run_wrap txlink_silent_after_switch txlink_silent_before_switch
 
 .PHONY: coverage
 
