@@ -26,7 +26,8 @@ module ksc_formal_ingest
     input ksc_tx_patch_cfg_t [    KSC_MAX_PATCHES-1:0]   staged_i
 );
 
-  localparam int unsigned QueueDepth = 8;
+  // The design's queue depth, which DepthMatches checks
+  localparam int unsigned QueueDepth = 10;
   localparam logic [KSC_ROUND_W-1:0] SettleMin = KSC_ROUND_W'(4);
 
   ksc_formal_reset u_reset (
@@ -149,10 +150,12 @@ module ksc_formal_ingest
     end
   end
 
+  logic depth_ok;
   logic queue_fits;
   logic opens_ok;
   logic in_round_ok;
 
+  assign depth_ok = 32'(u_ingest.QueueDepth) == QueueDepth;
   assign queue_fits = 32'(u_ingest.queue_count_q) + 32'(u_ingest.push_count) <= 32'(QueueDepth);
   assign opens_ok = !pop || mon_open_q || (evt.first && evt.has_events);
   assign in_round_ok = !pop || !mon_open_q ||
@@ -189,9 +192,12 @@ module ksc_formal_ingest
   logic pointers_ok;
   logic chain_ok;
 
-  if (INDUCTION) begin : gen_induction
-    localparam int unsigned PtrW = $clog2(QueueDepth);
+  // Queue places count from the read pointer and wrap at the depth
+  function automatic int unsigned queue_place(input int unsigned pointer, input int unsigned offset);
+    return (pointer + offset >= QueueDepth) ? pointer + offset - QueueDepth : pointer + offset;
+  endfunction
 
+  if (INDUCTION) begin : gen_induction
     ksc_round_mark_t [QueueDepth:0] mark;
     logic [QueueDepth-1:0] entry_ok;
     ksc_round_mark_t close_mark;
@@ -205,7 +211,7 @@ module ksc_formal_ingest
       ksc_event_beat_t word;
       logic queued;
 
-      assign word = u_ingest.queue_q[PtrW'(u_ingest.queue_rptr_q + PtrW'(i))];
+      assign word = u_ingest.queue_q[queue_place(32'(u_ingest.queue_rptr_q), i)];
       assign queued = 32'(u_ingest.queue_count_q) > i;
       assign entry_ok[i] = !queued || word_fits(mark[i], word);
       assign mark[i+1] = queued ? mark_after(word) : mark[i];
@@ -219,7 +225,8 @@ module ksc_formal_ingest
         ((word_mark.patch == u_ingest.open_patch_q) && (word_mark.round == u_ingest.open_tag_q)));
 
     assign pointers_ok = (32'(u_ingest.queue_count_q) <= QueueDepth) &&
-        (u_ingest.queue_wptr_q == PtrW'(u_ingest.queue_rptr_q + PtrW'(u_ingest.queue_count_q)));
+        (32'(u_ingest.queue_rptr_q) < QueueDepth) &&
+        (32'(u_ingest.queue_wptr_q) == queue_place(32'(u_ingest.queue_rptr_q), 32'(u_ingest.queue_count_q)));
     assign chain_ok = (&entry_ok) && stage_ok && open_ok;
   end else begin : gen_no_induction
     assign pointers_ok = 1'b1;
@@ -327,6 +334,8 @@ module ksc_formal_ingest
   // ---------------------------------------------------------------------------
 
 `ifdef FORMAL
+  DepthMatches :
+  assert property (@(posedge clk_i) depth_ok);
   QueueNoOverflow :
   assert property (@(posedge clk_i) !rst_ni || queue_fits);
   EventHeld :
@@ -344,6 +353,7 @@ module ksc_formal_ingest
 `else
   `KSC_ASSERT(QueuePointers, pointers_ok)
   `KSC_ASSERT(WordChain, chain_ok)
+  `KSC_ASSERT(DepthMatches, depth_ok)
   `KSC_ASSERT(QueueNoOverflow, queue_fits)
   `KSC_ASSERT(EventHeld, evt_valid && !evt_ready_i |=> evt_valid && $stable(evt))
   `KSC_ASSERT(WordOpensRound, pop && !mon_open_q |-> evt.first && evt.has_events)

@@ -71,7 +71,7 @@ module tb_formal_ingest;
       settled_by_strobe <= settled_by_strobe + 1;
     end
     if (rst_n && u_harness.u_ingest.dec_strobe_q && u_harness.u_ingest.close_valid) cuts <= cuts + 1;
-    if (rst_n && u_harness.u_ingest.queue_count_q >= 6) full_cycles <= full_cycles + 1;
+    if (rst_n && u_harness.u_ingest.queue_count_q + 2 >= u_harness.QueueDepth) full_cycles <= full_cycles + 1;
     if (rst_n && !u_harness.tready) stall_cycles <= stall_cycles + 1;
     if (rst_n && u_harness.pop) words <= words + 1;
   end
@@ -293,7 +293,7 @@ module tb_formal_ingest;
              commits, picks_new, picks_settled);
     $display("%0d settled by a strobe, %0d rounds cut by a strobe, %0d words", settled_by_strobe,
              cuts, words);
-    $display("%0d cycles with 6 or more words queued, %0d stall cycles", full_cycles, stall_cycles);
+    $display("%0d cycles with the queue 2 words or less from full, %0d stall cycles", full_cycles, stall_cycles);
     if (commits > 200 && picks_settled > 200 && settled_by_strobe > 50 && cuts > 1000 &&
         full_cycles > 1000 && stall_cycles > 1000) begin
       $display("TEST PASSED");
