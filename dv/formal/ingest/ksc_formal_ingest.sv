@@ -1,6 +1,4 @@
-// Proof harness of the transmit ingest: queue room, the output handshake and
-// whole rounds, and the configuration version of every beat against our own
-// model of the version rule.
+// Proof harness of the transmit ingest: queue room, whole rounds and the version pick
 `include "ksc_assert.svh"
 
 module ksc_formal_ingest
@@ -149,6 +147,13 @@ module ksc_formal_ingest
       end
     end
   end
+
+  // For the testbench's counts
+  logic [31:0] queue_count;
+  logic strobe_cut;
+
+  assign queue_count = 32'(u_ingest.queue_count_q);
+  assign strobe_cut = u_ingest.dec_strobe_q && u_ingest.close_valid;
 
   logic depth_ok;
   logic queue_fits;

@@ -70,8 +70,8 @@ module tb_formal_ingest;
         !(u_harness.settled_q && !u_harness.cfg.commit)) begin
       settled_by_strobe <= settled_by_strobe + 1;
     end
-    if (rst_n && u_harness.u_ingest.dec_strobe_q && u_harness.u_ingest.close_valid) cuts <= cuts + 1;
-    if (rst_n && u_harness.u_ingest.queue_count_q + 2 >= u_harness.QueueDepth) full_cycles <= full_cycles + 1;
+    if (rst_n && u_harness.strobe_cut) cuts <= cuts + 1;
+    if (rst_n && u_harness.queue_count + 2 >= u_harness.QueueDepth) full_cycles <= full_cycles + 1;
     if (rst_n && !u_harness.tready) stall_cycles <= stall_cycles + 1;
     if (rst_n && u_harness.pop) words <= words + 1;
   end
