@@ -196,7 +196,7 @@ The architecture plan was given, with the requirements, to reviewers who had no 
      - After reset, patch 0 is enabled with distance code 1 by a COMMIT for round 0 and CTRL is set. Rounds 0 to 3 bring one beat each with strobes 360 cycles apart, 32,768 strobes follow without a beat, and the rounds go on with tags 32,772, 32,773 and so on. The ingest settled only on accepting a beat 4 to 2^15 - 1 rounds after the switch round, so without one it fell back on the signed 16-bit distance of the tag to the switch round. Every beat after the pause was discarded as for a disabled patch, and 4 of 24 rounds were sent. Tags carried from 3 to 32,772 at the fifth strobe did the same at once (8 of 24 rounds with two patches).
      - high
      - The transmitter follows the round begun by the strobes after the last accepted tag, and a round 4 to 2^15 - 1 after the switch round settles the pick whether a beat or a strobe began it. Round 32,772 is then a HISTORY erasure and the rounds after it are DATA.
-     - ``txlink_silent_after_switch``, ``txlink_jump_at_switch``, ``txlink_jump_at_switch_2p``, ``txlink_silent_before_switch``, ``txlink_tag_jump_edge`` (changed for the strobes)
+     - ``txlink_silent_after_switch``, ``txlink_jump_at_switch``, ``txlink_jump_at_switch_2p``, ``txlink_silent_before_switch``, ``txlink_jump_at_switch_same_cycle``, ``txlink_tag_jump_edge`` (changed for the strobes), formal check ``ingest.version``
    * - T12
      - Sixteen patches at distance code 12 (d = 25, ten beats a round) with mixed compression modes and 30 to 70% of the results set, strobes 400 to 406 cycles apart and beats back to back, so the coder falls behind and TREADY lets a beat through about every third cycle. In cycle t a strobe comes while patch 9's round is open and a beat of that round without TLAST is taken in the same cycle, and in cycle t + 3 a beat of patch 4's next round is taken. The ingest's 8-word event queue held 5 words and each of the two beats pushes a closing word and a first word, which would make 9. ``QueueNoOverflow`` fired, and without it the word stream into the coder was corrupted. The room check reserved nothing for the decode stage.
      - high
