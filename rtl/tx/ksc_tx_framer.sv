@@ -342,6 +342,9 @@ module ksc_tx_framer
   // the decided segment and the one being read. The distances are registered
   // before the largest is taken, to keep the subtractions out of one cycle.
   logic [PtrW-1:0] used_new_raw;
+  logic [PtrW-1:0] used_new_d;
+  logic [PtrW-1:0] used_job_d;
+  logic [PtrW-1:0] used_read_d;
   logic [PtrW-1:0] used_new_q;
   logic [PtrW-1:0] used_job_q;
   logic [PtrW-1:0] used_read_q;
@@ -350,16 +353,25 @@ module ksc_tx_framer
   // A segment cut through to the lanes moves the next unsent payload ahead of
   // the writer, which counts as nothing used
   assign used_new_raw = write_ptr_q - new_ptr;
+  assign used_new_d = used_new_raw[PtrW-1] ? '0 : used_new_raw;
+  assign used_job_d = (job_valid && job_from_ram) ? write_ptr_q - job_start : '0;
+  assign used_read_d = read_active ? write_ptr_q - read_ptr : '0;
 
-  always_comb begin
-    used = used_new_q;
-    if (used_job_q > used) begin
-      used = used_job_q;
+  function automatic logic [PtrW-1:0] most_used(input logic [PtrW-1:0] new_bytes,
+                                                 input logic [PtrW-1:0] job_bytes,
+                                                 input logic [PtrW-1:0] read_bytes);
+    logic [PtrW-1:0] most;
+    most = new_bytes;
+    if (job_bytes > most) begin
+      most = job_bytes;
     end
-    if (used_read_q > used) begin
-      used = used_read_q;
+    if (read_bytes > most) begin
+      most = read_bytes;
     end
-  end
+    return most;
+  endfunction
+
+  assign used = most_used(used_new_q, used_job_q, used_read_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,9 +380,9 @@ module ksc_tx_framer
       used_read_q <= '0;
       space_q <= '0;
     end else begin
-      used_new_q <= used_new_raw[PtrW-1] ? '0 : used_new_raw;
-      used_job_q <= (job_valid && job_from_ram) ? write_ptr_q - job_start : '0;
-      used_read_q <= read_active ? write_ptr_q - read_ptr : '0;
+      used_new_q <= used_new_d;
+      used_job_q <= used_job_d;
+      used_read_q <= used_read_d;
       space_q <= StoreLimit - used;
     end
   end
@@ -417,25 +429,10 @@ module ksc_tx_framer
 
   // A RAM write covers its whole word, which must hold no byte still needed
 `ifndef SYNTHESIS
-  logic [PtrW-1:0] needed_new;
-  logic [PtrW-1:0] needed_job;
-  logic [PtrW-1:0] needed_read;
-  logic [PtrW-1:0] needed;
   logic [PtrW-1:0] word_reach;
 
-  always_comb begin
-    needed_new = used_new_raw[PtrW-1] ? '0 : used_new_raw;
-    needed_job = (job_valid && job_from_ram) ? write_ptr_q - job_start : '0;
-    needed_read = read_active ? write_ptr_q - read_ptr : '0;
-    needed = needed_new;
-    if (needed_job > needed) begin
-      needed = needed_job;
-    end
-    if (needed_read > needed) begin
-      needed = needed_read;
-    end
-    word_reach = needed + PtrW'(KSC_BYTES_PER_WORD - 1) - PtrW'(fill);
-  end
+  assign word_reach = most_used(used_new_d, used_job_d, used_read_d) +
+      PtrW'(KSC_BYTES_PER_WORD - 1) - PtrW'(fill);
 `endif
 
   `KSC_ASSERT(StoreWordFree, ram_we |-> word_reach < StoreLimit)

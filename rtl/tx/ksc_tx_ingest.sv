@@ -199,7 +199,6 @@ module ksc_tx_ingest
   logic             [   KSC_WORD_W-1:0] dec_data_q;
   logic                                 dec_last_q;
   ksc_ingest_user_t                     dec_user_q;
-  logic             [  KSC_ROUND_W-1:0] dec_tag_next_q;
   logic             [KSC_TX_TIME_W-1:0] dec_time_q;
   logic                                 dec_ctrl_enable_q;
   logic                                 dec_patch_enable_q;
@@ -214,7 +213,6 @@ module ksc_tx_ingest
       dec_strobe_q       <= 1'b0;
       dec_last_q         <= 1'b0;
       dec_user_q         <= '0;
-      dec_tag_next_q     <= '0;
       dec_time_q         <= '0;
       dec_ctrl_enable_q  <= 1'b0;
       dec_patch_enable_q <= 1'b0;
@@ -229,7 +227,6 @@ module ksc_tx_ingest
       if (in_beat_q) begin
         dec_last_q         <= in_last_q;
         dec_user_q         <= in_user_q;
-        dec_tag_next_q     <= in_user_q.round + 1'b1;
         dec_ctrl_enable_q  <= cfg_i.enable;
         dec_patch_enable_q <= cfg_round.enable && ksc_distance_valid(cfg_round.distance);
         dec_distance_q     <= cfg_round.distance;
@@ -509,7 +506,8 @@ module ksc_tx_ingest
 
         if (round_ends) begin
           open_d = 1'b0;
-          next_tag_d[dec_user_q.patch] = dec_tag_next_q;
+          // A decided beat loaded begun_next_q with its own tag plus one
+          next_tag_d[dec_user_q.patch] = begun_next_q;
           data_held_d[dec_user_q.patch] = 1'b0;
           if (dec_last_q != expect_last) begin
             word_meta.status = ROUND_INCOMPLETE;
@@ -747,6 +745,7 @@ module ksc_tx_ingest
   `KSC_ASSERT(SettledNeedsSwitch, settled_q |-> cfg_i.switch_valid)
   `KSC_ASSERT(SettledPicksNew, dec_beat_q && settled_q |-> dec_use_new_q)
   `KSC_ASSERT(NewFromSwitchRound, in_beat_q && cfg_i.switch_valid && from_switch |-> use_new)
+  `KSC_ASSERT(BegunFollowsDecidedBeat, dec_beat_q |-> begun_next_q == dec_user_q.round + 1'b1)
   `KSC_ASSERT(NearSwitchRange,
               in_beat_q |-> near_switch == (KSC_ROUND_W'(in_user_q.round - cfg_i.switch_round) < 4))
   `KSC_ASSERT(QueuePointersInRange,
