@@ -207,11 +207,6 @@ module tb_tx_ingest;
   int unsigned stall_cycles = 0;
   int unsigned held_beats = 0;
   int unsigned held_beats_most = 0;
-  // First beat of another patch after a strobe cut with a beat in its cycle, by cycles after it
-  int unsigned after_cut[int unsigned];
-  longint unsigned cut_cycle;
-  int unsigned cut_patch;
-  bit cut_watch = 1'b0;
 
   function automatic round_t expected_round(input tb_stream_round_t round);
     round_t want;
@@ -228,7 +223,6 @@ module tb_tx_ingest;
   always @(posedge clk) begin
     if (rst_n === 1'b1 && by_rules) begin
       bit taken;
-      int unsigned cuts;
       taken = s_valid === 1'b1 && s_ready === 1'b1;
       if (s_valid === 1'b1 && s_ready !== 1'b1) stall_cycles++;
       if (evt_ready !== 1'b1) begin
@@ -237,34 +231,10 @@ module tb_tx_ingest;
       end else begin
         held_beats = 0;
       end
-      if (cut_watch && taken && s_user.patch != cut_patch) begin
-        int unsigned after;
-        after = int'(cycle - cut_cycle);
-        after_cut[after] = after_cut.exists(after) ? after_cut[after] + 1 : 1;
-        cut_watch = 1'b0;
-      end
-
-      cuts = model.cut_with_beat;
       model.step(cycle, round_strobe === 1'b1, taken, s_data, s_last, s_user);
-      if (model.cut_with_beat != cuts) begin
-        cut_cycle = cycle;
-        cut_patch = s_user.patch;
-        cut_watch = 1'b1;
-      end
       while (model.rounds.size() != 0) expected.push_back(expected_round(model.rounds.pop_front()));
     end
   end
-
-  function automatic string cut_summary();
-    string text;
-    text = "";
-    foreach (after_cut[after]) text = {text, $sformatf(" %0d:%0d", after, after_cut[after])};
-    return text;
-  endfunction
-
-  function automatic int unsigned cuts_after(input int unsigned after);
-    return after_cut.exists(after) ? after_cut[after] : 0;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -713,14 +683,14 @@ module tb_tx_ingest;
 
     $display("rules: %s", model.summary());
     $display("%0d trials, %0d with patch 9's beat taken with the strobe; first beat of another patch after the cut, cycles:count%s",
-             trials, paired, cut_summary());
+             trials, paired, model.cut_summary());
     $display("%0d cycles with a beat refused, at most %0d beats taken in one stretch with the coder side held off",
              stall_cycles, held_beats_most);
     tb_check(model.closed[ROUND_OK] == 2 * trials + 2 && model.closed[ROUND_INCOMPLETE] == 2 * trials
              && model.closed[ROUND_HISTORY] == trials, "the trials did not give two DATA rounds, two INCOMPLETE rounds and one HISTORY round each");
     tb_check(paired == trials, $sformatf(
              "patch 9's beat was taken with the strobe in %0d of %0d trials", paired, trials));
-    tb_check(cuts_after(3) != 0, "patch 4's first beat was never taken three cycles after the cut");
+    tb_check(model.cuts_after(3) != 0, "patch 4's first beat was never taken three cycles after the cut");
     tb_check(stall_cycles != 0, "TREADY never went low while the coder side held off");
   endtask
 
@@ -843,7 +813,7 @@ module tb_tx_ingest;
 
     $display("rules: %s", model.summary());
     $display("first beat of another patch after a strobe cut with a beat, cycles:count%s",
-             cut_summary());
+             model.cut_summary());
     $display("%0d cycles with a beat refused, at most %0d beats taken in one stretch with the coder side held off, %0d discard pulses",
              stall_cycles, held_beats_most, discards);
     tb_check(model.cut_with_beat != 0, "no strobe cut a round in the cycle of a beat");

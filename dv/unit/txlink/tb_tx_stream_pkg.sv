@@ -77,6 +77,11 @@ package tb_tx_stream_pkg;
     int unsigned early_last;
     int unsigned missing_last;
     int unsigned closed[4];
+    // First beat of another patch after a strobe cut with a beat in its cycle, by cycles after it
+    int unsigned after_cut[int unsigned];
+    longint unsigned cut_cycle;
+    int unsigned cut_patch;
+    bit cut_watch;
 
     function new();
       stream_enable = 1'b0;
@@ -100,6 +105,9 @@ package tb_tx_stream_pkg;
       early_last = 0;
       missing_last = 0;
       closed = '{0, 0, 0, 0};
+      cut_cycle = 0;
+      cut_patch = 0;
+      cut_watch = 1'b0;
     endfunction
 
     function void set_patch(input int unsigned patch, input bit enable, input int unsigned code);
@@ -147,6 +155,37 @@ package tb_tx_stream_pkg;
     // One cycle at the ports: the strobe and the beat taken in it, if any
     function void step(input longint unsigned cycle, input bit strobe, input bit beat,
                        input logic [63:0] data, input bit last, input ksc_ingest_user_t user);
+      int unsigned cuts;
+      if (cut_watch && beat && user.patch != cut_patch) begin
+        int unsigned after;
+        after = int'(cycle - cut_cycle);
+        after_cut[after] = after_cut.exists(after) ? after_cut[after] + 1 : 1;
+        cut_watch = 1'b0;
+      end
+
+      cuts = cut_with_beat;
+      apply(cycle, strobe, beat, data, last, user);
+      if (cut_with_beat != cuts) begin
+        cut_cycle = cycle;
+        cut_patch = user.patch;
+        cut_watch = 1'b1;
+      end
+    endfunction
+
+    function int unsigned cuts_after(input int unsigned after);
+      return after_cut.exists(after) ? after_cut[after] : 0;
+    endfunction
+
+    function string cut_summary();
+      string text;
+      text = "";
+      foreach (after_cut[after]) text = {text, $sformatf(" %0d:%0d", after, after_cut[after])};
+      return text;
+    endfunction
+
+    // Rules 1 to 5 for one cycle
+    function void apply(input longint unsigned cycle, input bit strobe, input bit beat,
+                        input logic [63:0] data, input bit last, input ksc_ingest_user_t user);
       bit same_round;
       bit usable;
       usable = beat && stream_enable && patch_enable[user.patch];

@@ -230,32 +230,15 @@ module tb_txlink_overrun;
     return entry;
   endfunction
 
-  // Handshake log, and the first beat of another patch after a strobe cut with a beat in its cycle
+  // Handshake log
   int unsigned valid_cycles;
-  int unsigned after_cut[int unsigned];
-  longint unsigned cut_cycle;
-  int unsigned cut_patch;
-  bit cut_watch;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && model.stream_enable) begin
       bit taken;
-      int unsigned cuts;
       taken = s_valid === 1'b1 && s_ready === 1'b1;
       if (s_valid === 1'b1) valid_cycles++;
-      if (cut_watch && taken && s_user.patch != cut_patch) begin
-        int unsigned after;
-        after = int'(cycle - cut_cycle);
-        after_cut[after] = after_cut.exists(after) ? after_cut[after] + 1 : 1;
-        cut_watch = 1'b0;
-      end
-      cuts = model.cut_with_beat;
       model.step(cycle, round_strobe === 1'b1, taken, s_data, s_last, s_user);
-      if (model.cut_with_beat != cuts) begin
-        cut_cycle = cycle;
-        cut_patch = s_user.patch;
-        cut_watch = 1'b1;
-      end
       while (model.rounds.size() != 0) expected.push_back(expected_segment(model.rounds.pop_front()));
     end
   end
@@ -567,10 +550,6 @@ module tb_txlink_overrun;
     model.stream_enable = 1'b1;
   endtask
 
-  function automatic int unsigned cuts_after(input int unsigned after);
-    return after_cut.exists(after) ? after_cut[after] : 0;
-  endfunction
-
   initial begin
     far_rst_n = 1'b0;
     #1ns far_rst_n = 1'b1;
@@ -601,7 +580,6 @@ module tb_txlink_overrun;
     latency_sum = 0;
     latency_count = 0;
     valid_cycles = 0;
-    cut_watch = 1'b0;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = DefaultRounds;
 `ifdef VERILATOR
     // Two-state flops start at zero, so the synchronized reset has to rise
@@ -630,7 +608,7 @@ module tb_txlink_overrun;
     $display("%0d of %0d cycles with TVALID took a beat over %0d rounds in %0d cycles",
              model.beats_taken, valid_cycles, rounds, finish - start);
     $display("strobe cuts with a beat, first beat of another patch 3 cycles later: %0d",
-             cuts_after(3));
+             model.cuts_after(3));
     $display("segments: DATA %0d, READOUT %0d, INCOMPLETE %0d, HISTORY %0d, DROP %0d, CONTROL %0d, %0d copies, %0d DROP spans checked",
              counts[SEG_DATA], erasures[0], erasures[1], erasures[2], counts[SEG_DROP],
              counts[SEG_CONTROL], copies, drops_checked);
