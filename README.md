@@ -101,14 +101,14 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | mutation table, 50 one-line faults | 46 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 50 run in the eight-core run of the test command on commit 7c35c17. M04 and M18 were proved equivalent again on the current ingest (2,425 and 2,473 partitions, `dv/mutants/proofs.rst`). M17's waiver rests on the transmit store's room of four words, which the assertion `StoreWordFree` checks in simulation. M30 left the table with its line, when the release scheduler's signed order went. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
 | coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 7c35c17 | lines 99.3% (5,075 of 5,111), branches 98.9% (2,037 of 2,059) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 124 of 124 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 273 of 273 coverage runs pass | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
-| synthesis at the slow corner, 2.78 ns, layout estimate | on the current RTL: receive build at 8 x 8 1,514,296 cells, 264,269 registers, 211 macros, area 267,388.3 um2, +4.9 ps (ideal clock -261.4 ps), 8 minutes on a loaded machine, commit c2e095e; transmit build 93,646 cells, 19,779 registers, 12 macros, 16,302.4 um2, +6.5 ps (ideal clock +112.2 ps), commit f465b59, where the same RTL without the transmit store's repair gave +21.6 ps (ideal +5.7 ps) on commit 7279132 and the worst paths of both runs lie in the coder, whose RTL did not change. After the repairs of rows T7 to T10 (commit c658b0a): transmit +8.6 ps (ideal -60.8 ps). At 2 x 2 the layout's synthesis gives 380,314 cells and +0.6 ps (ideal clock -275.4 ps) on commit c2e095e. After the repairs of rows T1 to T6: receive at 8 x 8 +15.4 ps and -446.0 ps ideal (commit 66a0eb8), transmit +7.4 ps and +4.9 ps ideal (commit d504913). Before those repairs: receive at 8 x 8 +3.9 ps and -461.2 ps ideal (commit 0d21bda), transmit +61.4 ps and +188.9 ps ideal (commit 4d9ab20). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
+| synthesis at the slow corner, 2.78 ns, layout estimate | on the current RTL: receive build at 8 x 8 1,514,296 cells, 264,269 registers, 211 macros, area 267,388.3 um2, +4.9 ps (ideal clock -261.4 ps), 8 minutes on a loaded machine, commit c2e095e; transmit build 93,961 cells, 19,763 registers, 12 macros, 16,311.9 um2, +1.9 ps (ideal clock -66.8 ps), commit aa54951. The same logic with one more register gave +6.5 ps (ideal +112.2 ps) on commit f465b59, and without the transmit store's repair +21.6 ps (ideal +5.7 ps) on commit 7279132; the worst paths of these runs lie in the coder and the scheduler, whose RTL did not change. After the repairs of rows T7 to T10 (commit c658b0a): transmit +8.6 ps (ideal -60.8 ps). At 2 x 2 the layout's synthesis gives 380,314 cells and +0.6 ps (ideal clock -275.4 ps) on commit c2e095e. After the repairs of rows T1 to T6: receive at 8 x 8 +15.4 ps and -446.0 ps ideal (commit 66a0eb8), transmit +7.4 ps and +4.9 ps ideal (commit d504913). Before those repairs: receive at 8 x 8 +3.9 ps and -461.2 ps ideal (commit 0d21bda), transmit +61.4 ps and +188.9 ps ideal (commit 4d9ab20). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
 | pair coding, receive side, commit 609bc02 | PAIR decoded into records and bitmap words at d = 3, 5 and 25 against the testbench's own encoder and store model, NONE at d = 3 to 11, REFERENCE for a missing reference, a distance mismatch and a mask that does not fit, slot invalidation at the strobe and at a ROUND write, a retransmission decoded from the older slot at L = 3P, back-to-back segments of one patch, disabled, refused and aged segments; three bursts of 16 PAIR segments at d = 25 on record ports against the pace of one cycle per mask word plus a quarter cycle per event (131, 230 and 240 cycles, where the rule gives 106, 205 and 238 and the test allows 20 cycles of pipeline fill and 1.5 cycles per segment more; over 20 further seeds the 1% burst had 7 to 23 cycles to spare); a CRC failure too late to retry sent as NAK_REPORT and no NAK, reconstruction's requests queued and a full queue dropping; PAIR headers of length 1 to the RAW bytes taken; REFERENCE records in the release unit; the PAIR and REFERENCE counters and IRQ_REFERENCE | `make test TESTS='recon_ref_* rxlink_report_* rxlink_pair_* rxlink_return_reports* release_reference control_*'` (the pace in `recon_ref_pace`) |
 | pair coding, both builds back to back against the model, commits 609bc02 and 0d21bda | 17 tests in the test command (18 with `top_pair_uc4_1pct`, above) and 13 longer ones outside it. Every PAIR segment on the lanes decoded with the model's previous round and equal to it, the key rules and the reference store replayed by the checker, and each case's corner checked as reached. Exact: AUTO at 1%, 2% and 4% on two lanes and one with record and bitmap ports, one lane at its limit, lane failover at 4%, NONE rounds at d = 3 to 11, a retransmission decoded from the older slot after two later originals, a retransmission of round r - 1 followed at once by the PAIR original of round r on two lanes, a late NAK and a lost NAK (one REFERENCE each, then a key round), a lost NAK and NAK_REPORT (two REFERENCE), the same with KEY_INTERVAL 2 so that the KEY_INTERVAL key round ends the REFERENCE erasures, a CRC failure too late to retry, a DROP of round r - 1 after round r was coded, a VOQ at its cap behind a stalled decoder, a ROUND write, a patch disabled and enabled at the receiver, settings changed at round boundaries, each build reset alone, and the round counter wrap. All 16 of the test command pass on commit 609bc02, among them 16 paired patches at d = 25 back to back (87.4% PAIR) and the long channel delay (D = 200, no round paired, 15 of 15 hit segments recovered); the 9 of `make pair-full` pass on commit 3a1c419, whose RTL is that of 609bc02, use case 1 at 300 rounds with pair mode AUTO among them (38,180 patch rounds exact, 13.9% PAIR, 40 of 40 hit segments recovered). On commit 0d21bda the 18 `top_pair_*` tests of the test command pass with the reconstruction unit tests and the stage checks' simulation runs (49 of 49, `make test TESTS='formal_front_* formal_ref* recon_* top_pair_*'`), and the 13 of `make pair-full` pass on commit 259ee58, whose RTL differs only by the reference store's stale-capture drop; four of them are AUTO versions of the older-slot, late-NAK, lost-NAK and lost-NAK_REPORT cases, which ran under ALWAYS before, and `top_pair_config_change` now fails on any LATE, DROPPED or OVERFLOW record | `make test TESTS='top_pair_*'`, `make pair-full` |
 | pair coding, latency at 1% with pair mode AUTO and half the events from measurement errors, 8 links, two lanes, 2,000 rounds | worst 81, mean 55.1 cycles, 99.9th percentile 74 over 256,000 patch rounds (target 96), all of them DATA, 33.9% of the originals PAIR, commit 609bc02, and the same three figures on commit 930b3af with the reference store's registered read address. Before reconstruction was rebuilt for the PAIR decode pace (commit c5fab0c) the worst was 157 cycles | `make latency PAIR=auto` |
 | pair coding, uniform density with pair mode AUTO (PAIR_SHARE = 0), 8 links of 16 patches at d = 25, 2,000 rounds per point | two lanes: every point from 0.5% to 5.5% passes and 6.0% fails (an OVERFLOW record at port 0 in round 50, as with pair coding off), so 5.5% is the highest (target 4%); one lane: every point from 0.5% to 2.0% passes and 2.5% fails (4,807 patch rounds DROPPED, because the lane is full), so 2.0% is the highest (target 2%); the RICE2 pace point passes. Commit b66ce1e. The first runs of 5.5% and 6.0% lost their dumps to a full disk and were run again on their own; 6.5% was not run again | `make sweep PAIR=auto PAIR_SHARE=0`, then `SWEEP_ARGS="--no-pace --points 2:5.5,2:6.0"` |
 | pair coding, mean payload bytes per patch round, 8 links of 16 patches at d = 25, half the events from measurement errors, 2,000 rounds per point | two lanes, pair coding off and AUTO: 6.48 and 6.03 at 1% (33.9% of the originals PAIR), 11.17 and 10.48 at 2% (44.7%), 18.85 and 18.05 at 4% (47.7%), every patch round delivered; both simulators give the same figures at 4%. Highest density under that noise: one lane, every point from 0.5% to 2.0% passes and 2.5% fails with pair coding off and AUTO (patch rounds DROPPED, the lane full), so 2.0% for both; two lanes, 1%, 2%, 4%, 4.5%, 5.0%, 5.5% and 6.0% pass and 6.5% fails with pair coding off and AUTO (an OVERFLOW record), so 6.0% is the highest of the points run for both, where 0.5%, 1.5%, 2.5%, 3.0% and 3.5% were not run (`dv/README.rst` has the runs). Commit 4d9ab20, whose pair-coding RTL differs from the current one only for payloads no transmitter sends and for the reference store's stale-capture drop. There is no target for the gain | `make pairstats` (`SWEEP_ARGS='--points ...'` for the two-lane points, `SWEEP_ARGS='--lanes 1'` for the one-lane search) |
-| layout, transmit build whole, with pair coding and the repairs | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +592.0 / +1,664.3 ps and hold +68.3 / +14.7 ps at WC / BC on extracted parasitics, GDS merged in 14 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO and leaves reset from X with every control output known; 101,041 cells and macros, 46.9% utilization. Commit f465b59, the current transmit RTL, four flow threads, a new layout (no earlier one was patched, so there are no ECO scripts). On commit 7279132, without the transmit store's repair: every check passes, setup +563.8 / +1,676.2 ps, hold +62.4 / +17.4 ps. After the repairs of rows T7 to T10 (commit c658b0a): setup +478.1 / +1,672.5 ps, hold +60.7 / +18.5 ps. After the repairs of rows T1 to T6 (commit d504913): setup +581.0 / +1,563.8 ps, hold +56.1 / +17.6 ps. On commit b66ce1e, before those repairs: setup +593.6 / +1,609.9 ps, hold +63.5 / +20.4 ps | `make pnr LAYOUT_BUILDS=tx` |
+| layout, transmit build whole, with pair coding and the repairs | every net routed, no DRC violation, all 115 ports with a minimum and a maximum delay, setup +600.2 / +1,665.6 ps and hold +65.1 / +7.1 ps at WC / BC on extracted parasitics, GDS merged in 12 seconds, routed netlist proved equivalent to the RTL, synthesized netlist passes a back-to-back case with RAW coding and one with pair mode AUTO and leaves reset from X with every control output known; 102,187 cells and macros, 46.9% utilization. Commit aa54951, the current transmit RTL, four flow threads, a new layout (no earlier one was patched, so there are no ECO scripts). On commit f465b59, the same logic with one more register: every check passes, setup +592.0 / +1,664.3 ps, hold +68.3 / +14.7 ps. On commit 7279132, without the transmit store's repair: every check passes, setup +563.8 / +1,676.2 ps, hold +62.4 / +17.4 ps. After the repairs of rows T7 to T10 (commit c658b0a): setup +478.1 / +1,672.5 ps, hold +60.7 / +18.5 ps. After the repairs of rows T1 to T6 (commit d504913): setup +581.0 / +1,563.8 ps, hold +56.1 / +17.6 ps. On commit b66ce1e, before those repairs: setup +593.6 / +1,609.9 ps, hold +63.5 / +20.4 ps | `make pnr LAYOUT_BUILDS=tx` |
 | layout, receive build at 2 x 2, with pair coding and the repairs | every net routed, no DRC violation, 315 of 315 ports with a minimum and a maximum delay, setup +449.4 / +1,163.8 ps and hold +56.5 / +21.1 ps at WC / BC on extracted parasitics, GDS merged in 42 seconds, routed netlist proved equivalent to the RTL, both netlist cases (RAW, and pair mode AUTO) and the reset check pass; 415,062 cells and macros, 41.9% utilization. Commit c2e095e, the current receive RTL, three flow threads, the flow 415 s beside synthesis at 8 x 8. After the repairs of rows T1 to T6 (commit 66a0eb8): setup +348.0 / +1,234.5 ps, hold +49.1 / +19.6 ps. On commit 0d21bda, before those repairs: setup +264.6 / +1,292.0 ps, hold +55.3 / +18.0 ps | `make pnr LAYOUT_BUILDS=rx` |
 
 ## Known issues
@@ -124,14 +124,14 @@ Every test or check named here still runs where its target runs and is reported 
 | false header in a clean segment beside a false span | Beside a header taken at its place, the search follows one candidate and a newer one replaces it. A header that passes its CRC-7 with a false length opens such a span, so five bytes of the following clean segment's own payload that happen to form a header passing the CRC-7, the field rules and the number check replace the clean segment's candidate, and the clean segment is NAKed and recovered by its retransmission. Keeping the older candidate instead would lose a real header behind a false one in the hit segment, and only a third tracker would avoid both. The case is planted in `rxlink_search_false_in_clean`. |
 | pair coding: reconstruction pace and cost | Reconstruction takes a PAIR segment at about one cycle per merged word plus one, so a burst of 16 PAIR segments at d = 25 on record ports takes 131, 230 and 240 cycles where the architecture's pace gives 106, 205 and 238, and `recon_ref_pace` allows 20 cycles of pipeline fill and 1.5 cycles per segment above the rule. A word that holds only new events is not a mask word but still costs the decoder a cycle; closing that gap would take a second 640-bit new-event bitmap per link. Every top-level pair test and the latency run with pair mode AUTO pass at this pace. The rebuild added about 385 registers per link (area below) and the receive build's worst ideal-clock path (timing margin below). |
 | pair coding: acceptance and statistics runs | The acceptance runs with pair coding (use case 1 at 20,000 rounds, the full-width and link-error runs) ran on commit 4d9ab20 in Verilator, before the PAIR engine's exact stream end, the reference store's stale-capture drop and the repairs of rows T1 to T6, and were not run again on the current RTL. The highest density under half the events from measurement errors was searched in full on one lane only; on two lanes the points 1%, 2% and 4% to 6.5% were run and 0.5%, 1.5%, 2.5%, 3.0% and 3.5% were not (`make pairstats`, measured results). |
-| runs outside CI after the repairs | `make sweep`, `make latency` and `make accept` ran on commit f465b59, the RTL after the repairs of rows T1 to T13, with the figures given above. `make pair-full`, `make pairstats`, `make model` and the pair-coding versions of the sweep, latency and acceptance runs were not run on the RTL of rows T1 to T13 (commits 66a0eb8 and later), so their figures above are those of the commits they name. Their CI-length versions pass in the test command (the last run is under *Running the checks*). The model's commit rule changed with row T8 and its transmit version pick with row T11, which the acceptance runs do not exercise, because they commit once before the first round. |
+| runs outside CI after the repairs | `make sweep`, `make latency` and `make accept` ran on commit f465b59, the RTL after the repairs of rows T1 to T13, with the figures given above. The current RTL (commit aa54951) differs from it only by a decision-stage register of the ingest that always held the same value as the round tracker, which now serves in its place, and by the framer's free-space distances computed once for the registers and their assertion; those runs were not repeated on it. `make pair-full`, `make pairstats`, `make model` and the pair-coding versions of the sweep, latency and acceptance runs were not run on the RTL of rows T1 to T13 (commits 66a0eb8 and later), so their figures above are those of the commits they name. Their CI-length versions pass in the test command (the last run is under *Running the checks*). The model's commit rule changed with row T8 and its transmit version pick with row T11, which the acceptance runs do not exercise, because they commit once before the first round. |
 | repairs after the release: limits | The release proofs and the timebase proof set the round counter only before the first round, and the front end and reconstruction harnesses tie the round index to the number. The commit check, which lets ROUND writes come at any time, is bounded (`commit.bounded`, depth 44, which does not reach the hold of a second commit) and its unbounded tasks (`commit.switch`, `commit.due`, `commit.hold`, `commit.pick` in `make formal-open`) have no result and were not run on the current map, so a ROUND write in mid-traffic rests on that bounded check and on the simulation tests. The send deadline counts every block after the next block start at the width of the mask known at the decision, so a second LANE message that arrives after a decision and before that block start can still end a segment late, or drop one that could have ended in time (`doc/interface.rst`, *Transmitter order and deadlines*; a probe with the second message 230 cycles into the block gave 10 late segments in a widening run). The release port's bounded stale check has no test that fails without it, because in the pause tests the scheduler's check has already cleared, and the stale bound rests on strobes at least P apart. After a ROUND write a segment whose number lies three or more behind the current number writes no reference, so the next PAIR round of its patch is released as REFERENCE. At the transmitter a COMMIT that software sends again through a new forwarded write carries a new tag and is applied as a new commit. The scheduler's correction for a held job taken from an idle emitter and the ingest's pending enable carried past a commit have no test that fails without them. The STATUS interval of 3,842 cycles in `doc/interface.rst` is read from the RTL, not measured. Verilator's lint of the receive build at 2 x 2, a size that is not shipped, warns three times (WIDTHTRUNC) about port indices of the top's simulation-only round check. |
 | repairs of rows T11 to T13: limits | The transmitter learns which round has begun only from the tags of accepted beats and the strobes after them, so after a transmit reset the strobes before the first beat count no round, and a settled pick needs a beat of some round after the reset. The version-pick tests drive one COMMIT each, so a second COMMIT clearing the settled pick, a strobe in the cycle a COMMIT is applied and the same-cycle strobe with multi-beat rounds are not tested at the ports. The reference model takes a forwarded write as applied when its acknowledgement poll ends, later than the transmitter applies it, so where a COMMIT falls among beats and strobes is approximate in the model; no top-level test drives a long silence after a commit. The model also closes an open round at a strobe before it looks at a TLAST beat taken in the same cycle, which the specification says ends that round whole; no top-level scenario places a strobe on a TLAST beat, and the transmit testbenches check that case with their own rule model. The transmit store's fault (row T13) was found and is tested at the framer's own ports, and it was not shown at the transmit build's ports. The deadline checker of the transmit testbenches (`tb_tx_deadline_check.sv`) keeps a round's earlier strobe as the deadline reference when a strobe cuts the round and its beats open a new one, which is wrong for cut rounds (read, not run). The room of the store's start queue, the emitter's lead count and the pair state's outstanding count, and the receive build's rounds-decided queue and cell register, rest on rate arguments and assertions in simulation, not on proofs. |
 | pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, so it rests on the unit and top-level tests. The reference store is proved unbounded (`ref.store`, in `make formal`) against a model of the latest write to each slot and patch, under input rules of the rest of reconstruction that the check assumes and that no proof covers (`dv/formal/README.rst`, *The reference store*). The PAIR engine's harness was changed for the registered read address after its checks ran. Since then only its simulation runs and `pair.d3` (free payloads, bounded, no counterexample to depth 8 on commit 693a9b8) have been run. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. The model's summary counts each DATA original by its independent coding in its lines of segments by coding, also when it went out as PAIR, so those lines are the same with pair coding off and AUTO (the PAIR share is given on a line of its own). |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
 | file sizes | `ksc_rx_recon.sv` (612 lines of logic) and `ksc_rx_recon_decode.sv` (605) are just past the split guide of about 600. The parser's header candidates (`ksc_rx_segment_candidate.sv`) and the release scheduler's list frees (`ksc_rx_release_free.sv`) now sit in modules of their own, which brought `ksc_rx_segment_parse.sv` to 589 lines and `ksc_rx_release_sched.sv` to 586. `dv/coverage/report.py` leaves the merge, the line and branch records per file and the annotated sources to Verilator's coverage tool. It is still about 390 lines, most of them the exclusion rules and their checks against the assertions and the proofs. The tool's branch count leaves out `case` items and `else if` arms on lines of their own, which count as lines only (`dv/coverage/README.rst`). |
-| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate on the current RTL (transmit +6.5 ps on commit f465b59, receive at 8 x 8 +4.9 ps and at 2 x 2 +0.6 ps on commit c2e095e; transmit +8.6 ps on c658b0a; +7.4, +15.4 and +1.9 ps after the repairs of rows T1 to T6; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. The transmit build's worst paths by the estimate run from the coder's round pick into its word store and previous-events ring (`u_coder.u_size.pick_round_q` to `u_coder.u_store`, +6.5 ps), whose RTL did not change; the same RTL without the transmit store's one-constant repair gave +21.6 ps with the scheduler's deadline check (`block_q` to `job_header_q`) worst, so two runs differ by more than these repairs could. With an ideal clock and fan-out wires the transmit build has +112.2 ps (the coder's PAIR sizing, `total_new_sparse_q` to `pick_pair_q`) and the receive build is negative. The receive build's worst ideal path at 8 x 8 is the release scheduler's free pick (-261.4 ps), ahead of the link decoder (-232.1 ps) and the PAIR inner decoder's loop from its bit count through the buffer's shift (-218.0 ps on commit c2e095e, -446.0 ps on 66a0eb8, -461.2 ps on 0d21bda). None of these three changed in the last repairs. The inner decoder's loop got worse when the engine began to hand the decoder the exact bit count of each word (-267.7 ps on commit 4d9ab20 before it), and was not cut. Two runs differ by up to about 250 ps on units whose RTL did not change, so the order of these paths is not taken as real. The smallest margins in the layouts are the hold at BC of the transmit build (+14.7 ps on commit f465b59), into the write data of the framer's replay index RAM and the ingest's history RAMs, whose Liberty sets a 50 ps hold time on those pins, and of the receive build (+21.1 ps on commit c2e095e). |
+| timing margin | Both builds meet 2.78 ns by synthesis's layout estimate on the current RTL (transmit +1.9 ps on commit aa54951 and +6.5 ps on f465b59, receive at 8 x 8 +4.9 ps and at 2 x 2 +0.6 ps on commit c2e095e; transmit +8.6 ps on c658b0a; +7.4, +15.4 and +1.9 ps after the repairs of rows T1 to T6; +6.9 and +0.3 ps in release 1.0), but neither has the 100 ps margin aimed for. The transmit build's worst path by the estimate on aa54951 runs through the coder's pass two (`u_coder.u_emit`, `gap_side_q` to `code_length_q`, +1.9 ps), on f465b59 from the coder's round pick into its word store (+6.5 ps) and on 7279132 through the scheduler's deadline check (`block_q` to `job_header_q`, +21.6 ps). None of these units changed in the last repairs, so runs differ by more than the repairs could. With an ideal clock and fan-out wires both builds are negative on their last runs: the transmit build at -66.8 ps on aa54951 in the scheduler's ignored-NAK count (`time_q` to `ignored_q`), where f465b59 had +112.2 ps. The receive build's worst ideal path at 8 x 8 is the release scheduler's free pick (-261.4 ps), ahead of the link decoder (-232.1 ps) and the PAIR inner decoder's loop from its bit count through the buffer's shift (-218.0 ps on commit c2e095e, -446.0 ps on 66a0eb8, -461.2 ps on 0d21bda). None of these three changed in the last repairs. The inner decoder's loop got worse when the engine began to hand the decoder the exact bit count of each word (-267.7 ps on commit 4d9ab20 before it), and was not cut. Two runs differ by up to about 250 ps on units whose RTL did not change, so the order of these paths is not taken as real. The smallest margins in the layouts are the hold at BC of the transmit build (+7.1 ps on commit aa54951 and +14.7 ps on f465b59), into the write data of the ingest's history RAMs and the framer's replay index RAM, whose Liberty sets a 50 ps hold time on those pins, and of the receive build (+21.1 ps on commit c2e095e). |
 | area | The receive build at 8 x 8 has 1,487,159 cells, 258,135 registers and 263,619.1 um2 with pair coding on commit 0d21bda (1,062,607 cells, 202,265 registers and 185,363.5 um2 in release 1.0). Most of the growth is in reconstruction, which gains a second decoder per link for the inner coding, two 640-bit capture buffers, the 640-bit payload and bitmap registers and 64 reference tags in flops beside the reference store's macros: the link decoder with the store and the PAIR engine hold 86,448.1 um2. The transmit build grows from 56,756 to 91,029 cells, most of it the coder's two 32 x 64 rings, which stay in flops because they are under the macro size. The release store's next-pointer array (36,864 registers) needs three write and two read ports and stays in flops. Every unit's cells, registers, macros and area are in `syn/README.rst` (`make synth`, `syn/unit_cells.py`). |
 | coverage | The run builds 2 links and 2 ports, so the 13 full-width scenarios are left out, and the 8 x 8 builds of `rx_top_reset` and `regs_header` are left out because they take too long to compile in Verilator (their 2 x 2 twins run). 67 runs that add no line, arm or cover point to the others are left out too (`dv/coverage/coverage.mk`); 32 of them were run again in coverage on the release RTL and still add nothing, and the other 35 were not rerun. `xbar_n8` is kept although it added nothing either, because without the top-level tests no other run carries cells through the VOQ and the crossbar. Ten of the pair-coding top-level tests are left out for time, without a measurement of what they add, and three more top-level runs (`top_lane_loss`, `top_pair_auto_010_2l`, `top_relock_skew_00`) because the coverage tool's ranking of the complete run on commit db77090 shows that they add nothing. The reference-store testbench runs in the coverage build again, since a testbench race that stalled it in Verilator was fixed. The coverage simulator records no count inside some functions (the parser's header check among them), so those branches are not measured. |
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
