@@ -127,6 +127,7 @@ Every test or check named here still runs where its target runs and is reported 
 | runs outside CI after the repairs | `make sweep`, `make latency` and `make accept` ran on commit f465b59, the RTL after the repairs of rows T1 to T13, with the figures given above. The current RTL (commit aa54951) differs from it only by a decision-stage register of the ingest that always held the same value as the round tracker, which now serves in its place, and by the framer's free-space distances computed once for the registers and their assertion; those runs were not repeated on it. `make pair-full`, `make pairstats`, `make model` and the pair-coding versions of the sweep, latency and acceptance runs were not run on the RTL of rows T1 to T13 (commits 66a0eb8 and later), so their figures above are those of the commits they name. Their CI-length versions pass in the test command (the last run is under *Running the checks*). The model's commit rule changed with row T8 and its transmit version pick with row T11, which the acceptance runs do not exercise, because they commit once before the first round. |
 | repairs after the release: limits | The release proofs and the timebase proof set the round counter only before the first round, and the front end and reconstruction harnesses tie the round index to the number. The commit check, which lets ROUND writes come at any time, is bounded (`commit.bounded`, depth 44, which does not reach the hold of a second commit) and its unbounded tasks (`commit.switch`, `commit.due`, `commit.hold`, `commit.pick` in `make formal-open`) have no result and were not run on the current map, so a ROUND write in mid-traffic rests on that bounded check and on the simulation tests. The send deadline counts every block after the next block start at the width of the mask known at the decision, so a second LANE message that arrives after a decision and before that block start can still end a segment late, or drop one that could have ended in time (`doc/interface.rst`, *Transmitter order and deadlines*; a probe with the second message 230 cycles into the block gave 10 late segments in a widening run). The release port's bounded stale check has no test that fails without it, because in the pause tests the scheduler's check has already cleared, and the stale bound rests on strobes at least P apart. After a ROUND write a segment whose number lies three or more behind the current number writes no reference, so the next PAIR round of its patch is released as REFERENCE. At the transmitter a COMMIT that software sends again through a new forwarded write carries a new tag and is applied as a new commit. The scheduler's correction for a held job taken from an idle emitter and the ingest's pending enable carried past a commit have no test that fails without them. The STATUS interval of 3,842 cycles in `doc/interface.rst` is read from the RTL, not measured. Verilator's lint of the receive build at 2 x 2, a size that is not shipped, warns three times (WIDTHTRUNC) about port indices of the top's simulation-only round check. |
 | repairs of rows T11 to T13: limits | The transmitter learns which round has begun only from the tags of accepted beats and the strobes after them, so after a transmit reset the strobes before the first beat count no round, and a settled pick needs a beat of some round after the reset. The version-pick tests drive one COMMIT each, so a second COMMIT clearing the settled pick, a strobe in the cycle a COMMIT is applied and the same-cycle strobe with multi-beat rounds are not tested at the ports. The reference model takes a forwarded write as applied when its acknowledgement poll ends, later than the transmitter applies it, so where a COMMIT falls among beats and strobes is approximate in the model; no top-level test drives a long silence after a commit. The model also closes an open round at a strobe before it looks at a TLAST beat taken in the same cycle, which the specification says ends that round whole; no top-level scenario places a strobe on a TLAST beat, and the transmit testbenches check that case with their own rule model. The transmit store's fault (row T13) was found and is tested at the framer's own ports, and it was not shown at the transmit build's ports. The deadline checker of the transmit testbenches (`tb_tx_deadline_check.sv`) keeps a round's earlier strobe as the deadline reference when a strobe cuts the round and its beats open a new one, which is wrong for cut rounds (read, not run). The room of the store's start queue, the emitter's lead count and the pair state's outstanding count, and the receive build's rounds-decided queue and cell register, rest on rate arguments and assertions in simulation, not on proofs. |
+| testbench copies | The transmit-top testbenches each write the transmit build's instance, clock and reset, the return-lane register writer, the lane parser and the segment decoder again: `tb_txlink_top.sv`, `tb_txlink_rules.sv`, `tb_txlink_pair.sv`, `tb_txlink_nak.sv`, `tb_txlink_store.sv`, the deadline checker `tb_tx_deadline_check.sv` and the newest, `tb_txlink_overrun.sv`. They should share one transmit-top harness in the common testbench package. The measurement-stream rule model (`tb_tx_stream_pkg.sv`) is already shared by the ingest and overrun testbenches. |
 | pair coding: proofs | The specification's encoder and decoder include PAIR, and the one-step round trip covers it at d = 3 (`make formal`) and, split by the inner coding, at d = 5 (`make formal-open`). Of the RTL, the coder's sizing (`coder.size_d3`, and at d = 5 in `make formal-open`), its PAIR decision with pair-allowed free (`coder.select_pair`) and pass two's PAIR slices at d = 3 (`coder.emit_pair_d3`, in `make formal-open` for its 9 minutes on the loaded machine) are proved. The PAIR engine's walk and merge has a harness (`pair.sby`) but no unbounded result after two attempts, so it rests on the unit and top-level tests. The reference store is proved unbounded (`ref.store`, in `make formal`) against a model of the latest write to each slot and patch, under input rules of the rest of reconstruction that the check assumes and that no proof covers (`dv/formal/README.rst`, *The reference store*). The PAIR engine's harness was changed for the registered read address after its checks ran. Since then only its simulation runs and `pair.d3` (free payloads, bounded, no counterexample to depth 8 on commit 693a9b8) have been run. |
 | pair coding: smaller points | A request for a NAK_REPORT that finds reconstruction's 16-entry report queue full is dropped without a register count, because the link counter block is full (the loss stays within the key-round bound). `NAK_WAIT = 2D + 128` is the specification's setting, taken from the budget, not from a measurement of the receiver's notice time. The model's summary counts each DATA original by its independent coding in its lines of segments by coding, also when it went out as PAIR, so those lines are the same with pair coding off and AUTO (the PAIR share is given on a line of its own). |
 | SEND_DEADLINE cap | The cap of 965 cycles holds for two busy lanes. One-lane links could use about twice that and are refused above it, and a replay can still be given up before its deadline when the transmitter is offered more than its lanes carry. |
