@@ -53,7 +53,7 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every unit and top-level test in the simulator (`SIM=verilator` runs the same testbenches in Verilator, and `TESTS` takes one or more globs), and `make elab` runs the synthesis front end's structural checks. `make coverage` runs the same tests in Verilator with line, branch and cover-point counts (`dv/coverage/README.rst`), `make formal` runs the proofs that end within the CI budget and `make mutants` the mutation table, which takes the clean tree's results from the `make test` before it. `.ci/run` runs lint and elab side by side, then test, formal, coverage and mutants one after the other, each on every core that `nproc` reports, and prints the time of each step and the total. The long top-level scenarios run shortened in `make test`, and at their own length in the targets outside CI (`dv/README.rst`, *Test command and CI time*, lists both lengths of each). These run outside CI: `make accept` (use cases 1 and 4 and the full-length full-width and link-error scenarios), `make sweep` and `make latency` (use cases 2 and 3 at full width), `make pair-full` (the nine longer pair-coding tests), `make pairstats` (payload, PAIR share and highest density with pair coding off and AUTO; `PAIR=auto` runs `make sweep`, `make latency` and `make accept` with pair coding on), `make model` (protocol models, which need the `rumur` package), `make docs` (the register tables and packed formats of `doc/interface.rst` against the packages, and every test, target and proof that the README and `doc/` name), `make formal-open` (the open proofs), `make synth` and `make pnr`. The tool commands behind every target are in `tools/`.
 
-The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 7c35c17, which holds the current RTL and tests, with an empty HOME) it took 116 s for lint and elab, 624 s for test, 141 s for formal, 650 s for coverage and 237 s for mutants, 1,768 s (29 minutes) in all, with 768 passed, 0 failed and 1 known (`top_uc4_short_4pct`). The commits after 7c35c17 change only this README. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
+The test command must end within 90 minutes on two cores and within about 30 on eight, because CI drops a run past 120 minutes. On eight cores (`.ci/run` on a clean clone of commit 365b9ab, which holds the current RTL and tests, with an empty HOME) it took 97 s for lint and elab, 549 s for test, 117 s for formal, 620 s for coverage and 221 s for mutants, 1,604 s (27 minutes) in all, with 768 passed, 0 failed and 1 known (`top_uc4_short_4pct`). The commits after 365b9ab change only documents. The run before, on commit 7c35c17, took 1,768 s with the same counts. On two cores (`.ci/run` on a clean clone of commit 4d9ab20 with an empty HOME, pinned to two cores with `taskset -c 6,7` while other jobs loaded the other six, and run at raised priority from its 40th minute so that those jobs could not take its cores) it took 173 s for lint and elab, 1,822 s for test, 232 s for formal, 1,565 s for coverage and 481 s for mutants, 4,273 s (71 minutes) in all, with 600 passed, 0 failed and 6 known. On eight cores on a quiet machine it took 2,145 s on commit 609bc02.
 
 ## Measured results
 
@@ -83,7 +83,7 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | register header against the RTL, 8 x 8 and 2 x 2, both builds back to back | every name of the header equal to the RTL packages (the pair-coding registers, fields, release records, counters and IRQ_REFERENCE included), every reset value read back over APB, every word address of the map answering or refused as specified (no aliasing of the links and ports above the build's size at 2 x 2), read-only registers, partial strobes, the TX_STATUS and LANE_STATUS fields, every interrupt bit raised by its own cause and cleared, and the transmit registers through forwarded writes with their acknowledgement codes; current tree | `make test TESTS='regs_header_*'` |
 | crossbar worst wait with credit, 8 x 8 | 7 cycles (bound 8) | `make test TESTS=xbar_n8` |
 | crossbar throughput, all VOQs backlogged | 8.000 cells per cycle | `make test TESTS=xbar_n8` |
-| transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 40, mean 32.3 cycles on commit f465b59, the same as on the RTL before the repairs of rows T11 to T13 (commit 25a33d6); worst 41, mean 32.4 in Verilator | `make test TESTS=txlink_top_density` |
+| transmit latency, last beat in to last byte on the lane, 1%, two lanes, 16 patches at d = 25 | worst 40, mean 32.3 cycles on commits f465b59 and 365b9ab, the same as on the RTL before the repairs of rows T11 to T13 (commit 25a33d6); worst 41, mean 32.4 in Verilator | `make test TESTS=txlink_top_density` |
 | receive path delay, last byte at the lane pins to the final cell at the release unit | 20 + 8K + S + Q cycles (K cells of the port's inputs ahead at the crossbar, S the deskew wait, Q the wait behind earlier segments of the same link), stated in `doc/interface.rst` and used as the checker's window; every patch round of the reconstruction scenarios within it (worst 31 against 39 cycles in `top_recon_mixed`) | `make test TESTS='top_recon_*'` |
 | reconstruction pace: back-to-back short segments, mixed codings with record and bitmap ports on one link, VOQ admission failures, distance changes, forced RICE2 just below and above the stated decode rate, and RICE2 at 20% on 8 links | exact, and 7,200 of 7,200 patch rounds DATA in `top_rice2_pace` | `make test TESTS='top_recon_* top_rice2_pace recon_*'` |
 | header search: a header error equal to the CRC-7 polynomial with a length 1 to 32 bytes too long, on one lane and on two lanes with both byte alignments, false headers inside a clean segment, a lane lost while a candidate is open, a hit header after a transmitter restart, four false candidates over a real header | the real header found, no segment lost or delivered twice, no NAK of the clean segment; the three length sweeps pass on seeds 1 to 200 in both simulators. A false header planted in the clean segment's own payload beside a false span costs that segment, as the search rules state: it is NAKed and its retransmission is delivered once (`rxlink_search_false_in_clean`) | `make test TESTS='rxlink_search_*'` |
@@ -91,15 +91,15 @@ Release 1.0 is commit 2ac3284, and its figures were measured on its RTL (that of
 | ROUND written with 8 and, in a second run, numbered back by 16 during a round at P = 400, L = 600, at the top level; the same with a write back to 1 and a repeated number at the segment window, in reconstruction and at the release unit | every round released whole at its own T(r), the open round before the write included, and every group its word announces sent (commit 66a0eb8) | `make test TESTS='top_round_write_* rxlink_round_write_* recon_aged_renumber release_round_*'` |
 | transmit build at its ports: a strobe in the cycle of a round's TLAST beat at d = 25 and d = 9, a reset and a distance change carried past a later commit, a COMMIT applied twice, and a one-lane send deadline at its edge with and without a marker in the span | rounds whole and DATA, the reset flag on the first round that uses it, the versions as after one COMMIT, every segment that ends in time sent and none late (commit 66a0eb8) | `make test TESTS='txlink_strobe_tlast txlink_commit_* txlink_ingest_* txlink_deadline_*'` |
 | runs of 2^15 rounds and more, and LANE changes before a block start: the transmit build for 32,788 and 65,556 rounds at P = 360 after one COMMIT and with a tag jump from 5 to 32,765; a receive COMMIT after a ROUND write of 32,776 (2 x 2 and 8 x 8) and after 33,073 rounds without one; ROUND writes between a commit's apply and its switch; a port paused for 33,070 rounds and one unused for 65,533; LANE messages that narrow or widen the next block while a round's segments are decided, with and without proactive copies | every round sent (32,788 of 32,788 and 65,556 of 65,556); each COMMIT decided 16 x NUM_LINKS + 1 cycles after its access phase, or two cycles after the strobe that ends its hold, with the switch at the strobe counted at the apply; the first round after the pause released DATA with its group; no segment ending at or after its deadline and no DROP of a segment that could end before it. All pass on commit d773581, whose RTL is that of commits c658b0a and c2e095e, and each fails on the RTL before the repairs except `top_commit_held`, which checks the hold that already worked | `make test TESTS='txlink_long_run* txlink_tag_jump* txlink_ingest_long_run txlink_ingest_tag_jump txlink_ingest_silent_pending control_*_hold_* control_*_switch_round_* top_commit_* top_port_pause release_pause* txlink_lane_* txlink_deadline_lane_*'` |
-| transmit build after one COMMIT: 2^15 strobes without a beat after round R + 3 and before round R, tags carried from 3 to 32,772 at the fifth strobe (one and two patches, and with that strobe in the beat's cycle), and the tags of an earlier jump case under the rule of rounds begun; rounds cut by strobes and by other patches while the coder is behind, at the ingest (320 directed trials and 4 random seeds of 3,000 rounds) and at the build's ports (16 patches at d = 25, strobes 400 to 406 cycles apart, 8 seeds of 100 rounds); the transmit store filled by bursts of 40 back-to-back segments | every round sent with the outcome the rules give (24 of 24 after the silence, round 32,772 a HISTORY erasure and the rest DATA; 20 of 20 after the silence before R, the first with its reset flag), no assertion fired, every segment decoded from the lanes equal to the testbench's rule model of the measurement stream, and every original sent with the payload it was built with. All pass in the test command's run on commit 7c35c17, whose RTL is that of f465b59. Each test failed on the RTL before the repairs: 4 of 24 and 0 of 20 rounds sent, 8 of 24 with two patches, `QueueNoOverflow` in every ingest run and in 7 of 8 top-level seeds (8 of 8 in Verilator), and zeroed payload bytes under a good CRC-32 in both store runs (23 of 40 seeds in a wider probe) | `make test TESTS='txlink_silent_* txlink_jump_at_switch* txlink_tag_jump_edge txlink_ingest_queue_* txlink_top_overrun* txlink_store_fill*'` |
+| transmit build after one COMMIT: 2^15 strobes without a beat after round R + 3 and before round R, tags carried from 3 to 32,772 at the fifth strobe (one and two patches, and with that strobe in the beat's cycle), and the tags of an earlier jump case under the rule of rounds begun; rounds cut by strobes and by other patches while the coder is behind, at the ingest (320 directed trials and 4 random seeds of 3,000 rounds) and at the build's ports (16 patches at d = 25, strobes 400 to 406 cycles apart, 8 seeds of 100 rounds); the transmit store filled by bursts of 40 back-to-back segments | every round sent with the outcome the rules give (24 of 24 after the silence, round 32,772 a HISTORY erasure and the rest DATA; 20 of 20 after the silence before R, the first with its reset flag), no assertion fired, every segment decoded from the lanes equal to the testbench's rule model of the measurement stream, and every original sent with the payload it was built with. All pass in the test command's run on commit 365b9ab, whose RTL is the current one (that of aa54951). Each test failed on the RTL before the repairs: 4 of 24 and 0 of 20 rounds sent, 8 of 24 with two patches, `QueueNoOverflow` in every ingest run and in 7 of 8 top-level seeds (8 of 8 in Verilator), and zeroed payload bytes under a good CRC-32 in both store runs (23 of 40 seeds in a wider probe) | `make test TESTS='txlink_silent_* txlink_jump_at_switch* txlink_tag_jump_edge txlink_ingest_queue_* txlink_top_overrun* txlink_store_fill*'` |
 | decoder stall of more than four periods, and a stall that starts after the 40-cycle cut point at L = 3P | each release word pushed out of the four-word queue counted in PCNT_WORD_DROP with IRQ_WORD_DROP (2 of 2 expected), the stalled round's lists free before its slot reopens | `make test TESTS='release_stall_*'` |
 | relock of two lanes with lane 1 skewed by 0, 4 and 16 words, lane 0 lost, lane 1 lost, then both | every round after the relock exact, the block whose markers lock both lanes received (lane unit tests at 0, 4, 16 and -16 words), what fell inside the relock recovered or released as an erasure | `make test TESTS='top_relock_skew_* rxlink_relock_*'` |
 | segments that reach reconstruction two and three rounds old, P = 360, L = 3P | 24 at age 2 (23 DATA, 1 LATE with its late beat), 28 at age 3 (dropped, released CORRUPTED, no cell and no late beat), WINDOW count in the model's range, every release word on its exact cycle; every cell taken by a release store finds its own round in its slot (assertion in every run) | `make test TESTS=top_aged_segments` |
-| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). The commit check `commit.bounded` (the map and the timebase with ROUND writes and commits at any time, bounded to depth 44) joined them, and so did the ingest's three checks (`ingest.queue`, the event queue's room; `ingest.words`, whole rounds and the word handshake; `ingest.version`, the version pick against a model of the rule of rounds begun; all unbounded, with the history RAMs cut out). All 40 checks of `make formal` pass in the test command's run on commit 7c35c17. All 36 passed on commit d37c46f, the reference store's `ref.store` (68 s) among them, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
+| proofs at 4 links and 4 ports | crossbar wait bound and routes, VOQ store order (k-induction), the window's no double delivery and its E rule, the release records with P and L free, the release word timing at P = 360, L = 64 and at P = 32, L = 96, the timebase's due-cycle rules with P and L free, and the reconstruction packer's cell queue bound, context rules and reservation bound (k-induction), proved unbounded; four stores with the crossbar to depth 8 (bounded). The commit check `commit.bounded` (the map and the timebase with ROUND writes and commits at any time, bounded to depth 44) joined them, and so did the ingest's three checks (`ingest.queue`, the event queue's room; `ingest.words`, whole rounds and the word handshake; `ingest.version`, the version pick against a model of the rule of rounds begun; all unbounded, with the history RAMs cut out). All 40 checks of `make formal` pass in the test command's run on commit 365b9ab. All 36 passed on commit d37c46f, the reference store's `ref.store` (68 s) among them, the release tree's 13 among them, with the stage checks of the round trip (`dv/formal/README.rst`), the coder's PAIR choice, segment gate and pass two at d = 3, and the last cell's final information among them | `make formal` |
 | release word timing at P = 360, L = 1,080 | proved unbounded by induction in an earlier run (24 minutes on a loaded machine). In the `make formal-open` run of commit a918853 it had no result within its 30-minute limit, on a machine whose load stood between 40 and 70 | `make formal-open` |
 | coder against an encoder written from the specification's codings at d = 5, reconstruction fed by that encoder at d = 5 | RAW: no counterexample to depth 19 (the segment appears 13 to 15 cycles after reset); SPARSE: no counterexample to depth 14; reconstruction: depth 20 of 32. These were rerun as bounded checks to the same depths after the proof harnesses were merged into shared modules. The free mode reached depth 14 before that merge, and RICE and the automatic coding have not been run to a result | `make formal-open` |
-| mutation table, 50 one-line faults | 46 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 50 run in the eight-core run of the test command on commit 7c35c17. M04 and M18 were proved equivalent again on the current ingest (2,425 and 2,473 partitions, `dv/mutants/proofs.rst`). M17's waiver rests on the transmit store's room of four words, which the assertion `StoreWordFree` checks in simulation. M30 left the table with its line, when the release scheduler's signed order went. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
-| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 7c35c17 | lines 99.3% (5,075 of 5,111), branches 98.9% (2,037 of 2,059) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 124 of 124 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 273 of 273 coverage runs pass | `make coverage` |
+| mutation table, 50 one-line faults | 46 killed, 2 proved equivalent with eqy (M04, M18), 2 waived with their reasons (M17, M36; `dv/mutants/mutants.rst`), all 50 run in the eight-core run of the test command on commit 365b9ab. M04 and M18 were proved equivalent again on the current ingest (2,424 and 2,472 partitions on commit aa54951, `dv/mutants/proofs.rst`). M17's waiver rests on the transmit store's room of four words, which the assertion `StoreWordFree` checks in simulation. M30 left the table with its line, when the release scheduler's signed order went. Ten rows were drawn on the pair-coding lines (M38 to M47), eight on reconstruction's PAIR decode-pace rebuild (M48 to M55) and six on the reference store and the scheduler's hold (M56 to M61); M44, M49 and M54 left with their lines | `make mutants` |
+| coverage, unit tests and top-level tests at 2 links and 2 ports, in the eight-core run of the test command on a clean clone of commit 365b9ab | lines 99.3% (5,078 of 5,114), branches 98.9% (2,034 of 2,056) by the coverage tool's counts, every unit at 94.8% or more (the receive lanes lowest); 124 of 124 reachable cover points hit, those of the pair path among them, and `ksc_tx_framer.SegmentGap` unreachable by its assertion; 273 of 273 coverage runs pass | `make coverage` |
 | protocol models | no duplicate delivery, no wrong data, quiescence always reachable, and no retransmission for a NAK_REPORT, at the model's size (first run cut to 5 segments to add NAK_REPORTs and window clears that withdraw unsent NAKs): the NAK and replay model explores 1,220,356 states in 218 s, the checker pipeline model 37,596 in 26 s; current tree | `make model` |
 | synthesis at the slow corner, 2.78 ns, layout estimate | on the current RTL: receive build at 8 x 8 1,514,296 cells, 264,269 registers, 211 macros, area 267,388.3 um2, +4.9 ps (ideal clock -261.4 ps), 8 minutes on a loaded machine, commit c2e095e; transmit build 93,961 cells, 19,763 registers, 12 macros, 16,311.9 um2, +1.9 ps (ideal clock -66.8 ps), commit aa54951. The same logic with one more register gave +6.5 ps (ideal +112.2 ps) on commit f465b59, and without the transmit store's repair +21.6 ps (ideal +5.7 ps) on commit 7279132; the worst paths of these runs lie in the coder and the scheduler, whose RTL did not change. After the repairs of rows T7 to T10 (commit c658b0a): transmit +8.6 ps (ideal -60.8 ps). At 2 x 2 the layout's synthesis gives 380,314 cells and +0.6 ps (ideal clock -275.4 ps) on commit c2e095e. After the repairs of rows T1 to T6: receive at 8 x 8 +15.4 ps and -446.0 ps ideal (commit 66a0eb8), transmit +7.4 ps and +4.9 ps ideal (commit d504913). Before those repairs: receive at 8 x 8 +3.9 ps and -461.2 ps ideal (commit 0d21bda), transmit +61.4 ps and +188.9 ps ideal (commit 4d9ab20). Release 1.0 (commit 9445fa4): transmit 56,756 cells, 11,811 registers, 9 macros, +6.9 ps; receive 1,062,607 cells, 202,265 registers, 131 macros, +0.3 ps. Cells, registers, macros and area of every unit are in `syn/README.rst` | `make synth` (2 x 2 with `rx_PARAMS='-GNUM_LINKS=2 -GNUM_PORTS=2'`) |
 | pair coding, transmit side, commit 609bc02 | every key-needed cause one at a time through the whole transmit build, checked at all 844 coding decisions against the key rules, pair-ready 301 cycles after the lane end with NAK_WAIT = 300, KEY_INTERVAL reached 48 times, a NAK_REPORT never retransmitted and setting only its own patch, a NAK of a retired entry setting nothing, KEY_INTERVAL 0 refused; the coder's PAIR payloads equal to an encoder written from the specification (worked examples, NONE at d = 3 to 11, ties, ALWAYS and AUTO under every compression mode), and 16 paired patches at d = 25 back to back through the coder in 10.0, 10.0 and 11.2 cycles per round at 1%, 2% and 4% (budget 22.5) | `make test TESTS='txlink_pair_* txlink_regs_pair coder_pair*'` |
@@ -138,4 +138,4 @@ Every test or check named here still runs where its target runs and is reported 
 | mutants | M36 (a signal that feeds only a cover point) survived 95 tests and is waived, the second waiver of the two allowed; its equivalence proof did not finish in 25 minutes. Eight rows were drawn on the lines of reconstruction's PAIR decode-pace rebuild and the transmit scheduler's hold (M48 to M55), all in reconstruction: the scheduler's nine lines came to under a fifth of a row in each half, so the hold had no row, and the reference store's lines were left out of the draw because its read address was being changed. M53 survived the reconstruction tests and is killed by the new `recon_ref_bitmap_early`. M54's line went with the registered read address, so M54 left the table. A later draw on the same lines gave the reference store four rows and the hold two (M56 to M61). M57 and M58, which take away the store's bypass so that a PAIR segment waits a cycle longer for its reference, survived the reconstruction tests and are killed by the new `recon_ref_bypass`. The rows whose lines moved follow their text. |
 | receive path bound | The model's window leaves out the 8 cycles per cell already queued for the port, which it cannot see, and it takes the 8-cycle wait of a bitmap-mode segment for earlier cells from the RTL's structure, not from a measurement. |
 | simulator restarts | The simulator can drop a long full-width run after an internal fault of its own and start it again from time 0 (`tools/README.rst` has the message). It was seen in `top_uc1_short`, `top_uc4_short_1pct` and both 10,000-round use case 4 runs, always in mid-simulation while the machine was short of memory, and the same `top_uc4_short_1pct` case ran to the end without it on a quieter machine. The new start rewrites every dump, so no result is lost, but the time before the fault is, and on a loaded machine a restarted test can pass its time limit and fail. `make sweep` and `make accept` say when it happened. |
-| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. The 21 tests of the repairs of rows T1 to T6 (three top-level ROUND write runs, the rest unit tests of seconds), the 32 of rows T7 to T10 and the 23 tests and three proofs of rows T11 to T13 were not timed on two cores either. Of the last, `txlink_silent_after_switch` and `txlink_silent_before_switch` take about 11 to 19 s of processor time each, the proofs 2 to 20 s, and the others a few seconds. Of the latter, `top_port_pause` and `top_commit_long_run` (2^15 rounds each at the top level) take about 100 to 120 s of processor time each, `txlink_long_run_wrap` about 30 s and `txlink_long_run` about 17 s, and the others a few seconds; the six runs of 2^15 rounds and more are left out of coverage for their time there. On eight cores it took 1,768 s on commit 7c35c17, which holds all of them, and 1,886 s on commit d37c46f, which holds the checks after 4d9ab20, against about 30 minutes, and 3,566 s on commit 66a0eb8 with the receive layout and synthesis at 8 x 8 beside it on the same cores, so that figure does not measure the test command alone. |
+| CI time | On two cores the test command took 4,273 s, 71 minutes, on commit 4d9ab20 (measured results), inside the 90-minute target; on commit db77090 it had taken 5,512 s. The checks added after 4d9ab20 (the reference store's proof, six mutant rows, `top_pair_report_lost_interval`, `recon_ref_bypass`, `formal_ref`, `formal_ref_seed2` and `formal_front_d3_round_write`, and their coverage runs) were not timed on two cores; from their run times on eight they add some 5 to 10 minutes. The 21 tests of the repairs of rows T1 to T6 (three top-level ROUND write runs, the rest unit tests of seconds), the 32 of rows T7 to T10 and the 23 tests and three proofs of rows T11 to T13 were not timed on two cores either. Of the last, `txlink_silent_after_switch` and `txlink_silent_before_switch` take about 11 to 19 s of processor time each, the proofs 2 to 20 s, and the others a few seconds. Of the latter, `top_port_pause` and `top_commit_long_run` (2^15 rounds each at the top level) take about 100 to 120 s of processor time each, `txlink_long_run_wrap` about 30 s and `txlink_long_run` about 17 s, and the others a few seconds; the six runs of 2^15 rounds and more are left out of coverage for their time there. On eight cores it took 1,604 s on commit 365b9ab, which holds all of them, and 1,886 s on commit d37c46f, which holds the checks after 4d9ab20, against about 30 minutes, and 3,566 s on commit 66a0eb8 with the receive layout and synthesis at 8 x 8 beside it on the same cores, so that figure does not measure the test command alone. |
